@@ -1,0 +1,3 @@
+-f rtl/lk_hbmc_src.f
+-GNUM_PORTS=8
+-GNUM_PCS=8
