@@ -1,0 +1,616 @@
+Registers
+=========
+
+You program Lockhart-HBMC through its APB4 port. Every register is 32 bits wide and word aligned, and
+the byte address has 16 bits. The same offsets, field shifts, masks and reset values are defined in
+``sw/lk_hbmc_regs.h`` with the prefix ``LK_``. The space is divided into three windows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offsets
+     - Window
+     - Served by
+   * - 0x0000 to 0x0FFF
+     - Controller
+     - ``lk_csr``
+   * - 0x1000 to 0x1FFF
+     - RAS
+     - ``lk_ras``
+   * - 0x2000 to 0x2FFF
+     - Defect map and profiles
+     - ``lk_defect``
+   * - 0x3000 to 0xFFFF
+     - Unmapped
+     -
+
+Transfers
+---------
+
+A transfer to the controller window completes with zero wait states: ``apb_pready_o`` is high in the
+first access cycle. A transfer to the RAS or defect window is forwarded on the register sub-bus and
+completes with one wait state. The first transfer after reset takes one extra wait state if its setup
+phase fell in reset. While the logic is in reset ``apb_pready_o`` is low.
+
+``apb_pslverr_o`` is asserted, and the transfer changes nothing, in these cases:
+
+* the address is unmapped, including a hole inside a window and a per-PC or per-port register of an
+  index that the build does not have,
+* the address is not a multiple of 4,
+* a write to a read-only register,
+* a write whose new value breaks a rule given in a register's description,
+* a write to the RAS or defect window with any of ``apb_pstrb_i`` low, because the sub-bus carries whole
+  words only.
+
+A write in the controller window updates only the bytes whose strobe is set, and the rules are checked
+on the merged value. A write with no strobe set changes nothing and completes without error. Reserved
+bits read as zero and ignore writes.
+
+.. list-table:: Access types
+   :header-rows: 1
+
+   * - Access
+     - Meaning
+   * - RO
+     - Read only. A write returns PSLVERR.
+   * - RW
+     - Read and write.
+   * - RWH
+     - Read and write, and also updated by hardware. A write and a hardware update in the same cycle
+       leave the written value.
+   * - W1C
+     - Read, and write 1 to clear a bit. Writing 0 has no effect.
+   * - CMD
+     - Write 1 to start the action. Reads as zero.
+
+Controller window
+-----------------
+
+Identification and status
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 14 8 12 42
+
+   * - Offset
+     - Register
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - MINOR [7:0], MAJOR [15:8], MAGIC [31:16]
+     - RO
+     - 0x4C4B0100
+     - MAGIC is 0x4C4B, version 1.0.
+   * - 0x004
+     - ``BUILD``
+     - NUM_PORTS [7:0], NUM_PCS [15:8]
+     - RO
+     - build
+     - The build parameters, 0x0808 in the full build and 0x0202 in the reduced build.
+   * - 0x010
+     - ``INIT_CTRL``
+     - START [0]
+     - RW
+     - 1
+     - Drives the init request of every PC. A PC starts its init sequence while START is high, so with
+       the reset value init begins as soon as reset ends. Clearing START does not stop a PC that has
+       started.
+   * - 0x014
+     - ``INIT_STATUS``
+     - DONE [7:0]
+     - RO
+     - 0
+     - Bit n is set when PC n has finished its init sequence.
+   * - 0x018
+     - ``IDLE_STATUS``
+     - PC [7:0], PORT [15:8]
+     - RO
+     -
+     - Bit n of PC is set while PC n holds no request. Bit n of PORT is set while port n has nothing
+       outstanding.
+   * - 0x01C
+     - ``POWER_STATUS``
+     - PC n at [2n+1:2n]
+     - RO
+     - 0
+     - Power state of each PC: 0 active, 1 power-down, 2 self-refresh, 3 waking.
+   * - 0x020
+     - ``TEMP``
+     - CODE [1:0]
+     - RO
+     -
+     - The ``temp_i`` code: 0 for the 1x refresh rate, 1 for 2x, 2 and 3 for 4x.
+
+Bits of PCs and ports that the build does not have read as zero.
+
+Address map
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 14 8 12 42
+
+   * - Offset
+     - Register
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x030
+     - ``MAP_CFG``
+     - GRANULE [2:0]
+     - RW
+     - 0
+     - Interleave granule, 64 B shifted left by GRANULE (0 to 6). A value of 7 returns PSLVERR.
+   * -
+     -
+     - ORDER [4]
+     - RW
+     - 0
+     - 0 places the bank group in the low line-address bits, 1 places the column there.
+   * -
+     -
+     - XOR_EN [5]
+     - RW
+     - 0
+     - Set to XOR the PC, bank-group and bank bits with low row bits.
+   * -
+     -
+     - CARVE_K [26:16]
+     - RW
+     - 0
+     - Carve-out size in regions per PC (0 to 1024). A value above 1024 returns PSLVERR.
+   * - 0x034
+     - ``MAP_STATUS``
+     - PENDING [0]
+     - RO
+     - 0
+     - Set from a write to ``MAP_CFG`` until the new value is applied.
+
+A write to ``MAP_CFG`` does not change the map at once. The new value is held, and new AR and AW
+handshakes are held on every port, until every port and every PC is idle. The value is then applied in
+one cycle, PENDING clears, the holds are released and ``IRQ_RAW.MAP_APPLIED`` is set. W data for AWs
+that were accepted before the write is still taken, so the change always completes. A second write while
+PENDING is set replaces the held value. ``MAP_CFG`` reads back the last value written, which is the
+applied value once PENDING is clear. You should set ``CARVE_K`` at boot, before any traffic.
+
+Timing parameters
+~~~~~~~~~~~~~~~~~
+
+The timing registers hold a shadow copy of the parameter set, in controller cycles. The reset values are
+the default parameter set of the interface chapter. The PCs keep using their current set until you write
+``TIMING_APPLY``. Each PC then takes the shadow at its next safe point (all banks precharged and nothing
+in flight) and acknowledges, and ``TIMING_STATUS`` shows which PCs have not yet done so. When the last PC
+has acknowledged, ``IRQ_RAW.TIMING_APPLIED`` is set.
+
+Every field must be at least 1, and CCD_L at least 2. A write that breaks this returns PSLVERR. A write to
+any timing register or to ``TIMING_APPLY`` while ``TIMING_STATUS`` is not zero also returns PSLVERR,
+because the PCs that have not yet acknowledged still read the shadow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 30 8 12 26
+
+   * - Offset
+     - Register
+     - Fields
+     - Access
+     - Reset
+     - Default
+   * - 0x040
+     - ``TIMING0``
+     - RCD [5:0], RP [13:8], RAS [21:16], RC [29:24]
+     - RW
+     - 0x17100707
+     - 7, 7, 16, 23
+   * - 0x044
+     - ``TIMING1``
+     - RRD_S [5:0], RRD_L [13:8], FAW [21:16]
+     - RW
+     - 0x00080201
+     - 1, 2, 8
+   * - 0x048
+     - ``TIMING2``
+     - CCD_S [5:0], CCD_L [13:8], WTR_S [21:16], WTR_L [29:24]
+     - RW
+     - 0x04020201
+     - 1, 2, 2, 4
+   * - 0x04C
+     - ``TIMING3``
+     - RTW [5:0], WR [13:8], RTP [21:16], RREFD [29:24]
+     - RW
+     - 0x04030803
+     - 3, 8, 3, 4
+   * - 0x050
+     - ``TIMING4``
+     - REFI [11:0], RFCAB [24:16]
+     - RW
+     - 0x00A80750
+     - 1872, 168
+   * - 0x054
+     - ``TIMING5``
+     - RFCPB [8:0], XS [24:16]
+     - RW
+     - 0x00AD0060
+     - 96, 173
+   * - 0x058
+     - ``TIMING6``
+     - XP [5:0], RL [13:8], WL [21:16]
+     - RW
+     - 0x00040A04
+     - 4, 10, 4
+   * - 0x060
+     - ``TIMING_APPLY``
+     - GO [0]
+     - CMD
+     - 0
+     - Writing 1 requests every PC to take the shadow.
+   * - 0x064
+     - ``TIMING_STATUS``
+     - PENDING [7:0]
+     - RO
+     - 0
+     - Bit n is set while PC n has not acknowledged.
+
+Scheduler, refresh, power and ECC
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These settings take effect in the cycle after the write, without a safe point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 14 8 12 42
+
+   * - Offset
+     - Register
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x080
+     - ``SCHED_CFG``
+     - AGE_CAP [9:0]
+     - RW
+     - 256
+     - Age in cycles after which a queued request becomes urgent, and the interval in which waiting
+       maintenance wins entry at least once. Must be at least 1.
+   * -
+     -
+     - WR_HIGH [21:16]
+     - RW
+     - 24
+     - Issuable host writes at which the scheduler turns to writes. At most 32.
+   * -
+     -
+     - WR_LOW [29:24]
+     - RW
+     - 8
+     - Host writes left at which it turns back to reads. Must be below WR_HIGH.
+   * - 0x084
+     - ``REFRESH_CFG``
+     - ENABLE [0]
+     - RW
+     - 1
+     - Refresh on. Clearing it is meant for tests only, because the stack then loses data.
+   * -
+     -
+     - ALL_BANK [1]
+     - RW
+     - 0
+     - 0 selects per-bank refresh, 1 all-bank refresh.
+   * - 0x088
+     - ``POWER_CFG``
+     - PD_EN [0], SR_EN [1]
+     - RW
+     - 1, 1
+     - Enable power-down and self-refresh on their idle timers.
+   * - 0x08C
+     - ``PD_IDLE``
+     - CYCLES [15:0]
+     - RW
+     - 64
+     - Idle cycles before power-down entry.
+   * - 0x090
+     - ``SR_IDLE``
+     - CYCLES [19:0]
+     - RW
+     - 8192
+     - Idle cycles before self-refresh entry.
+   * - 0x094
+     - ``ECC_CFG``
+     - E [2:0]
+     - RW
+     - 1
+     - Random errors that a profile must correct beside the mapped erasures, used by the row selection.
+       A value above 3 returns PSLVERR.
+
+Interrupts
+~~~~~~~~~~
+
+``irq_o`` is high while any bit of ``IRQ_STATUS`` is set, and follows it one cycle later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 14 8 12 42
+
+   * - Offset
+     - Register
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x0A0
+     - ``IRQ_RAW``
+     - see below
+     - RO
+     - 0
+     - Events that have happened, whether enabled or not.
+   * - 0x0A4
+     - ``IRQ_STATUS``
+     - see below
+     - W1C
+     - 0
+     - ``IRQ_RAW`` AND ``IRQ_ENABLE``. Writing 1 clears the bit in ``IRQ_RAW``, enabled or not.
+   * - 0x0A8
+     - ``IRQ_ENABLE``
+     - see below
+     - RW
+     - 0
+     - Enables each source.
+
+.. list-table:: Interrupt sources
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - INIT_DONE
+     - every PC has finished its init sequence
+   * - 1
+     - MAP_APPLIED
+     - a pending ``MAP_CFG`` value is applied
+   * - 2
+     - TIMING_APPLIED
+     - the last PC acknowledges a timing apply
+   * - 3
+     - RAS
+     - the RAS interrupt is high. This bit follows the RAS window and is cleared there, so a write to it
+       has no effect.
+
+A source event and a clear of the same bit in one cycle leave the bit set.
+
+Profile masks
+~~~~~~~~~~~~~
+
+The 32 words at 0x100 + 16 p + 4 w (p = 0 to 7, w = 0 to 3) read back the installed mask of profile p,
+with row 32 w + b in bit b of word w. They are RO. You install masks through the defect window.
+
+RAS window
+----------
+
+The RAS unit counts and logs the error events of the PCs' read paths, runs the patrol scrubber and raises
+the RAS interrupt. Counter registers are RWH, so you can clear or preset them, and every counter
+saturates at 0xFFFFFFFF.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 14 8 10 42
+
+   * - Offset
+     - Register
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x1000
+     - ``RAS_IRQ_RAW``
+     - see below
+     - RO
+     - 0
+     - Events that have happened, whether enabled or not.
+   * - 0x1004
+     - ``RAS_IRQ_STATUS``
+     - see below
+     - W1C
+     - 0
+     - ``RAS_IRQ_RAW`` AND ``RAS_IRQ_ENABLE``. Writing 1 clears the bit in ``RAS_IRQ_RAW``.
+   * - 0x1008
+     - ``RAS_IRQ_ENABLE``
+     - see below
+     - RW
+     - 0
+     - Enables each source. The RAS interrupt is high while ``RAS_IRQ_STATUS`` is not zero.
+   * - 0x1010
+     - ``CE_THRESHOLD``
+     - [31:0]
+     - RW
+     - 0
+     - When a PC's CE count steps to this value, CE_THRESHOLD is raised. 0 disables it.
+   * - 0x1020
+     - ``SCRUB_INTERVAL``
+     - CYCLES [23:0]
+     - RW
+     - 0
+     - Cycles between the scrubs of each PC. 0 stops the scrubber.
+   * - 0x1040 + 4 n
+     - ``CE_COUNT(n)``
+     - [31:0]
+     - RWH
+     - 0
+     - Corrected-error events of PC n.
+   * - 0x1060 + 4 n
+     - ``UE_COUNT(n)``
+     - [31:0]
+     - RWH
+     - 0
+     - Uncorrectable-error events of PC n.
+   * - 0x1080 + 4 n
+     - ``SCRUB_ADDR(n)``
+     - LINE [23:0]
+     - RWH
+     - 0
+     - PC-local line address of the next scrub of PC n. A write moves the scrubber.
+   * - 0x10A0 + 4 n
+     - ``SCRUB_COUNT(n)``
+     - [31:0]
+     - RWH
+     - 0
+     - Scrubs of PC n that have returned.
+   * - 0x1100
+     - ``LOG_STATUS``
+     - COUNT [4:0]
+     - RO
+     - 0
+     - Entries in the error log (0 to 16).
+   * - 0x1104
+     - ``LOG_DROPPED``
+     - [31:0]
+     - RWH
+     - 0
+     - Events that did not enter the log.
+   * - 0x1108
+     - ``LOG_HEAD0``
+     - LINE [23:0], PC [26:24], WORD [27], TYPE [29:28]
+     - RO
+     - 0
+     - Oldest log entry. TYPE is 0 for CE, 1 for UE, 2 for a poisoned word. Reads as zero when the log is
+       empty.
+   * - 0x110C
+     - ``LOG_HEAD1``
+     - SYNDROME [15:0], PROFILE [18:16], REQ [23:20]
+     - RO
+     - 0
+     - Oldest log entry, continued. SYNDROME holds rows 0 to 15 of the syndrome, REQ the request kind.
+   * - 0x1110
+     - ``LOG_POP``
+     - GO [0]
+     - CMD
+     - 0
+     - Writing 1 removes the oldest entry. It has no effect on an empty log.
+
+.. list-table:: RAS interrupt sources
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - UE
+     - any PC reports an uncorrectable error
+   * - 1
+     - CE_THRESHOLD
+     - a CE count reaches ``CE_THRESHOLD``
+   * - 2
+     - LOG_OVERFLOW
+     - an event is dropped from the log
+   * - 3
+     - SLOT_EXHAUSTED
+     - a carve-out slot pool has no slot to give
+
+Error events
+~~~~~~~~~~~~
+
+Each PC reports at most one event per cycle. A CE event adds one to ``CE_COUNT`` of its PC and a UE event
+to ``UE_COUNT``. A poisoned word is a line that was already known to be bad, so it enters the log but is
+not counted and does not raise UE. CE_THRESHOLD is raised in the cycle after a count steps to the
+threshold, so a count that you set above the threshold never raises it.
+
+Every event is first held in a one-entry stage of its PC. While the log has room it takes one staged
+event per cycle, going round the PCs from the one after the PC it took last (PC 0 first after reset).
+When the log is full the staged events wait, so the log keeps the oldest events. An event that finds the
+stage of its PC still occupied is dropped, counted in ``LOG_DROPPED`` and raises LOG_OVERFLOW. The
+counts include dropped events.
+
+Patrol scrub
+~~~~~~~~~~~~
+
+With a nonzero ``SCRUB_INTERVAL`` each PC scrubs one line at a time, starting at ``SCRUB_ADDR`` and
+stepping through all 2^24 lines of the PC, then wrapping. A scrub request (``REQ_SCRUB``) is presented to
+the PC once the previous one has returned and more than ``SCRUB_INTERVAL`` cycles after the PC took it.
+The request takes its line from ``SCRUB_ADDR`` when it is presented, so a write to ``SCRUB_ADDR`` moves
+only later scrubs. The PC reads the line, corrects it and writes it back only when it corrected something.
+A scrub has returned when the PC reports a maintenance response of kind ``REQ_SCRUB`` with the request's
+tag, and ``SCRUB_COUNT`` then counts it.
+
+Scrub requests use maintenance slot 7 (``buf_idx`` 39) and carry the slot in tag bits 5 to 3 and a
+sequence number in bits 2 to 0. Requests of the defect unit to the same PC take priority over scrub, but a
+request that has been presented to a PC stays there until the PC takes it.
+
+Defect window
+-------------
+
+The defect unit holds the eight profile masks and the region-to-profile assignment. Profile 0 (rows 0
+to 31) and profile 7 (all 128 rows) are fixed. You install profiles 1 to 6 by writing their masks, and you
+assign a region of a PC to a profile and a carve-out slot through ``ASSIGN``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 14 8 10 40
+
+   * - Offset
+     - Register
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x2000 + 16 p + 4 w
+     - ``PROFILE_MASK(p, w)``
+     - [31:0]
+     - RW (p = 1 to 6), RO (p = 0, 7)
+     - see below
+     - Rows 32 w to 32 w + 31 of profile p. A write to a profile whose reference count is not zero, or
+       while ``ASSIGN_STATUS.BUSY`` is set, returns PSLVERR.
+   * - 0x2080 + 4 p
+     - ``PROFILE_REFCOUNT(p)``
+     - COUNT [13:0]
+     - RO
+     - see below
+     - Regions of all PCs assigned to profile p.
+   * - 0x20A0
+     - ``PROFILE_BUSY``
+     - [7:0]
+     - RO
+     - 0x01
+     - Bit p is set while ``PROFILE_REFCOUNT(p)`` is not zero.
+   * - 0x20B0
+     - ``ASSIGN_SLOT``
+     - SLOT [15:0]
+     - RW
+     - 0
+     - Carve-out slot that the next ``ASSIGN`` writes into the region table.
+   * - 0x20B4
+     - ``ASSIGN``
+     - REGION [9:0], PC [18:16], PROFILE [26:24]
+     - RW
+     - 0
+     - A write sets the table entry of region REGION in PC PC to profile PROFILE and slot
+       ``ASSIGN_SLOT``, and moves the region's reference from its old profile to the new one. A write
+       while ``ASSIGN_STATUS.BUSY`` is set, or with a PC that the build does not have, returns PSLVERR.
+   * - 0x20B8
+     - ``ASSIGN_STATUS``
+     - BUSY [0]
+     - RO
+     - 1
+     - Set while an assignment is in progress, and for 1,024 cycles after reset while the unit clears
+       its copy of the region table.
+
+After reset every region of every PC is on profile 0, so ``PROFILE_REFCOUNT(0)`` is 1024 x NUM_PCS and
+the other counts are zero. Profiles 1 to 6 reset to the mask of profile 0 (word 0 all ones, words 1 to 3
+zero), and profile 7 is all ones. An assignment takes two cycles, so it is always complete before the
+next APB transfer can reach the unit. The unit never writes the mask of a profile that a region uses,
+which is how the codecs can take a new mask without a safe point.
+
+Reassign only a region that holds no data you need, because online migration, which would rewrite the
+region under its new profile, is not built in this release.
+
+Not built in this release
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The march engine, the erasure lists, the row-selection engine, the carve-out slot pools, persistent-error
+detection, targeted scrubs and online migration have no registers yet. Their outputs stay idle, so
+SLOT_EXHAUSTED is never raised.
