@@ -16,9 +16,9 @@ include $(wildcard dv/*/rules.mk)
 
 lint:
 	@echo "lint: verilator -Wall, full build"
-	@$(VERILATOR) --lint-only -Wall --top-module lk_hbmc -f $(FULL_F)
+	@$(VERILATOR) --lint-only -Wall --top-module lk_hbmc rtl/lint.vlt -f $(FULL_F)
 	@echo "lint: verilator -Wall, reduced build"
-	@$(VERILATOR) --lint-only -Wall --top-module lk_hbmc -f $(REDUCED_F)
+	@$(VERILATOR) --lint-only -Wall --top-module lk_hbmc rtl/lint.vlt -f $(REDUCED_F)
 	@echo "lint: slang, full build"
 	@slang -q --top lk_hbmc -f $(FULL_F)
 	@echo "lint: slang, reduced build"
@@ -26,14 +26,16 @@ lint:
 	@echo "lint: clean"
 
 test:
-	@mkdir -p $(BUILD)
-	@pass=0; fail=0; \
-	for t in $(TEST_TARGETS); do \
-	  echo "== $$t"; \
-	  if $(MAKE) --no-print-directory BUILD=$(BUILD) $$t; then pass=$$((pass+1)); else fail=$$((fail+1)); echo "FAILED: $$t"; fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
+	@echo "test: $(words $(TEST_TARGETS)) targets: $(TEST_TARGETS)"
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(TEST_TARGETS)) || true
+	@dv/summarize.sh $(BUILD)/results $(TEST_TARGETS)
+
+run-%:
+	@echo "test: start $*"
+	@if $(MAKE) --no-print-directory $* > $(BUILD)/results/$*.log 2>&1; \
+	  then touch $(BUILD)/results/$*.pass; echo "test: done $*"; \
+	  else touch $(BUILD)/results/$*.fail; echo "test: FAILED $*"; fi
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -45,3 +47,6 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+mutants:
+	@python3 dv/mutants/run.py --work $(abspath $(BUILD))/mutants

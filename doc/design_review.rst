@@ -1,0 +1,164 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases
+through it. A second review of the plan followed, also by reading only. Each row gives the failing case,
+its severity, the fix now in the design or the reason for none, and the test or run that covers it. The
+status column says what has actually been run. Test names are those of ``make test`` and ``make model``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 10 30 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A read of a degraded line issues, then a full write of the same line issues a few cycles later and
+       writes its new inline slot into the check-column cache before the read's data arrives. The read
+       decodes old data against new check bits.
+     - data corruption
+     - Every cache-array access happens at read-latency depth after its column slot, so the cache sees
+       slot reads, fills and slot writes in column-issue order. A line is unpinned after its last user
+       passes that point.
+     - Pipeline model of ``make model``. The top-level test needs the check-column cache, which is not
+       built yet.
+   * - 2
+     - 24 partial writes to one bank reach the write watermark. Write mode takes only writes, but each
+       partial write needs its read first, so no column command issues again.
+     - hang
+     - Read phases of read-modify-write entries and check-column fills issue in either direction. Only
+       issuable writes count toward the watermark, and write mode ends when no write can issue.
+     - Top-level test ``dr2_partial_writes_one_bank``.
+   * - 3
+     - A partial write waits in read mode below the watermark while other ports stream reads. A younger
+       read of its line waits indefinitely.
+     - hang
+     - An urgent write (age cap) or a write that a read, fill or retry waits on forces a turn to writes.
+       The completion bound is in the interface specification.
+     - Top-level test ``dr3_partial_write_under_stream``.
+   * - 4
+     - A full write, a partial write and a read of one line queue in that order. The read both forwards
+       from the first and waits for the second, and returns stale bytes. A fill that hits a pending
+       writeback is forwarded and never issues.
+     - data corruption, hang
+     - Each new entry is resolved against the youngest older entry of its line only. Only a full-line
+       host write forwards. A cache lookup that hits a line awaiting writeback reclaims it.
+     - Message model of ``make model``; top-level test ``dr4_write_partial_read``. The writeback half
+       needs the check-column cache.
+   * - 5
+     - At the reference bit-error rates nearly every region needs inline rows, and fixed slot counts run
+       out. Check lines in defective carve-out cells fail on an erasure plus one soft error.
+     - data corruption
+     - The carve-out size is a boot register. Slot pools per class keep a spare slot. Profiles are
+       shared. Check columns carry one payload under the full code. An exhausted pool raises the
+       interrupt.
+     - Not built yet (boot test, slot pools and check-column cache).
+   * - 6
+     - A single flipped sideband check bit leaves a residual of one row, which the plan called
+       uncorrectable, and scrub or partial writes then write the line poisoned.
+     - data corruption
+     - A residual weight within the profile's guaranteed correction is a corrected check-bit error.
+     - Codec testbench ``test-codec`` against the independent C++ codec.
+   * - 7
+     - A stuck bit that the current profile already tolerates is declared persistent, folded and
+       re-solved to the same mask, repeatedly, until the region is forced to profile 7.
+     - loss of protection
+     - The word joins the erasure list, but the region is solved and migrated only if the word fails the
+       current mask. Targeted scrubs are rate-limited.
+     - Not built yet (persistent-error detection).
+   * - 8
+     - Refresh credit is spent, then a PHY update holds the interface past the deadline. A temperature
+       rise with eight intervals owed leaves rows overdue.
+     - data corruption
+     - Refreshes are pulled in to cover the longest update window before the acknowledge, and the credit
+       is kept in units of the fastest interval.
+     - Top-level tests ``dr8_update_at_credit_end`` and ``dr8_temperature_rise``, with the refresh
+       checker.
+   * - 9
+     - A scrub that finds nothing never issues its write, and a younger read of the line waits for it.
+     - hang
+     - An entry completes when its last column command issues or when it decides not to write.
+     - Message model of ``make model``; top-level test ``dr9_clean_scrub_then_read``.
+   * - 10
+     - Degraded regions need check-column reads beside data reads and miss the bandwidth targets.
+     - target miss
+     - The targets are measured on profile-0 regions. Degraded-region bandwidth is reported beside them.
+     - Not built yet (needs the check-column cache).
+   * - 11
+     - One column per cycle is 20 percent above the pin rate, so 85 percent of slots exceeds the pins.
+     - other
+     - No change. The interface specification states the slot rate and the pin arithmetic.
+     - None (a specification statement).
+   * - 12
+     - A one-cycle pick over 64 entries chains a bank lookup, a 64-way select and a 64:1 mux, about
+       3.5 ns.
+     - timing
+     - Two-level pick with registered per-group candidates and a 16-way final pick.
+     - ``make synth`` timing of ``lk_sched``.
+   * - 13
+     - Online re-profiling re-solves from folded words only, so the other erasure words of the region
+       are never checked against the new mask.
+     - data corruption
+     - Each region keeps its erasure list, and selection checks every listed word.
+     - Not built yet (row selection).
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 10 30 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 14
+     - Memory is never written with valid codewords. After a boot scan that ends with ones, or on random
+       power-up contents, a line holds the poison pattern, so the first partial write is written poisoned
+       and a degraded region's first full write fails on its check-column fill.
+     - data corruption
+     - Before the AXI map opens, the controller writes zeros, sideband included, to every data and
+       check column. All-zero is a valid codeword under every profile.
+     - Not built yet (initialization fill). Listed as a known issue.
+   * - 15
+     - A transient error on the read phase of a partial write or a migration writes the merged line
+       poisoned, destroying data that was stored correctly.
+     - data corruption
+     - The read phase is repeated once from the same entry, and the line is written poisoned only if the
+       second read also fails.
+     - Top-level test ``transient_error_on_partial_write``.
+   * - 16
+     - A check column held poisoned keeps every line it covers unreadable after full rewrites.
+     - data corruption
+     - A poison flag per slot, kept in the cache and as voted copies in the column's unused bits. A
+       full-line write clears its own flag.
+     - Not built yet (check-column cache).
+   * - 17
+     - A word with data bits 1, 16 and 17 erased under e = 1 can never reach good minus bad of 4 for
+       bit 0, so the greedy solve never ends.
+     - hang
+     - The solve stops when no remaining row can make the folded words pass. The region takes profile 7
+       and is logged, and is not solved again while it has profile 7.
+     - Not built yet (row selection).
+   * - 18
+     - An address-map change holds AW while a W beat that leads its AW sits in the buffer. The port never
+       becomes empty and every port stays blocked.
+     - hang
+     - Only new AR and AW are held. W data for accepted AWs is still accepted, and a port counts as idle
+       when no accepted address is outstanding.
+     - Top-level test ``map_change_with_early_w``.
+   * - 19
+     - A retried read enters behind a younger full write and returns newer data than a later same-ID
+       read of the same line, so the location goes backwards.
+     - data corruption
+     - A demand read keeps its queue entry and its place in the hazard order until its data has decoded,
+       and the retry issues from that entry.
+     - Message model of ``make model``; top-level test ``retry_keeps_order``.

@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults for the mutant table."""
+import argparse
+import csv
+import os
+import re
+import subprocess
+import sys
+
+# Fixed operator list: (name, pattern, replacement), tried in this order on each drawn line
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("ge-to-gt", r"(?<![<>=])>=", ">"),
+    ("lt-to-le", r"(?<![<\-=])<(?![<=])", "<="),
+    ("gt-to-ge", r"(?<![>\-=])>(?![>=])", ">="),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("plus-to-minus", r"(?<=\s)\+(?=\s)", "-"),
+    ("minus-to-plus", r"(?<=\s)-(?=\s)", "+"),
+    ("drop-not", r"!(?=[A-Za-z_(])", ""),
+    ("drop-invert", r"~(?=[A-Za-z_(])", ""),
+    ("bitand-to-bitor", r"(?<![&])&(?![&=])", "|"),
+    ("bitor-to-bitand", r"(?<![|])\|(?![|=])", "&"),
+    ("xor-to-xnor", r"\^(?!~)", "~^"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|count|credit|ptr|busy|pending|grant|req|ack|hold|done|full|empty|"
+    r"urgent|block|mode|enable|retry|free|alloc|issue|pick|age|timer|cnt|stall|_ok|if \(|case")
+
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|"
+                  r"function|endfunction|task|end|begin|else\s*$|assert|\w+\s*:\s*assert|"
+                  r"`LK_)|\$error|\$display|\$fatal")
+
+
+def candidates(path):
+    rows = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            body = text.split("//")[0]
+            if not body.strip() or SKIP.search(text):
+                continue
+            for name, pattern, replacement in OPERATORS:
+                if re.search(pattern, body):
+                    rows.append((number, text.rstrip("\n")))
+                    break
+    return rows
+
+
+def mutate(text, seed_index):
+    body, _, comment = text.partition("//")
+    applicable = [op for op in OPERATORS if re.search(op[1], body)]
+    name, pattern, replacement = applicable[seed_index % len(applicable)]
+    new_body = re.sub(pattern, replacement, body, count=1)
+    new = new_body + ("//" + comment if comment else "")
+    return name, new
+
+
+def shuffled(items, seed):
+    # Draw with shuf so the order is reproducible from the seed alone
+    data = "\n".join(f"{i}" for i in range(len(items))) + "\n"
+    source = f"/tmp/lk_mutant_seed_{seed}"
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    out = subprocess.run(["shuf", f"--random-source={source}"], input=data, text=True,
+                         capture_output=True, check=True).stdout.split()
+    os.unlink(source)
+    return [items[int(i)] for i in out]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--files", nargs="+", required=True)
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    existing = []
+    if os.path.exists(args.table):
+        with open(args.table) as handle:
+            existing = list(csv.DictReader(handle))
+    if any(row["unit"] == args.unit for row in existing):
+        sys.exit(f"draw: unit {args.unit} already drawn; later draws only add rows for new units")
+
+    control, data = [], []
+    for path in args.files:
+        for number, text in candidates(path):
+            (control if CONTROL_WORDS.search(text) else data).append((path, number, text))
+    control = shuffled(control, args.seed)
+    data = shuffled(data, args.seed + 1)
+
+    wanted_control = (args.count + 1) // 2
+    picks = [("control", c) for c in control[:wanted_control]]
+    picks += [("data", d) for d in data[:args.count - len(picks)]]
+    if len(picks) < args.count:
+        picks += [("control", c) for c in control[wanted_control:wanted_control + args.count - len(picks)]]
+
+    next_id = len(existing) + 1
+    fields = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
+    rows = list(existing)
+    for index, (kind, (path, number, text)) in enumerate(picks):
+        name, new = mutate(text, args.seed + index)
+        rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "kind": kind, "file": path,
+                     "line": number, "operator": name, "old": text.strip(), "new": new.strip(),
+                     "test": args.test})
+        print(f"draw: M{next_id:02d} {path}:{number} {name}")
+        next_id += 1
+    with open(args.table, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=fields)
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+if __name__ == "__main__":
+    main()
