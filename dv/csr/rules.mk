@@ -7,7 +7,9 @@ CSR_SOURCES := $(CSR_RTL) dv/csr/tb_csr.cpp sw/lk_hbmc_regs.h
 CSR_BUILDS  := 2 8
 
 TEST_TARGETS += test-csr
-.PHONY: test-csr
+.PHONY: test-csr test-csr-build
+
+test-csr-build: $(foreach n,$(CSR_BUILDS),$(CSR_BUILD)/$(n)/Vtb_csr_top)
 
 $(CSR_BUILD)/%/Vtb_csr_top: $(CSR_SOURCES)
 	@mkdir -p $(@D)

@@ -27,25 +27,26 @@ OPERATORS = [
     ("xor-to-xnor", r"\^(?!~)", "~^"),
 ]
 
-CONTROL_WORDS = re.compile(
-    r"valid|ready|state|count|credit|ptr|busy|pending|grant|req|ack|hold|done|full|empty|"
-    r"urgent|block|mode|enable|retry|free|alloc|issue|pick|age|timer|cnt|stall|_ok|if \(|case")
+# A line that moves or transforms payload bits is data; every other logic line is control
+DATA_WORDS = re.compile(
+    r"data|syndrome|parity|strb|payload|slot|sideband|addr|row|col|mask|bits|flip|route|lane|word")
 
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|"
                   r"function|endfunction|task|end|begin|else\s*$|assert|\w+\s*:\s*assert|"
-                  r"`LK_)|\$error|\$display|\$fatal")
+                  r"`LK_)|\$error|\$display|\$fatal|\$stable|\$past|\$rose|\$fell|\$isunknown|\$onehot|\|->|\|=>|##")
 
 
 def candidates(path):
     rows = []
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
             body = text.split("//")[0]
             if not body.strip() or SKIP.search(text):
                 continue
             for name, pattern, replacement in OPERATORS:
                 if re.search(pattern, body):
-                    rows.append((number, text.rstrip("\n")))
+                    rows.append((number, text))
                     break
     return rows
 
@@ -91,7 +92,7 @@ def main():
     control, data = [], []
     for path in args.files:
         for number, text in candidates(path):
-            (control if CONTROL_WORDS.search(text) else data).append((path, number, text))
+            (data if DATA_WORDS.search(text) else control).append((path, number, text))
     control = shuffled(control, args.seed)
     data = shuffled(data, args.seed + 1)
 
