@@ -47,7 +47,7 @@ Units
      - System address to PC, bank, row, column and region (combinational)
    * - ``lk_xbar``
      - 1
-     - Virtual output queues, request switch and response switch
+     - Virtual output queues (8 deep), request switch and response switch (two iSLIP iterations)
    * - ``lk_pc``
      - per PC
      - Host input, write-data store, merge buffer, return pool, column datapath, codec, region table
@@ -138,8 +138,8 @@ line request carries the reorder-buffer slot that its beat will land in (``tag``
 request is presented. A write line request carries its AW-table index (``tag``) and its write-data buffer
 index (``wdb_idx``). ``full`` is set when all 64 strobes of the merged line are set.
 
-``lk_xbar`` keeps a 4-deep descriptor queue for every port and PC. Every cycle each PC grants one port and
-each port accepts one grant, round-robin on both sides. A PC is eligible only while it has a host credit,
+``lk_xbar`` keeps an 8-deep descriptor queue for every port and PC. Every cycle each PC grants one port and
+each port accepts one grant, round-robin on both sides, in two iSLIP iterations within the cycle. A PC is eligible only while it has a host credit,
 and for a write also a write credit. The switch starts with ``HOST_IN_DEPTH + HOST_SLOTS`` host credits and
 ``HOST_WR_SLOTS`` write credits per PC, and a PC returns one credit of each kind per ``host_credit_o`` and
 ``wr_credit_o`` pulse. A granted descriptor reaches the PC on ``pc_req_valid_o`` in the next cycle. For a

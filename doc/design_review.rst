@@ -162,3 +162,12 @@ Second review
      - A demand read keeps its queue entry and its place in the hazard order until its data has decoded,
        and the retry issues from that entry.
      - Message model of ``make model``; top-level test ``retry_keeps_order``.
+   * - 20
+     - The switch with 4-deep virtual output queues and one iSLIP iteration moves 71 percent of a
+       descriptor per cycle per PC under uniform random saturation from eight ports (88 percent of
+       response beats), below the 90 percent that the bandwidth targets need.
+     - target miss
+     - The queues are 8 deep and the switch runs two iSLIP iterations per cycle, which measures 90.8
+       percent for requests and 94.3 percent for responses.
+     - Switch testbench ``test-front-xbar``; timing of the two iterations in ``make synth``.
+

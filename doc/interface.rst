@@ -17,8 +17,8 @@ stack contents are not touched (the controller issues nothing while in reset, so
 length of the reset).
 
 While the logic is in reset, every READY output and ``apb_pready_o`` are low, and no VALID output is
-asserted. A manager may hold VALID from the first cycle after ``rst_ni`` rises, and the transfer is
-accepted as soon as READY rises. After reset each PC runs its init sequence before it issues traffic, and
+asserted. The AXI READY outputs rise in the second cycle after the logic leaves reset. A manager may hold
+VALID from the first cycle after ``rst_ni`` rises, and the transfer is accepted as soon as READY rises. After reset each PC runs its init sequence before it issues traffic, and
 requests accepted meanwhile wait in the queues.
 
 Top-level ports
@@ -106,7 +106,14 @@ Responses
      - the beat is not written
 
 A burst that reaches past the capacity is served beat by beat, so the beats inside are read or written
-normally. The other beats of a burst with one SLVERR beat are unaffected. EXOKAY is never returned.
+normally. The other beats of a burst with one SLVERR beat are unaffected. EXOKAY is never returned. An
+AxSIZE above 6 is treated as 64 bytes.
+
+Every R beat carries the whole 64-byte line that holds its address, so the byte lanes outside a narrow
+beat hold the other bytes of that line. Write strobes are applied exactly as given, including strobes
+outside the active lanes of a narrow beat. Consecutive narrow beats of one burst to one line are merged
+into one line write. Beats that arrive before their AW are written one line write each, with the same
+result.
 
 The capacity of the block is ``NUM_PCS x (1024 - K)`` MiB, where K is the carve-out size in regions
 (register ``CARVE_K``). An address is outside the capacity when its PC-local region index (row bits 13 to
@@ -134,9 +141,11 @@ Completion bound
 ~~~~~~~~~~~~~~~~
 
 When the manager keeps RREADY and BREADY high, every read burst returns its last beat and every write
-burst its B within 8,192 cycles plus 256 cycles per beat of the burst after its address handshake, plus
-``PHY_UPD_MAX`` (1,024) cycles for each PHY update that is acknowledged meanwhile on a PC that the burst
-uses. Refresh, scrub and check-column traffic are included in the bound.
+burst its B within 8,192 cycles plus 256 cycles per beat of the burst, counted from the later of its
+address handshake and the completion of the older bursts that it must follow (same ID on the same port),
+plus ``PHY_UPD_MAX`` (1,024) cycles for each PHY update that is acknowledged meanwhile on a PC that the
+burst uses. Refresh, scrub and check-column traffic are included in the bound. Bursts with different IDs
+whose data is ready are started round robin on R and B.
 
 Pseudo-channel geometry
 -----------------------

@@ -3,30 +3,345 @@ module lk_xbar
   import lk_pkg::*;
 #(
     parameter int unsigned NUM_PORTS = 8,
-    parameter int unsigned NUM_PCS   = 8
+    parameter int unsigned NUM_PCS   = 8,
+    parameter int unsigned VOQ_DEPTH = 8,
+    parameter int unsigned ITERS     = 2
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic [NUM_PORTS-1:0]                req_valid_i,
-    input  host_req_t [NUM_PORTS-1:0]           req_i,
-    output logic [NUM_PORTS-1:0]                req_ready_o,
-    output logic [NUM_PORTS-1:0]                wdb_rd_valid_o,
-    output logic [NUM_PORTS-1:0][WDB_W-1:0]     wdb_rd_idx_o,
-    input  wdata_t [NUM_PORTS-1:0]              wdb_rd_data_i,
-    output logic [NUM_PORTS-1:0]                wr_accept_valid_o,
-    output logic [NUM_PORTS-1:0][TAG_W-1:0]     wr_accept_tag_o,
-    output logic [NUM_PORTS-1:0]                rsp_valid_o,
-    output rd_rsp_t [NUM_PORTS-1:0]             rsp_o,
-    output logic [NUM_PCS-1:0]                  pc_req_valid_o,
-    output host_req_t [NUM_PCS-1:0]             pc_req_o,
-    output logic [NUM_PCS-1:0]                  pc_wdata_valid_o,
-    output wdata_t [NUM_PCS-1:0]                pc_wdata_o,
-    input  logic [NUM_PCS-1:0]                  pc_host_credit_i,
-    input  logic [NUM_PCS-1:0]                  pc_wr_credit_i,
-    input  logic [NUM_PCS-1:0][MAX_PORTS-1:0]   pc_rsp_avail_i,
-    output logic [NUM_PCS-1:0]                  pc_rsp_pop_o,
-    output logic [NUM_PCS-1:0][PORT_W-1:0]      pc_rsp_pop_port_o,
-    input  logic [NUM_PCS-1:0]                  pc_rsp_valid_i,
-    input  rd_rsp_t [NUM_PCS-1:0]               pc_rsp_i
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic      [NUM_PORTS-1:0]                req_valid_i,
+    input  host_req_t [NUM_PORTS-1:0]                req_i,
+    output logic      [NUM_PORTS-1:0]                req_ready_o,
+    output logic      [NUM_PORTS-1:0]                wdb_rd_valid_o,
+    output logic      [NUM_PORTS-1:0][    WDB_W-1:0] wdb_rd_idx_o,
+    input  wdata_t    [NUM_PORTS-1:0]                wdb_rd_data_i,
+    output logic      [NUM_PORTS-1:0]                wr_accept_valid_o,
+    output logic      [NUM_PORTS-1:0][    TAG_W-1:0] wr_accept_tag_o,
+    output logic      [NUM_PORTS-1:0]                rsp_valid_o,
+    output rd_rsp_t   [NUM_PORTS-1:0]                rsp_o,
+    output logic      [  NUM_PCS-1:0]                pc_req_valid_o,
+    output host_req_t [  NUM_PCS-1:0]                pc_req_o,
+    output logic      [  NUM_PCS-1:0]                pc_wdata_valid_o,
+    output wdata_t    [  NUM_PCS-1:0]                pc_wdata_o,
+    input  logic      [  NUM_PCS-1:0]                pc_host_credit_i,
+    input  logic      [  NUM_PCS-1:0]                pc_wr_credit_i,
+    input  logic      [  NUM_PCS-1:0][MAX_PORTS-1:0] pc_rsp_avail_i,
+    output logic      [  NUM_PCS-1:0]                pc_rsp_pop_o,
+    output logic      [  NUM_PCS-1:0][   PORT_W-1:0] pc_rsp_pop_port_o,
+    input  logic      [  NUM_PCS-1:0]                pc_rsp_valid_i,
+    input  rd_rsp_t   [  NUM_PCS-1:0]                pc_rsp_i
 );
+  `include "lk_assert.svh"
+
+  localparam int unsigned HostCredits = HOST_IN_DEPTH + HOST_SLOTS;
+  localparam int unsigned HostCreditW = $clog2(HostCredits + 1);
+  localparam int unsigned WrCreditW = $clog2(HOST_WR_SLOTS + 1);
+
+  typedef logic [NUM_PORTS-1:0][NUM_PCS-1:0] port_pc_t;
+  typedef logic [NUM_PCS-1:0][NUM_PORTS-1:0] pc_port_t;
+
+  // Request side
+  logic      [NUM_PORTS-1:0]                  in_take;
+  port_pc_t                                   in_dest;
+  port_pc_t                                   in_to;
+  port_pc_t                                   voq_valid;
+  port_pc_t                                   voq_full;
+  port_pc_t                                   voq_push;
+  port_pc_t                                   voq_pop;
+  host_req_t [NUM_PORTS-1:0][    NUM_PCS-1:0] voq_head;
+  host_req_t [NUM_PORTS-1:0][    NUM_PCS-1:0] cand;
+  port_pc_t                                   cand_valid;
+  port_pc_t                                   eligible;
+  port_pc_t                                   req_match;
+
+  logic      [  NUM_PCS-1:0][HostCreditW-1:0] host_credit_q;
+  logic      [  NUM_PCS-1:0][  WrCreditW-1:0] wr_credit_q;
+  logic      [  NUM_PCS-1:0]                  host_ok_q;
+  logic      [  NUM_PCS-1:0]                  wr_ok_q;
+  logic      [  NUM_PCS-1:0]                  pc_grant;
+  logic      [  NUM_PCS-1:0]                  pc_grant_write;
+  logic      [  NUM_PCS-1:0][     PORT_W-1:0] grant_port;
+  host_req_t [  NUM_PCS-1:0]                  pc_req_d;
+
+  logic      [  NUM_PCS-1:0]                  pc_req_valid_q;
+  host_req_t [  NUM_PCS-1:0]                  pc_req_q;
+  logic      [  NUM_PCS-1:0]                  wdata_pend_q;
+  pc_port_t                                   wdata_sel_q;
+  wdata_t    [  NUM_PCS-1:0]                  pc_wdata_d;
+  logic      [  NUM_PCS-1:0]                  pc_wdata_valid_q;
+  wdata_t    [  NUM_PCS-1:0]                  pc_wdata_q;
+
+  // Response side
+  pc_port_t                                   rsp_req;
+  pc_port_t                                   rsp_match;
+  logic      [NUM_PORTS-1:0]                  rsp_valid_d;
+  rd_rsp_t   [NUM_PORTS-1:0]                  rsp_d;
+  logic      [NUM_PORTS-1:0]                  rsp_valid_q;
+  rd_rsp_t   [NUM_PORTS-1:0]                  rsp_q;
+
+  // Route each port's request to its VOQ, or straight through when the VOQ is empty
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_in
+    for (genvar c = 0; c < NUM_PCS; c++) begin : g_dest
+      assign in_dest[p][c] = (req_i[p].pc == PC_W'(c));
+    end
+
+    assign req_ready_o[p] = !(|(voq_full[p] & in_dest[p]));
+    assign in_take[p] = req_valid_i[p] && req_ready_o[p];
+
+    for (genvar c = 0; c < NUM_PCS; c++) begin : g_voq
+      assign in_to[p][c] = in_take[p] && in_dest[p][c];
+      assign cand_valid[p][c] = voq_valid[p][c] || in_to[p][c];
+      assign cand[p][c] = voq_valid[p][c] ? voq_head[p][c] : req_i[p];
+      assign eligible[p][c] = cand_valid[p][c] && host_ok_q[c] && (!cand[p][c].write || wr_ok_q[c]);
+      assign voq_pop[p][c] = req_match[p][c] && voq_valid[p][c];
+      assign voq_push[p][c] = in_to[p][c] && !(req_match[p][c] && !voq_valid[p][c]);
+
+      lk_xbar_voq #(
+          .DEPTH(VOQ_DEPTH)
+      ) u_voq (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .push_i (voq_push[p][c]),
+          .data_i (req_i[p]),
+          .pop_i  (voq_pop[p][c]),
+          .valid_o(voq_valid[p][c]),
+          .full_o (voq_full[p][c]),
+          .head_o (voq_head[p][c])
+      );
+    end
+  end
+
+  // Match ports to PCs
+  lk_xbar_islip #(
+      .NUM_IN (NUM_PORTS),
+      .NUM_OUT(NUM_PCS),
+      .ITERS  (ITERS)
+  ) u_req_islip (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (eligible),
+      .match_o(req_match)
+  );
+
+  // Select the granted descriptor for each PC
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_PCS; c++) begin
+      pc_grant[c]   = 1'b0;
+      pc_req_d[c]   = '0;
+      grant_port[c] = '0;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (req_match[p][c]) begin
+          pc_grant[c]   = 1'b1;
+          grant_port[c] = grant_port[c] | PORT_W'(p);
+          pc_req_d[c]   = pc_req_d[c] | cand[p][c];
+        end
+      end
+      pc_req_d[c].pc = PC_W'(c);
+      pc_req_d[c].port = grant_port[c];
+      pc_grant_write[c] = pc_grant[c] && pc_req_d[c].write;
+    end
+  end
+
+  // Tell each port which write line to read and count as accepted
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      wdb_rd_valid_o[p] = 1'b0;
+      wdb_rd_idx_o[p] = '0;
+      wr_accept_tag_o[p] = '0;
+      for (int unsigned c = 0; c < NUM_PCS; c++) begin
+        if (req_match[p][c] && cand[p][c].write) begin
+          wdb_rd_valid_o[p] = 1'b1;
+          wdb_rd_idx_o[p] = wdb_rd_idx_o[p] | cand[p][c].wdb_idx;
+          wr_accept_tag_o[p] = wr_accept_tag_o[p] | cand[p][c].tag;
+        end
+      end
+    end
+  end
+
+  assign wr_accept_valid_o = wdb_rd_valid_o;
+
+  // Credits; the late grant only selects between precomputed counts
+  for (genvar c = 0; c < NUM_PCS; c++) begin : g_credit
+    logic [HostCreditW-1:0] host_next;
+    logic [  WrCreditW-1:0] wr_next;
+
+    always_comb begin
+      host_next = host_credit_q[c];
+      if (pc_grant[c] && !pc_host_credit_i[c]) host_next = host_credit_q[c] - 1'b1;
+      if (!pc_grant[c] && pc_host_credit_i[c]) host_next = host_credit_q[c] + 1'b1;
+      wr_next = wr_credit_q[c];
+      if (pc_grant_write[c] && !pc_wr_credit_i[c]) wr_next = wr_credit_q[c] - 1'b1;
+      if (!pc_grant_write[c] && pc_wr_credit_i[c]) wr_next = wr_credit_q[c] + 1'b1;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        host_credit_q[c] <= HostCreditW'(HostCredits);
+        wr_credit_q[c]   <= WrCreditW'(HOST_WR_SLOTS);
+        host_ok_q[c]     <= 1'b1;
+        wr_ok_q[c]       <= 1'b1;
+      end else begin
+        host_credit_q[c] <= host_next;
+        wr_credit_q[c]   <= wr_next;
+        host_ok_q[c]     <= (host_next != '0);
+        wr_ok_q[c]       <= (wr_next != '0);
+      end
+    end
+
+    `LK_ASSERT(HostCreditBound, 32'(host_credit_q[c]) <= HostCredits)
+    `LK_ASSERT(WrCreditBound, 32'(wr_credit_q[c]) <= HOST_WR_SLOTS)
+    `LK_ASSERT(HostCreditReturnFits,
+               pc_host_credit_i[c] |-> (32'(host_credit_q[c]) + 32'(!pc_grant[c]) <= HostCredits))
+    `LK_ASSERT(
+        WrCreditReturnFits,
+        pc_wr_credit_i[c] |-> (32'(wr_credit_q[c]) + 32'(!pc_grant_write[c]) <= HOST_WR_SLOTS))
+    `LK_ASSERT(GrantHasHostCredit, pc_grant[c] |-> (host_credit_q[c] != '0))
+    `LK_ASSERT(WriteGrantHasWrCredit, pc_grant_write[c] |-> (wr_credit_q[c] != '0))
+  end
+
+  // Descriptor to the PC, then the write line one cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pc_req_valid_q   <= '0;
+      wdata_pend_q     <= '0;
+      wdata_sel_q      <= '0;
+      pc_wdata_valid_q <= '0;
+    end else begin
+      pc_req_valid_q   <= pc_grant;
+      wdata_pend_q     <= pc_grant_write;
+      pc_wdata_valid_q <= wdata_pend_q;
+      for (int unsigned c = 0; c < NUM_PCS; c++) begin
+        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+          wdata_sel_q[c][p] <= req_match[p][c] && pc_grant_write[c];
+        end
+      end
+    end
+  end
+
+  // Take the line from the port granted one cycle earlier
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_PCS; c++) begin
+      pc_wdata_d[c] = '0;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (wdata_sel_q[c][p]) pc_wdata_d[c] = pc_wdata_d[c] | wdb_rd_data_i[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < NUM_PCS; c++) begin
+      if (pc_grant[c]) pc_req_q[c] <= pc_req_d[c];
+      if (wdata_pend_q[c]) pc_wdata_q[c] <= pc_wdata_d[c];
+    end
+  end
+
+  assign pc_req_valid_o   = pc_req_valid_q;
+  assign pc_req_o         = pc_req_q;
+  assign pc_wdata_valid_o = pc_wdata_valid_q;
+  assign pc_wdata_o       = pc_wdata_q;
+
+  // Match PC return pools to ports
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_PCS; c++) begin
+      rsp_req[c] = pc_rsp_avail_i[c][NUM_PORTS-1:0];
+    end
+  end
+
+  lk_xbar_islip #(
+      .NUM_IN (NUM_PCS),
+      .NUM_OUT(NUM_PORTS),
+      .ITERS  (ITERS)
+  ) u_rsp_islip (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (rsp_req),
+      .match_o(rsp_match)
+  );
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_PCS; c++) begin
+      pc_rsp_pop_o[c] = |rsp_match[c];
+      pc_rsp_pop_port_o[c] = '0;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (rsp_match[c][p]) pc_rsp_pop_port_o[c] = pc_rsp_pop_port_o[c] | PORT_W'(p);
+      end
+    end
+  end
+
+  // Register each returning beat to the port it names
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      rsp_valid_d[p] = 1'b0;
+      rsp_d[p] = '0;
+      for (int unsigned c = 0; c < NUM_PCS; c++) begin
+        if (pc_rsp_valid_i[c] && (pc_rsp_i[c].port == PORT_W'(p))) begin
+          rsp_valid_d[p] = 1'b1;
+          rsp_d[p] = rsp_d[p] | pc_rsp_i[c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= '0;
+    end else begin
+      rsp_valid_q <= rsp_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (rsp_valid_d[p]) rsp_q[p] <= rsp_d[p];
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o = rsp_q;
+
+  // Checks
+  logic [POOL_RD_LAT-1:0][NUM_PCS-1:0]             pop_hist_q;
+  logic [POOL_RD_LAT-1:0][NUM_PCS-1:0][PORT_W-1:0] pop_port_hist_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_hist_q      <= '0;
+      pop_port_hist_q <= '0;
+    end else begin
+      pop_hist_q[0]      <= pc_rsp_pop_o;
+      pop_port_hist_q[0] <= pc_rsp_pop_port_o;
+      for (int unsigned stage = 1; stage < POOL_RD_LAT; stage++) begin
+        pop_hist_q[stage]      <= pop_hist_q[stage-1];
+        pop_port_hist_q[stage] <= pop_port_hist_q[stage-1];
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_PCS; c++) begin : g_check_pc
+    `LK_ASSERT(PopOnlyAvailable, pc_rsp_pop_o[c] |-> pc_rsp_avail_i[c][pc_rsp_pop_port_o[c]])
+    `LK_ASSERT(BeatFollowsPop, pc_rsp_valid_i[c] == pop_hist_q[POOL_RD_LAT-1][c])
+    `LK_ASSERT(BeatPortMatchesPop,
+               pc_rsp_valid_i[c] |-> (pc_rsp_i[c].port == pop_port_hist_q[POOL_RD_LAT-1][c]))
+    `LK_ASSERT_KNOWN(PcReqValidKnown, pc_req_valid_o[c])
+    `LK_ASSERT_KNOWN(PcWdataValidKnown, pc_wdata_valid_o[c])
+    `LK_ASSERT_KNOWN(PopKnown, pc_rsp_pop_o[c])
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check_port
+    `LK_ASSERT(OneBeatPerPort, $onehot0(rsp_match_by_port(p)))
+    `LK_ASSERT(RequestPcInRange, req_valid_i[p] |-> (32'(req_i[p].pc) < NUM_PCS))
+    `LK_ASSERT(RequestPortMatches, req_valid_i[p] |-> (req_i[p].port == PORT_W'(p)))
+    `LK_ASSERT_KNOWN(ReadyKnown, req_ready_o[p])
+    `LK_ASSERT_KNOWN(RspValidKnown, rsp_valid_o[p])
+    `LK_ASSERT_KNOWN(WdbReadKnown, wdb_rd_valid_o[p])
+  end
+
+  // Beats that return to one port in one cycle
+  function automatic logic [NUM_PCS-1:0] rsp_match_by_port(input int unsigned port);
+    logic [NUM_PCS-1:0] hits;
+    for (int unsigned c = 0; c < NUM_PCS; c++) begin
+      hits[c] = pc_rsp_valid_i[c] && (32'(pc_rsp_i[c].port) == port);
+    end
+    return hits;
+  endfunction
 endmodule

@@ -1,0 +1,531 @@
+// Switch throughput and integrity test
+#include <cstdio>
+#include <deque>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vlk_xbar.h"
+#include "bits.h"
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+namespace {
+
+constexpr int kPorts = 8;
+constexpr int kPcs = 8;
+constexpr int kWdbEntries = 64;
+constexpr int kHostCredits = 56;
+constexpr int kWrCredits = 32;
+constexpr int kPoolDepth = 32;
+constexpr double kTarget = 0.90;
+// Round robin on both sides bounds the wait; 2 x N^2 cycles leaves room for the queue ahead
+constexpr int kWaitLimit = 2 * kPorts * kPcs;
+
+struct Req {
+  uint64_t taken = 0;
+  uint32_t serial = 0;
+  int port = 0;
+  int pc = 0;
+  bool write = false;
+  bool full = false;
+  int tag = 0;
+  int wdb = 0;
+};
+
+struct Beat {
+  uint64_t serial = 0;
+  int port = 0;
+  int tag = 0;
+  int resp = 0;
+  Line data;
+};
+
+struct CreditReturn {
+  uint64_t due = 0;
+  bool write = false;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed), dut_(new Vlk_xbar) {}
+
+  // Test state and counters
+  uint64_t cycle = 0;
+  int errors = 0;
+  bool gen_requests = false;
+  int request_percent = 100;
+  bool gen_synthetic = false;
+  bool hold_credits[kPcs] = {};
+  uint64_t req_count[kPcs] = {};
+  uint64_t pop_count[kPcs] = {};
+  uint64_t delivered = 0;
+  uint64_t accepted = 0;
+  uint64_t max_wait = 0;
+
+  void error(const std::string& what) {
+    if (errors < 20) std::printf("  ERROR cycle %llu: %s\n", (unsigned long long)cycle, what.c_str());
+    errors++;
+  }
+
+  void reset() {
+    dut_->rst_ni = 0;
+    dut_->clk_i = 0;
+    dut_->eval();
+    for (int i = 0; i < 3; i++) tick_clock();
+    dut_->rst_ni = 1;
+    dut_->eval();
+  }
+
+  bool quiet() const {
+    for (int p = 0; p < kPorts; p++) {
+      if (cur_[p].valid || wdb_read_[p].valid) return false;
+      for (int c = 0; c < kPcs; c++)
+        if (!expect_[p][c].empty()) return false;
+      if (!deliver_[p].empty()) return false;
+    }
+    for (int c = 0; c < kPcs; c++) {
+      if (wdata_expect_[c].valid || rsp_out_[c].valid) return false;
+      for (int p = 0; p < kPorts; p++)
+        if (!pool_[c][p].empty()) return false;
+    }
+    return true;
+  }
+
+  void step() {
+    drive_inputs();
+    dut_->eval();
+    check_registered_outputs();
+    handle_combinational_outputs();
+    tick_clock();
+    cycle++;
+  }
+
+  // Issue one request on an idle switch and check the bypass timing
+  bool directed_latency(int port, int pc, bool write) {
+    Req req = make_request(port, pc, write);
+    cur_[port] = {true, req};
+    drive_inputs();
+    dut_->eval();
+    bool ready = get_bits(uint64_t(dut_->req_ready_o), port, 1);
+    bool wdb_read = get_bits(uint64_t(dut_->wdb_rd_valid_o), port, 1);
+    check_registered_outputs();
+    handle_combinational_outputs();
+    tick_clock();
+    cycle++;
+    drive_inputs();
+    dut_->eval();
+    bool at_pc = get_bits(uint64_t(dut_->pc_req_valid_o), pc, 1);
+    bool ok = ready && at_pc && (wdb_read == write);
+    check_registered_outputs();
+    handle_combinational_outputs();
+    tick_clock();
+    cycle++;
+    if (write) {
+      drive_inputs();
+      dut_->eval();
+      ok = ok && get_bits(uint64_t(dut_->pc_wdata_valid_o), pc, 1);
+      check_registered_outputs();
+      handle_combinational_outputs();
+      tick_clock();
+      cycle++;
+    }
+    return ok;
+  }
+
+  int queued_beats(int pc) const {
+    int total = 0;
+    for (int p = 0; p < kPorts; p++) total += int(pool_[pc][p].size());
+    return total;
+  }
+
+ private:
+  struct Pending {
+    bool valid = false;
+    Req req;
+  };
+  struct WdbRead {
+    bool valid = false;
+    int idx = 0;
+  };
+  struct BeatSlot {
+    bool valid = false;
+    Beat beat;
+  };
+  struct Delivery {
+    uint64_t due = 0;
+    Beat beat;
+  };
+
+  Rng rng_;
+  std::unique_ptr<Vlk_xbar> dut_;
+
+  // Port side
+  Pending cur_[kPorts];
+  uint32_t next_serial_[kPorts] = {};
+  bool wdb_busy_[kPorts][kWdbEntries] = {};
+  Req wdb_owner_[kPorts][kWdbEntries];
+  Line wdb_data_[kPorts][kWdbEntries];
+  uint64_t wdb_strb_[kPorts][kWdbEntries] = {};
+  WdbRead wdb_read_[kPorts];
+  std::deque<Req> expect_[kPorts][kPcs];
+  std::deque<Delivery> deliver_[kPorts];
+
+  // PC side
+  int host_returned_[kPcs] = {};
+  int wr_returned_[kPcs] = {};
+  int host_returned_prev_[kPcs] = {};
+  int wr_returned_prev_[kPcs] = {};
+  int host_returned_prev2_[kPcs] = {};
+  int wr_returned_prev2_[kPcs] = {};
+  int host_granted_[kPcs] = {};
+  int wr_granted_[kPcs] = {};
+  std::deque<CreditReturn> returns_[kPcs];
+  Pending wdata_expect_[kPcs];
+  std::deque<Beat> pool_[kPcs][kPorts];
+  BeatSlot rsp_out_[kPcs];
+  uint64_t next_beat_serial_ = 1;
+
+  void tick_clock() {
+    dut_->clk_i = 1;
+    dut_->eval();
+    dut_->clk_i = 0;
+    dut_->eval();
+    if (assertion_fired()) error("assertion failed");
+  }
+
+  Req make_request(int port, int pc, bool write) {
+    Req req;
+    req.serial = next_serial_[port]++ & 0xffffff;
+    req.port = port;
+    req.pc = pc;
+    req.write = write;
+    req.tag = int(rng_.below(64));
+    if (write) {
+      int idx = int(rng_.below(kWdbEntries));
+      while (wdb_busy_[port][idx]) idx = (idx + 1) % kWdbEntries;
+      req.wdb = idx;
+      wdb_busy_[port][idx] = true;
+      wdb_data_[port][idx] = rng_.line();
+      wdb_strb_[port][idx] = rng_.chance(50) ? ~uint64_t(0) : rng_.next();
+      req.full = (wdb_strb_[port][idx] == ~uint64_t(0));
+      wdb_owner_[port][idx] = req;
+    } else {
+      req.wdb = int(rng_.below(kWdbEntries));
+    }
+    return req;
+  }
+
+  int busy_wdb(int port) const {
+    int total = 0;
+    for (int i = 0; i < kWdbEntries; i++) total += wdb_busy_[port][i];
+    return total;
+  }
+
+  static uint64_t encode(const Req& req) {
+    uint64_t word = 0;
+    word = set_bits(word, layout::kReqAddr, 24, req.serial);
+    word = set_bits(word, layout::kReqWdbIdx, 6, uint64_t(req.wdb));
+    word = set_bits(word, layout::kReqTag, 6, uint64_t(req.tag));
+    word = set_bits(word, layout::kReqFull, 1, req.full);
+    word = set_bits(word, layout::kReqWrite, 1, req.write);
+    word = set_bits(word, layout::kReqPort, 3, uint64_t(req.port));
+    word = set_bits(word, layout::kReqPc, 3, uint64_t(req.pc));
+    return word;
+  }
+
+  void drive_inputs() {
+    // Requests, new ones drawn at random destinations
+    uint32_t valid = 0;
+    for (int p = 0; p < kPorts; p++) {
+      if (!cur_[p].valid && gen_requests && rng_.chance(uint32_t(request_percent))) {
+        bool write = rng_.chance(50) && busy_wdb(p) < kWdbEntries - 1;
+        cur_[p] = {true, make_request(p, int(rng_.below(kPcs)), write)};
+      }
+      uint64_t word = cur_[p].valid ? encode(cur_[p].req) : (rng_.next() & ((uint64_t(1) << 44) - 1));
+      if (!cur_[p].valid) word = set_bits(word, layout::kReqPort, 3, uint64_t(p));
+      set_bits(dut_->req_i.data(), layout::kHostReqW * p, layout::kHostReqW, word);
+      if (cur_[p].valid) valid |= 1u << p;
+    }
+    dut_->req_valid_i = valid;
+
+    // Write lines read in the previous cycle
+    for (int p = 0; p < kPorts; p++) {
+      Line data = rng_.line();
+      uint64_t strb = rng_.next();
+      if (wdb_read_[p].valid) {
+        data = wdb_data_[p][wdb_read_[p].idx];
+        strb = wdb_strb_[p][wdb_read_[p].idx];
+      }
+      set_line(dut_->wdb_rd_data_i.data(), layout::kWdataW * p, data);
+      set_bits(dut_->wdb_rd_data_i.data(), layout::kWdataW * p + layout::kDataW, 64, strb);
+    }
+
+    // Credit returns, at most one of each kind per PC and cycle
+    uint32_t host_ret = 0;
+    uint32_t wr_ret = 0;
+    for (int c = 0; c < kPcs; c++) {
+      host_returned_prev2_[c] = host_returned_prev_[c];
+      wr_returned_prev2_[c] = wr_returned_prev_[c];
+      host_returned_prev_[c] = host_returned_[c];
+      wr_returned_prev_[c] = wr_returned_[c];
+      if (hold_credits[c] || returns_[c].empty() || returns_[c].front().due > cycle) continue;
+      CreditReturn ret = returns_[c].front();
+      returns_[c].pop_front();
+      host_ret |= 1u << c;
+      host_returned_[c]++;
+      if (ret.write) {
+        wr_ret |= 1u << c;
+        wr_returned_[c]++;
+      }
+    }
+    dut_->pc_host_credit_i = host_ret;
+    dut_->pc_wr_credit_i = wr_ret;
+
+    // Return pools, topped up with beats for random ports under saturation
+    uint64_t avail = 0;
+    for (int c = 0; c < kPcs; c++) {
+      while (gen_synthetic && queued_beats(c) < kPoolDepth) {
+        Beat beat;
+        beat.serial = next_beat_serial_++;
+        beat.port = int(rng_.below(kPorts));
+        beat.tag = int(rng_.below(64));
+        beat.resp = rng_.chance(10) ? 2 : 0;
+        beat.data = rng_.line();
+        pool_[c][beat.port].push_back(beat);
+      }
+      for (int p = 0; p < kPorts; p++)
+        if (!pool_[c][p].empty()) avail |= uint64_t(1) << (8 * c + p);
+    }
+    dut_->pc_rsp_avail_i = avail;
+
+    // Pool read data, one cycle after the pop
+    uint32_t rsp_valid = 0;
+    for (int c = 0; c < kPcs; c++) {
+      unsigned base = layout::kRspW * c;
+      Beat beat;
+      if (rsp_out_[c].valid) {
+        beat = rsp_out_[c].beat;
+        rsp_valid |= 1u << c;
+      } else {
+        beat.port = int(rng_.below(8));
+        beat.data = rng_.line();
+      }
+      set_line(dut_->pc_rsp_i.data(), base, beat.data);
+      set_bits(dut_->pc_rsp_i.data(), base + layout::kRspResp, 2, uint64_t(beat.resp));
+      set_bits(dut_->pc_rsp_i.data(), base + layout::kRspTag, 6, uint64_t(beat.tag));
+      set_bits(dut_->pc_rsp_i.data(), base + layout::kRspPort, 3, uint64_t(beat.port));
+      rsp_out_[c].valid = false;
+    }
+    dut_->pc_rsp_valid_i = rsp_valid;
+  }
+
+  void check_registered_outputs() {
+    // Write data one cycle after its descriptor
+    for (int c = 0; c < kPcs; c++) {
+      bool valid = get_bits(uint64_t(dut_->pc_wdata_valid_o), c, 1);
+      if (valid != wdata_expect_[c].valid) {
+        error("PC " + std::to_string(c) + " write data valid " + std::to_string(valid) + ", expected " +
+              std::to_string(wdata_expect_[c].valid));
+      } else if (valid) {
+        const Req& req = wdata_expect_[c].req;
+        Line data = get_line(dut_->pc_wdata_o.data(), layout::kWdataW * c);
+        uint64_t strb = get_bits(dut_->pc_wdata_o.data(), layout::kWdataW * c + layout::kDataW, 64);
+        if (data != wdb_data_[req.port][req.wdb] || strb != wdb_strb_[req.port][req.wdb])
+          error("PC " + std::to_string(c) + " write data differs for port " + std::to_string(req.port));
+        wdb_busy_[req.port][req.wdb] = false;
+      }
+      wdata_expect_[c].valid = false;
+    }
+
+    // Descriptors, in order per port and PC
+    for (int c = 0; c < kPcs; c++) {
+      if (!get_bits(uint64_t(dut_->pc_req_valid_o), c, 1)) continue;
+      uint64_t word = get_bits(dut_->pc_req_o.data(), layout::kHostReqW * c, layout::kHostReqW);
+      int port = int(get_bits(word, layout::kReqPort, 3));
+      if (int(get_bits(word, layout::kReqPc, 3)) != c) error("descriptor carries the wrong PC");
+      if (expect_[port][c].empty()) {
+        error("unexpected descriptor at PC " + std::to_string(c) + " from port " + std::to_string(port));
+        continue;
+      }
+      Req req = expect_[port][c].front();
+      expect_[port][c].pop_front();
+      max_wait = std::max(max_wait, cycle - req.taken);
+      if (word != encode(req))
+        error("descriptor at PC " + std::to_string(c) + " from port " + std::to_string(port) +
+              " is not the oldest queued one");
+      req_count[c]++;
+      host_granted_[c]++;
+      if (host_granted_[c] > kHostCredits + host_returned_prev2_[c]) error("host credit overrun");
+      if (req.write) {
+        wr_granted_[c]++;
+        if (wr_granted_[c] > kWrCredits + wr_returned_prev2_[c]) error("write credit overrun");
+        wdata_expect_[c] = {true, req};
+      } else {
+        Beat beat;
+        beat.serial = next_beat_serial_++;
+        beat.port = port;
+        beat.tag = req.tag;
+        beat.resp = rng_.chance(5) ? 2 : 0;
+        beat.data = rng_.line();
+        pool_[c][port].push_back(beat);
+      }
+      returns_[c].push_back({cycle + 1 + rng_.below(24), req.write});
+    }
+
+    // Returned beats, two cycles after their pop
+    for (int p = 0; p < kPorts; p++) {
+      bool valid = get_bits(uint64_t(dut_->rsp_valid_o), p, 1);
+      bool due = !deliver_[p].empty() && deliver_[p].front().due == cycle;
+      if (valid != due) {
+        error("port " + std::to_string(p) + " response valid " + std::to_string(valid) + ", expected " +
+              std::to_string(due));
+        if (due) deliver_[p].pop_front();
+        continue;
+      }
+      if (!valid) continue;
+      Beat beat = deliver_[p].front().beat;
+      deliver_[p].pop_front();
+      unsigned base = layout::kRspW * p;
+      if (get_line(dut_->rsp_o.data(), base) != beat.data ||
+          int(get_bits(dut_->rsp_o.data(), base + layout::kRspTag, 6)) != beat.tag ||
+          int(get_bits(dut_->rsp_o.data(), base + layout::kRspResp, 2)) != beat.resp ||
+          int(get_bits(dut_->rsp_o.data(), base + layout::kRspPort, 3)) != p)
+        error("port " + std::to_string(p) + " received a different beat");
+      delivered++;
+    }
+  }
+
+  void handle_combinational_outputs() {
+    // Requests taken this cycle
+    for (int p = 0; p < kPorts; p++) {
+      if (!cur_[p].valid || !get_bits(uint64_t(dut_->req_ready_o), p, 1)) continue;
+      cur_[p].req.taken = cycle;
+      expect_[p][cur_[p].req.pc].push_back(cur_[p].req);
+      cur_[p].valid = false;
+      accepted++;
+    }
+
+    // Write line reads and accept tags
+    for (int p = 0; p < kPorts; p++) {
+      bool read = get_bits(uint64_t(dut_->wdb_rd_valid_o), p, 1);
+      bool accept = get_bits(uint64_t(dut_->wr_accept_valid_o), p, 1);
+      wdb_read_[p].valid = read;
+      if (read != accept) error("write line read and accept differ at port " + std::to_string(p));
+      if (!read) continue;
+      int idx = int(get_bits(uint64_t(dut_->wdb_rd_idx_o), 6 * p, 6));
+      int tag = int(get_bits(uint64_t(dut_->wr_accept_tag_o), 6 * p, 6));
+      wdb_read_[p].idx = idx;
+      if (!wdb_busy_[p][idx]) error("read of a free write line at port " + std::to_string(p));
+      if (wdb_owner_[p][idx].tag != tag) error("accept tag differs at port " + std::to_string(p));
+    }
+
+    // Pops from the return pools
+    for (int c = 0; c < kPcs; c++) {
+      if (!get_bits(uint64_t(dut_->pc_rsp_pop_o), c, 1)) continue;
+      int port = int(get_bits(uint64_t(dut_->pc_rsp_pop_port_o), 3 * c, 3));
+      if (pool_[c][port].empty()) {
+        error("pop without a beat at PC " + std::to_string(c));
+        continue;
+      }
+      Beat beat = pool_[c][port].front();
+      pool_[c][port].pop_front();
+      rsp_out_[c] = {true, beat};
+      deliver_[port].push_back({cycle + 2, beat});
+      pop_count[c]++;
+    }
+  }
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  keep_running_on_assertions();
+  int passed = 0;
+  int failed = 0;
+  auto report = [&](const char* name, bool ok) {
+    std::printf("%s: %s\n", ok ? "PASS" : "FAIL", name);
+    (ok ? passed : failed)++;
+  };
+
+  Bench bench(test_seed(7));
+  bench.reset();
+
+  // Bypass timing on an idle switch
+  std::printf("test: bypass timing\n");
+  bool timing_ok = bench.directed_latency(2, 5, false) && bench.directed_latency(6, 1, true) &&
+                   bench.directed_latency(0, 0, true);
+  for (int i = 0; i < 20; i++) bench.step();
+  report("request in cycle n reaches the PC in n+1, write data in n+2", timing_ok && bench.errors == 0);
+
+  // Saturation with uniform random destinations
+  std::printf("test: saturation, 8 ports x 8 PCs\n");
+  int errors_before = bench.errors;
+  bench.gen_requests = true;
+  bench.gen_synthetic = true;
+  for (int i = 0; i < 2000; i++) bench.step();
+  uint64_t req_start[kPcs];
+  uint64_t pop_start[kPcs];
+  for (int c = 0; c < kPcs; c++) {
+    req_start[c] = bench.req_count[c];
+    pop_start[c] = bench.pop_count[c];
+  }
+  const int window = 40000;
+  for (int i = 0; i < window; i++) {
+    bench.step();
+    if ((i + 1) % 10000 == 0) std::printf("  %d cycles\n", i + 1);
+  }
+  double worst_req = 1.0;
+  double worst_pop = 1.0;
+  for (int c = 0; c < kPcs; c++) {
+    double req_rate = double(bench.req_count[c] - req_start[c]) / window;
+    double pop_rate = double(bench.pop_count[c] - pop_start[c]) / window;
+    std::printf("  PC %d: requests %.3f per cycle, response beats %.3f per cycle\n", c, req_rate, pop_rate);
+    worst_req = std::min(worst_req, req_rate);
+    worst_pop = std::min(worst_pop, pop_rate);
+  }
+  std::printf("  worst PC: requests %.3f, responses %.3f, target %.2f\n", worst_req, worst_pop, kTarget);
+  std::printf("  longest wait of a descriptor in the switch: %llu cycles, limit %d\n",
+              (unsigned long long)bench.max_wait, kWaitLimit);
+  report("no descriptor starves", bench.max_wait <= uint64_t(kWaitLimit));
+  report("request switch moves at least 90% of a descriptor per cycle per PC", worst_req >= kTarget);
+  report("response switch moves at least 90% of a beat per cycle per PC", worst_pop >= kTarget);
+
+  // Credits withheld by two PCs, then released
+  std::printf("test: credit starvation\n");
+  bench.hold_credits[0] = true;
+  bench.hold_credits[5] = true;
+  for (int i = 0; i < 1500; i++) bench.step();
+  bench.hold_credits[0] = false;
+  bench.hold_credits[5] = false;
+  for (int i = 0; i < 1500; i++) bench.step();
+  report("no descriptor beyond the credits", bench.errors == errors_before);
+
+  // Light random load
+  std::printf("test: light load\n");
+  bench.gen_synthetic = false;
+  bench.request_percent = 20;
+  for (int i = 0; i < 5000; i++) bench.step();
+
+  // Drain and account for everything
+  std::printf("test: drain\n");
+  bench.gen_requests = false;
+  int drain = 0;
+  while (!bench.quiet() && drain < 20000) {
+    bench.step();
+    drain++;
+  }
+  for (int i = 0; i < 50; i++) bench.step();
+  std::printf("  %llu requests accepted, %llu beats delivered, drained in %d cycles\n",
+              (unsigned long long)bench.accepted, (unsigned long long)bench.delivered, drain);
+  report("every request and beat delivered exactly once", bench.quiet() && bench.errors == errors_before);
+
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write("coverage.dat");
+#endif
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,126 @@
+// iSLIP matching
+module lk_xbar_islip #(
+    parameter int unsigned NUM_IN  = 8,
+    parameter int unsigned NUM_OUT = 8,
+    parameter int unsigned ITERS   = 1
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic [NUM_IN-1:0][NUM_OUT-1:0] req_i,
+    output logic [NUM_IN-1:0][NUM_OUT-1:0] match_o
+);
+  `include "lk_assert.svh"
+
+  typedef logic [NUM_IN-1:0] in_vec_t;
+  typedef logic [NUM_OUT-1:0] out_vec_t;
+
+  // Pointers as thermometer masks: bits at or above the pointer are set
+  in_vec_t  [NUM_OUT-1:0] grant_mask_q;
+  out_vec_t [ NUM_IN-1:0] accept_mask_q;
+
+  in_vec_t  [NUM_OUT-1:0] first_grant;
+  out_vec_t [ NUM_IN-1:0] first_accept;
+  out_vec_t               first_out_matched;
+
+  // Round-robin pick of the lowest request at or above the pointer, else the lowest
+  function automatic in_vec_t pick_in(input in_vec_t req, input in_vec_t mask);
+    in_vec_t from;
+    in_vec_t below;
+    from  = (|(req & mask)) ? (req & mask) : req;
+    below = from << 1;
+    for (int unsigned shift = 1; shift < NUM_IN; shift <<= 1) below = below | (below << shift);
+    return from & ~below;
+  endfunction
+
+  function automatic out_vec_t pick_out(input out_vec_t req, input out_vec_t mask);
+    out_vec_t from;
+    out_vec_t below;
+    from  = (|(req & mask)) ? (req & mask) : req;
+    below = from << 1;
+    for (int unsigned shift = 1; shift < NUM_OUT; shift <<= 1) below = below | (below << shift);
+    return from & ~below;
+  endfunction
+
+  // Mask of the positions above a one-hot grant
+  function automatic in_vec_t above_in(input in_vec_t onehot);
+    in_vec_t mask;
+    mask = onehot << 1;
+    for (int unsigned shift = 1; shift < NUM_IN; shift <<= 1) mask = mask | (mask << shift);
+    return mask;
+  endfunction
+
+  function automatic out_vec_t above_out(input out_vec_t onehot);
+    out_vec_t mask;
+    mask = onehot << 1;
+    for (int unsigned shift = 1; shift < NUM_OUT; shift <<= 1) mask = mask | (mask << shift);
+    return mask;
+  endfunction
+
+  // Grant and accept, repeated on the inputs and outputs still unmatched
+  always_comb begin
+    in_vec_t  in_free;
+    out_vec_t out_free;
+    in_free      = '1;
+    out_free     = '1;
+    match_o      = '0;
+    first_grant  = '0;
+    first_accept = '0;
+    for (int unsigned iter = 0; iter < ITERS; iter++) begin
+      in_vec_t  [NUM_OUT-1:0] grant;
+      out_vec_t [ NUM_IN-1:0] accept;
+      for (int unsigned o = 0; o < NUM_OUT; o++) begin
+        in_vec_t column;
+        for (int unsigned i = 0; i < NUM_IN; i++) column[i] = req_i[i][o] && in_free[i];
+        grant[o] = out_free[o] ? pick_in(column, grant_mask_q[o]) : '0;
+      end
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        out_vec_t row;
+        for (int unsigned o = 0; o < NUM_OUT; o++) row[o] = grant[o][i];
+        accept[i] = in_free[i] ? pick_out(row, accept_mask_q[i]) : '0;
+      end
+      if (iter == 0) begin
+        first_grant  = grant;
+        first_accept = accept;
+      end
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        if (|accept[i]) in_free[i] = 1'b0;
+        out_free   = out_free & ~accept[i];
+        match_o[i] = match_o[i] | accept[i];
+      end
+    end
+  end
+
+  // Only first-iteration matches move the pointers
+  always_comb begin
+    first_out_matched = '0;
+    for (int unsigned i = 0; i < NUM_IN; i++)
+    first_out_matched = first_out_matched | first_accept[i];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_mask_q  <= '1;
+      accept_mask_q <= '1;
+    end else begin
+      for (int unsigned o = 0; o < NUM_OUT; o++) begin
+        if (first_out_matched[o]) grant_mask_q[o] <= above_in(first_grant[o]);
+      end
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        if (|first_accept[i]) accept_mask_q[i] <= above_out(first_accept[i]);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_IN; i++) begin : g_check_in
+    `LK_ASSERT(OneMatchPerInput, $onehot0(match_o[i]))
+    `LK_ASSERT(MatchRequested, (match_o[i] & ~req_i[i]) == '0)
+  end
+
+  for (genvar o = 0; o < NUM_OUT; o++) begin : g_check_out
+    in_vec_t column;
+    for (genvar i = 0; i < NUM_IN; i++) begin : g_bit
+      assign column[i] = match_o[i][o];
+    end
+    `LK_ASSERT(OneMatchPerOutput, $onehot0(column))
+  end
+endmodule
