@@ -33,7 +33,7 @@ DATA_WORDS = re.compile(
 
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|"
                   r"function|endfunction|task|end|begin|else\s*$|assert|\w+\s*:\s*assert|"
-                  r"`LK_)|\$error|\$display|\$fatal|\$stable|\$past|\$rose|\$fell|\$isunknown|\$onehot|\|->|\|=>|##")
+                  r"`LK_)|unused|\$error|\$display|\$fatal|\$stable|\$past|\$rose|\$fell|\$isunknown|\$onehot|\|->|\|=>|##")
 
 
 def candidates(path):
