@@ -31,7 +31,6 @@ test-front-addr-map-build:
 	@$(VERILATOR) $(FRONT_VFLAGS) --top-module tb_addr_map -Mdir $(FRONT_BUILD)/addr_map -o test_addr_map \
 	  rtl/pkg/lk_pkg.sv rtl/front/lk_addr_map.sv dv/front/tb_addr_map.sv dv/front/test_addr_map.cpp \
 	  > $(FRONT_BUILD)/addr_map/build.log 2>&1 || { tail -30 $(FRONT_BUILD)/addr_map/build.log; exit 1; }
-	@$(FRONT_BUILD)/addr_map/test_addr_map $(FRONT_RUN_ARGS)
 
 FRONT_PORT_SRC := rtl/pkg/lk_pkg.sv rtl/front/lk_axi_pkg.sv rtl/common/lk_ram_1r1w.sv \
   rtl/front/lk_rr_arb.sv rtl/front/lk_addr_map.sv rtl/front/lk_axi_alloc.sv rtl/front/lk_axi_fifo.sv \
