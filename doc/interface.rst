@@ -241,7 +241,9 @@ Timing rules
 
 All parameters are in controller cycles and programmable (see the parameter set). "Group" is the bank
 group within its SID, and rules marked "SID" apply between banks of the same SID only. A column command's
-data burst occupies one cycle at WL (write) or RL (read) after the command.
+data burst occupies one cycle at WL (write) or RL (read) after the command. The turnarounds are counted
+on the data bus, so tWTR runs from the end of the write burst to the read command, and tRTW is the gap
+between the end of a read burst and the start of a write burst.
 
 .. list-table::
    :header-rows: 1
@@ -297,7 +299,7 @@ data burst occupies one cycle at WL (write) or RL (read) after the command.
    * - RD, RDA
      - WR, WRA
      - any bank
-     - tRTW
+     - RL + 1 + tRTW - WL
    * - REFAB
      - any command but NOP
      - all banks
