@@ -4,30 +4,29 @@ const
   NUM_ENTRIES: 4;
   HOST_ENTRIES: 3;
   NUM_PORTS: 2;
-  PORT_REQUESTS: 2;
-  MAX_VER: 4;
-  PIPE_DEPTH: 3;
+  HOST_REQUESTS: 3;
+  MAX_VER: 3;
+  PIPE_DEPTH: 2;
   TRANSIENTS: 1;
   EVICTIONS: 2;
   SCRUBS: 1;
 
 type
-  EntryId: scalarset(NUM_ENTRIES);
-  Rank: 0..NUM_ENTRIES - 1;
+  EntryId: 0..NUM_ENTRIES - 1;
   Count: 0..NUM_ENTRIES;
-  PortId: 0..NUM_PORTS - 1;
-  ReqCount: 0..PORT_REQUESTS;
-  RespId: 0..PORT_REQUESTS - 1;
+  PortId: scalarset(NUM_PORTS);
   Ver: 0..MAX_VER;
   PipeId: 0..PIPE_DEPTH - 1;
   PipeCount: 0..PIPE_DEPTH;
   PinCount: 0..NUM_ENTRIES + PIPE_DEPTH;
 
   Kind: enum {K_READ, K_FULL, K_PARTIAL, K_SCRUB, K_MIGRATE, K_FILL, K_WRITEBACK};
+  HostKind: enum {H_READ, H_FULL, H_PARTIAL};
+  Start: enum {CLEAN, DATA_POISONED, COLUMN_POISONED};
   Prof: enum {P_OLD, P_NEW};
   Phase: enum {PH_READ, PH_READ_OUT, PH_WRITE};
-  TokKind: enum {T_READ, T_FILL, T_WRITE};
-  CacheState: enum {C_INVALID, C_FILL_WAIT, C_FILLING, C_VALID, C_VICTIM};
+  TokenKind: enum {T_READ, T_FILL, T_WRITE};
+  LineState: enum {C_INVALID, C_FILL_WAIT, C_FILLING, C_VALID, C_VICTIM};
   Outcome: enum {O_GOOD, O_UE, O_REPLAY};
 
   Slot: record
@@ -39,69 +38,51 @@ type
   Column: record
     slot: array[Prof] of Slot;
     other_pois: boolean;
-    pois: boolean;
   end;
 
+  -- Entries sit in age order, oldest at 0
   Entry: record
-    valid: boolean;
-    age: Rank;
     kind: Kind;
     port: PortId;
     waits: boolean;
-    dep: EntryId;
     ver: Ver;
     rprof: Prof;
     wprof: Prof;
     phase: Phase;
-    tries: 0..2;
+    tries: 0..1;
+    replays: 0..1;
     pois: boolean;
   end;
 
   Token: record
-    kind: TokKind;
+    kind: TokenKind;
     entry: EntryId;
     ver: Ver;
     lay: Prof;
     pois: boolean;
     transient: boolean;
-    col: Column;
     wprof: Prof;
-  end;
-
-  Response: record
-    valid: boolean;
-    is_b: boolean;
-    ver: Ver;
-    slverr: boolean;
-    minver: Ver;
-  end;
-
-  Port: record
-    left: ReqCount;
-    req_valid: boolean;
-    req_kind: Kind;
-    req_minver: Ver;
-    resp: array[RespId] of Response;
-    writes_out: ReqCount;
-    reads_out: ReqCount;
   end;
 
 var
   q: array[EntryId] of Entry;
   num_valid: Count;
+  num_front: Count;
+  num_cc: Count;
   pipe: array[PipeId] of Token;
   pipe_len: PipeCount;
-  port: array[PortId] of Port;
+  reads_out: array[PortId] of 0..HOST_REQUESTS;
 
   dram_ver: Ver;
   dram_lay: Prof;
   dram_pois: boolean;
   col: Column;
+  col_pois: boolean;
 
-  cache_state: CacheState;
+  line_state: LineState;
   cache: Column;
-  cache_dirty: boolean;
-  cache_wb_queued: boolean;
+  dirty: boolean;
+  wb_queued: boolean;
   pins: PinCount;
   fill_req: boolean;
   wb_req: boolean;
@@ -111,142 +92,139 @@ var
   mig_returned: boolean;
 
   wcount: Ver;
-  bmax: Ver;
   truth: array[Ver] of boolean;
+  host_left: 0..HOST_REQUESTS;
   transients: 0..TRANSIENTS;
   evictions: 0..EVICTIONS;
   scrubs: 0..SCRUBS;
 
 -- Classify entries
 
-function is_host(k: Kind): boolean;
-begin
-  return k = K_READ | k = K_FULL | k = K_PARTIAL;
-end;
-
-function is_maint(k: Kind): boolean;
-begin
-  return k = K_SCRUB | k = K_MIGRATE;
-end;
-
-function is_cc(k: Kind): boolean;
+function on_check(k: Kind): boolean;
 begin
   return k = K_FILL | k = K_WRITEBACK;
 end;
 
-function on_check(k: Kind): boolean;
+-- Count the entries a class holds
+procedure count(k: Kind; delta: -1..1);
 begin
-  return is_cc(k);
-end;
-
-function count_class(host: boolean; maint: boolean; cc: boolean): Count;
-var n: Count;
-begin
-  n := 0;
-  for e: EntryId do
-    if q[e].valid & ((host & is_host(q[e].kind)) | (maint & is_maint(q[e].kind)) |
-                     (cc & is_cc(q[e].kind))) then
-      n := n + 1;
-    end;
+  if on_check(k) then
+    num_cc := num_cc + delta;
+  else
+    num_front := num_front + delta;
   end;
-  return n;
 end;
 
--- Find the youngest valid entry of the same line
+-- Find the youngest entry of one line, or num_valid for none
 
-function has_same(check: boolean): boolean;
+function youngest_same(check: boolean): Count;
+var y: Count;
 begin
+  y := num_valid;
   for e: EntryId do
-    if q[e].valid & on_check(q[e].kind) = check then
-      return true;
-    end;
-  end;
-  return false;
-end;
-
-function youngest_same(check: boolean): EntryId;
-var best: EntryId;
-var found: boolean;
-begin
-  found := false;
-  for e: EntryId do
-    if q[e].valid & on_check(q[e].kind) = check then
-      if !found | q[e].age > q[best].age then
-        best := e;
-        found := true;
+    if e < num_valid then
+      if on_check(q[e].kind) = check then
+        y := e;
       end;
     end;
   end;
-  return best;
-end;
-
-function old_bound(e: EntryId): boolean;
-begin
-  if !q[e].valid | on_check(q[e].kind) then
-    return false;
-  end;
-  if q[e].kind = K_FULL then
-    return q[e].wprof = P_OLD;
-  end;
-  return q[e].rprof = P_OLD;
+  return y;
 end;
 
 function old_bound_left(): boolean;
 begin
   for e: EntryId do
-    if old_bound(e) then
-      return true;
+    if e < num_valid then
+      if !on_check(q[e].kind) then
+        if (q[e].kind != K_FULL & q[e].rprof = P_OLD) | (q[e].kind = K_FULL & q[e].wprof = P_OLD) then
+          return true;
+        end;
+      end;
     end;
   end;
   return false;
 end;
 
--- Queue bookkeeping
-
-procedure alloc(e: EntryId; k: Kind);
+function users(): PinCount;
+var n: PinCount;
 begin
-  undefine q[e];
-  q[e].waits := has_same(on_check(k));
-  if q[e].waits then
-    q[e].dep := youngest_same(on_check(k));
-  end;
-  q[e].valid := true;
-  q[e].age := num_valid;
-  q[e].kind := k;
-  q[e].tries := 0;
-  num_valid := num_valid + 1;
-end;
-
--- Complete an entry and clear the dependence of its successor
-procedure complete(e: EntryId);
-begin
-  for f: EntryId do
-    if q[f].valid & q[f].age > q[e].age then
-      q[f].age := q[f].age - 1;
-    end;
-    if q[f].valid & q[f].waits then
-      if q[f].dep = e then
-        q[f].waits := false;
-        undefine q[f].dep;
+  n := 0;
+  for e: EntryId do
+    if e < num_valid then
+      if !on_check(q[e].kind) then
+        n := n + 1;
       end;
     end;
   end;
-  undefine q[e];
-  q[e].valid := false;
-  num_valid := num_valid - 1;
+  for i: PipeId do
+    if i < pipe_len then
+      if pipe[i].kind = T_WRITE then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
 end;
 
--- Check-column cache lookup at enqueue
+-- Queue bookkeeping
+
+function alloc(k: Kind): EntryId;
+var e: EntryId;
+begin
+  e := num_valid;
+  undefine q[e];
+  q[e].kind := k;
+  q[e].waits := youngest_same(on_check(k)) < num_valid;
+  q[e].tries := 0;
+  q[e].replays := 0;
+  num_valid := num_valid + 1;
+  count(k, 1);
+  return e;
+end;
+
+-- Complete an entry, release its successor and close the gap
+procedure complete(e: EntryId);
+var released: boolean;
+begin
+  count(q[e].kind, -1);
+  released := false;
+  for f: EntryId do
+    if f > e & f < num_valid & !released then
+      if on_check(q[f].kind) = on_check(q[e].kind) then
+        assert q[f].waits "successor was not waiting";
+        q[f].waits := false;
+        released := true;
+      end;
+    end;
+  end;
+  for i: PipeId do
+    if i < pipe_len & pipe[i].kind != T_WRITE then
+      if pipe[i].entry = e then
+        error "entry completed with read data outstanding";
+      elsif pipe[i].entry > e then
+        pipe[i].entry := pipe[i].entry - 1;
+      end;
+    end;
+  end;
+  for f: EntryId do
+    if f >= e & f + 1 < num_valid then
+      q[f] := q[f + 1];
+    end;
+  end;
+  num_valid := num_valid - 1;
+  undefine q[num_valid];
+end;
+
+-- Look up the check column at enqueue and pin it
 procedure pin();
 begin
-  switch cache_state
+  switch line_state
   case C_INVALID:
-    cache_state := C_FILL_WAIT;
+    line_state := C_FILL_WAIT;
     fill_req := true;
-    cache_dirty := false;
-    undefine cache;
+    dirty := false;
   case C_VICTIM:
-    cache_state := C_VALID;
+    line_state := C_VALID;
   else
   end;
   pins := pins + 1;
@@ -258,21 +236,16 @@ begin
   pins := pins - 1;
 end;
 
-procedure respond(p: PortId; b: boolean; v: Ver; slverr: boolean; minver: Ver);
-var done: boolean;
+-- Return read data to a port and check it against the write history
+procedure respond(p: PortId; v: Ver; slverr: boolean; minver: Ver);
 begin
-  done := false;
-  for i: RespId do
-    if !done & !port[p].resp[i].valid then
-      port[p].resp[i].valid := true;
-      port[p].resp[i].is_b := b;
-      port[p].resp[i].ver := v;
-      port[p].resp[i].slverr := slverr;
-      port[p].resp[i].minver := minver;
-      done := true;
-    end;
+  if reads_out[p] = 0 then
+    error "R with no read outstanding";
   end;
-  assert done "response channel overflow";
+  reads_out[p] := reads_out[p] - 1;
+  assert v >= minver "read returned data older than an acknowledged write";
+  assert v <= wcount "read returned a version never written";
+  assert slverr = truth[v] "read outcome disagrees with the write history";
 end;
 
 procedure push(t: Token);
@@ -282,7 +255,7 @@ begin
   pipe_len := pipe_len + 1;
 end;
 
--- Check a write of the data line against the version history
+-- Write the data line and check it against the version history
 procedure dram_write(v: Ver; lay: Prof; pois: boolean; rewrite: boolean);
 begin
   if rewrite then
@@ -300,8 +273,9 @@ end;
 function decode(e: EntryId; t: Token): Outcome;
 var s: Slot;
 begin
-  if cache_state != C_VALID then
-    error "check column not present at the depth point";
+  -- Replay without using the retry when the fill ahead was repeated
+  if line_state != C_VALID then
+    return O_REPLAY;
   end;
   if q[e].rprof = P_OLD & mig_returned then
     error "old slot read after it was returned";
@@ -318,211 +292,277 @@ begin
   return O_GOOD;
 end;
 
--- Start with the line or its check column stored poisoned
-ruleset data_bad: boolean; column_bad: boolean do
-  startstate "initial"
-  begin
+function scrub_at_head(): boolean;
+begin
+  if pipe[0].kind = T_READ then
+    return q[pipe[0].entry].kind = K_SCRUB;
+  end;
+  return false;
+end;
+
+-- Rank the remaining work, which every rule must reduce
+function work(e: EntryId): 0..15;
+var w: 0..15;
+var left: 0..3;
+begin
+  w := 1;
+  if q[e].kind != K_READ & q[e].kind != K_FILL then
+    w := w + 2;
+  end;
+  if q[e].phase != PH_WRITE then
+    left := 1 - q[e].tries;
+    if q[e].kind != K_FILL then
+      left := left + 1 - q[e].replays;
+    end;
+    if q[e].phase = PH_READ then
+      left := left + 1;
+    else
+      w := w + 1;
+    end;
+    w := w + 3 * left;
+  end;
+  return w;
+end;
+
+function potential(): 0..1000;
+var n: 0..1000;
+begin
+  n := 30 * (host_left + scrubs) + 20 * evictions + pipe_len;
+  if !mig_enq then n := n + 30; end;
+  if !mig_switched then n := n + 2; end;
+  if !mig_returned then n := n + 1; end;
+  if fill_req then n := n + 10; end;
+  if wb_req then n := n + 10; end;
   for e: EntryId do
-    undefine q[e];
-    q[e].valid := false;
-  end;
-  num_valid := 0;
-  undefine pipe;
-  pipe_len := 0;
-  for p: PortId do
-    undefine port[p];
-    port[p].left := PORT_REQUESTS;
-    port[p].req_valid := false;
-    for i: RespId do
-      port[p].resp[i].valid := false;
+    if e < num_valid then
+      n := n + work(e);
     end;
-    port[p].writes_out := 0;
-    port[p].reads_out := 0;
   end;
-  dram_ver := 0;
-  dram_lay := P_OLD;
-  dram_pois := data_bad;
-  col.pois := column_bad;
-  col.other_pois := false;
-  col.slot[P_OLD].junk := false;
-  col.slot[P_OLD].ver := 0;
-  col.slot[P_OLD].pois := data_bad;
-  col.slot[P_NEW].junk := true;
-  col.slot[P_NEW].ver := 0;
-  col.slot[P_NEW].pois := false;
-  cache_state := C_INVALID;
-  undefine cache;
-  cache_dirty := false;
-  cache_wb_queued := false;
-  pins := 0;
-  fill_req := false;
-  wb_req := false;
-  mig_enq := false;
-  mig_switched := false;
-  mig_returned := false;
-  wcount := 0;
-  bmax := 0;
-  undefine truth;
-  truth[0] := data_bad | column_bad;
-  transients := TRANSIENTS;
-  evictions := EVICTIONS;
-  scrubs := SCRUBS;
-  end;
+  return n;
 end;
 
--- Issue a host request at a port
-ruleset p: PortId; k: Kind do
-  rule "port request"
-    is_host(k) & port[p].left > 0 & !port[p].req_valid
-  ==>
+procedure progress(before: 0..1000);
+begin
+  assert potential() < before "a rule made no progress";
+end;
+
+-- Start clean or with the line or its check column stored poisoned
+ruleset start: Start do
+  startstate "initial"
+  var data_bad: boolean;
+  var column_bad: boolean;
   begin
-    port[p].left := port[p].left - 1;
-    port[p].req_valid := true;
-    port[p].req_kind := k;
-    if k = K_READ then
-      port[p].req_minver := bmax;
-      port[p].reads_out := port[p].reads_out + 1;
-    else
-      port[p].writes_out := port[p].writes_out + 1;
+    data_bad := start = DATA_POISONED;
+    column_bad := start = COLUMN_POISONED;
+    undefine q;
+    num_valid := 0;
+    num_front := 0;
+      num_cc := 0;
+    undefine pipe;
+    pipe_len := 0;
+    for p: PortId do
+      reads_out[p] := 0;
     end;
+    dram_ver := 0;
+    dram_lay := P_OLD;
+    dram_pois := data_bad;
+    col_pois := column_bad;
+    col.other_pois := false;
+    col.slot[P_OLD].junk := false;
+    col.slot[P_OLD].ver := 0;
+    col.slot[P_OLD].pois := data_bad;
+    col.slot[P_NEW].junk := true;
+    col.slot[P_NEW].ver := 0;
+    col.slot[P_NEW].pois := false;
+    line_state := C_INVALID;
+    undefine cache;
+    dirty := false;
+    wb_queued := false;
+    pins := 0;
+    fill_req := false;
+    wb_req := false;
+    mig_enq := false;
+    mig_switched := false;
+    mig_returned := false;
+    wcount := 0;
+    undefine truth;
+    truth[0] := data_bad | column_bad;
+    host_left := HOST_REQUESTS;
+    transients := TRANSIENTS;
+    evictions := EVICTIONS;
+    scrubs := SCRUBS;
   end;
 end;
 
--- Accept a host request into the queue
-ruleset p: PortId; e: EntryId do
-  rule "enqueue host"
-    port[p].req_valid & !q[e].valid & count_class(true, true, false) < HOST_ENTRIES
+-- Issue and accept a host request, with B returned at acceptance
+ruleset p: PortId; h: HostKind do
+  rule "host request"
+    host_left > 0 & num_valid < NUM_ENTRIES & num_front < HOST_ENTRIES
   ==>
-  var y: EntryId;
+  var p0: 0..1000;
   var k: Kind;
+  var y: Count;
+  var e: EntryId;
+  var minver: Ver;
   begin
-    k := port[p].req_kind;
-    if k = K_READ & has_same(false) & q[youngest_same(false)].kind = K_FULL then
-      y := youngest_same(false);
-      respond(p, false, q[y].ver, false, port[p].req_minver);
+    p0 := potential();
+    k := (h = H_READ) ? K_READ : ((h = H_FULL) ? K_FULL : K_PARTIAL);
+    host_left := host_left - 1;
+    minver := wcount;
+    y := youngest_same(false);
+    if k = K_READ then
+      reads_out[p] := reads_out[p] + 1;
+    end;
+    if k = K_READ & y < num_valid & q[y].kind = K_FULL then
+      respond(p, q[y].ver, false, minver);
     else
-      alloc(e, k);
+      e := alloc(k);
       q[e].port := p;
       q[e].phase := (k = K_FULL) ? PH_WRITE : PH_READ;
-      q[e].rprof := mig_enq ? P_NEW : P_OLD;
-      q[e].wprof := q[e].rprof;
+      if k != K_FULL then
+        q[e].rprof := mig_enq ? P_NEW : P_OLD;
+      end;
       if k = K_READ then
-        q[e].ver := port[p].req_minver;
+        q[e].ver := minver;
       else
+        q[e].wprof := mig_enq ? P_NEW : P_OLD;
         wcount := wcount + 1;
         q[e].ver := wcount;
         truth[wcount] := (k = K_FULL) ? false : truth[wcount - 1];
-        if k = K_FULL then q[e].pois := false; end;
-        respond(p, true, wcount, false, 0);
+        if k = K_FULL then
+          q[e].pois := false;
+        end;
       end;
-      if k = K_READ then undefine q[e].wprof; end;
-      if k = K_FULL then undefine q[e].rprof; end;
       pin();
     end;
-    port[p].req_valid := false;
-    undefine port[p].req_kind;
-    undefine port[p].req_minver;
+    progress(p0);
   end;
 end;
 
--- Enqueue maintenance work
-ruleset e: EntryId do
-  rule "enqueue scrub"
-    scrubs > 0 & !q[e].valid & count_class(false, true, false) = 0 &
-    count_class(true, true, false) < HOST_ENTRIES
-  ==>
-  begin
-    scrubs := scrubs - 1;
-    alloc(e, K_SCRUB);
-    q[e].phase := PH_READ;
-    q[e].rprof := mig_enq ? P_NEW : P_OLD;
-    q[e].wprof := q[e].rprof;
-    pin();
-  end;
+-- Enqueue maintenance and check-column work
 
-  rule "enqueue migration"
-    !mig_enq & !q[e].valid & count_class(false, true, false) = 0 &
-    count_class(true, true, false) < HOST_ENTRIES
-  ==>
-  begin
-    alloc(e, K_MIGRATE);
-    q[e].phase := PH_READ;
-    q[e].rprof := P_OLD;
-    q[e].wprof := P_NEW;
-    mig_enq := true;
-    pin();
-  end;
+rule "enqueue scrub"
+  scrubs > 0 & num_valid < NUM_ENTRIES & num_front < HOST_ENTRIES
+==>
+var p0: 0..1000;
+var e: EntryId;
+begin
+  p0 := potential();
+  scrubs := scrubs - 1;
+  e := alloc(K_SCRUB);
+  q[e].phase := PH_READ;
+  q[e].rprof := mig_enq ? P_NEW : P_OLD;
+  q[e].wprof := q[e].rprof;
+  pin();
+  progress(p0);
+end;
 
-  rule "enqueue fill"
-    fill_req & !q[e].valid & count_class(false, false, true) = 0
-  ==>
-  begin
-    alloc(e, K_FILL);
-    q[e].phase := PH_READ;
-    fill_req := false;
-  end;
+rule "enqueue migration"
+  !mig_enq & num_valid < NUM_ENTRIES & num_front < HOST_ENTRIES
+==>
+var p0: 0..1000;
+var e: EntryId;
+begin
+  p0 := potential();
+  e := alloc(K_MIGRATE);
+  q[e].phase := PH_READ;
+  q[e].rprof := P_OLD;
+  q[e].wprof := P_NEW;
+  mig_enq := true;
+  pin();
+  progress(p0);
+end;
 
-  rule "enqueue writeback"
-    wb_req & !q[e].valid & count_class(false, false, true) = 0
-  ==>
-  begin
-    alloc(e, K_WRITEBACK);
-    q[e].phase := PH_WRITE;
-    wb_req := false;
-  end;
+rule "enqueue fill"
+  fill_req & num_valid < NUM_ENTRIES & num_cc = 0
+==>
+var p0: 0..1000;
+var e: EntryId;
+begin
+  p0 := potential();
+  e := alloc(K_FILL);
+  q[e].phase := PH_READ;
+  fill_req := false;
+  progress(p0);
+end;
+
+rule "enqueue writeback"
+  wb_req & num_valid < NUM_ENTRIES & num_cc = 0
+==>
+var p0: 0..1000;
+var e: EntryId;
+begin
+  p0 := potential();
+  e := alloc(K_WRITEBACK);
+  q[e].phase := PH_WRITE;
+  wb_req := false;
+  progress(p0);
 end;
 
 -- Switch the region table and return the old slot
+
 rule "switch region table"
   mig_enq & !mig_switched
 ==>
+var p0: 0..1000;
 begin
+  p0 := potential();
   mig_switched := true;
+  progress(p0);
 end;
 
 rule "return old slot"
   mig_switched & !mig_returned & !old_bound_left()
 ==>
+var p0: 0..1000;
 begin
+  p0 := potential();
   mig_returned := true;
+  progress(p0);
 end;
 
 -- Evict the unpinned check column for another column
 rule "evict"
-  evictions > 0 & cache_state = C_VALID & pins = 0
+  evictions > 0 & line_state = C_VALID & pins = 0
 ==>
+var p0: 0..1000;
 begin
+  p0 := potential();
   evictions := evictions - 1;
-  if cache_dirty then
-    cache_state := C_VICTIM;
-    if !cache_wb_queued then
+  if dirty then
+    line_state := C_VICTIM;
+    if !wb_queued then
       wb_req := true;
-      cache_wb_queued := true;
+      wb_queued := true;
     end;
   else
-    cache_state := C_INVALID;
+    line_state := C_INVALID;
     undefine cache;
   end;
+  progress(p0);
 end;
 
 -- Issue a read column command
 ruleset e: EntryId; transient: boolean do
   rule "issue read"
-    q[e].valid & !q[e].waits & q[e].phase = PH_READ & pipe_len < PIPE_DEPTH &
-    (!transient | transients > 0) &
-    (q[e].kind = K_FILL -> cache_state = C_FILL_WAIT) &
-    (q[e].kind != K_FILL -> (cache_state = C_FILLING | cache_state = C_VALID))
+    e < num_valid & pipe_len < PIPE_DEPTH & (!transient | transients > 0) &
+    !q[e].waits & q[e].phase = PH_READ &
+    ((q[e].kind = K_FILL & line_state = C_FILL_WAIT) |
+     (q[e].kind != K_FILL & (line_state = C_FILLING | line_state = C_VALID)))
   ==>
+  var p0: 0..1000;
   var t: Token;
   begin
+    p0 := potential();
     undefine t;
     t.entry := e;
     t.transient := transient;
-    if transient then transients := transients - 1; end;
+    if transient then
+      transients := transients - 1;
+    end;
     if q[e].kind = K_FILL then
       t.kind := T_FILL;
-      t.col := col;
-      cache_state := C_FILLING;
+      line_state := C_FILLING;
     else
       t.kind := T_READ;
       t.ver := dram_ver;
@@ -531,28 +571,37 @@ ruleset e: EntryId; transient: boolean do
     end;
     q[e].phase := PH_READ_OUT;
     push(t);
+    progress(p0);
   end;
 end;
 
--- Issue a write column command
+-- Issue a write column command, which completes the entry
 ruleset e: EntryId do
   rule "issue write"
-    q[e].valid & !q[e].waits & q[e].phase = PH_WRITE & pipe_len < PIPE_DEPTH &
-    (q[e].kind != K_WRITEBACK -> cache_state = C_VALID)
+    e < num_valid & pipe_len < PIPE_DEPTH &
+    !q[e].waits & q[e].phase = PH_WRITE & (q[e].kind = K_WRITEBACK | line_state = C_VALID)
   ==>
+  var p0: 0..1000;
   var t: Token;
   begin
+    p0 := potential();
+    -- Store poisoned slots inverted under good column check bits
     if q[e].kind = K_WRITEBACK then
-      switch cache_state
+      switch line_state
       case C_VICTIM:
         col := cache;
-        cache_state := C_INVALID;
-        cache_dirty := false;
+        col_pois := false;
+        line_state := C_INVALID;
+        dirty := false;
         undefine cache;
+      -- Keep a reclaimed line valid and dirty
+      case C_VALID:
+        col := cache;
+        col_pois := false;
       else
-        error "writeback issued for a line that is no longer a victim";
+        error "writeback of a line that was neither victim nor reclaimed";
       end;
-      cache_wb_queued := false;
+      wb_queued := false;
     else
       if q[e].wprof = P_OLD & mig_returned then
         error "old slot written after it was returned";
@@ -566,18 +615,21 @@ ruleset e: EntryId do
       push(t);
     end;
     complete(e);
+    progress(p0);
   end;
 end;
 
 -- Handle the oldest column command at read-latency depth
 ruleset corrected: boolean do
   rule "depth point"
-    pipe_len > 0
+    pipe_len > 0 & (corrected -> scrub_at_head())
   ==>
+  var p0: 0..1000;
   var t: Token;
   var e: EntryId;
   var o: Outcome;
   begin
+    p0 := potential();
     t := pipe[0];
     for i: PipeId do
       if i + 1 < pipe_len then
@@ -589,47 +641,56 @@ ruleset corrected: boolean do
 
     switch t.kind
     case T_WRITE:
-      if cache_state != C_VALID then
+      if line_state != C_VALID then
         error "slot write to a check column that is not held";
       end;
       cache.slot[t.wprof].junk := false;
       cache.slot[t.wprof].ver := t.ver;
       cache.slot[t.wprof].pois := t.pois;
-      cache_dirty := true;
+      dirty := true;
       unpin();
 
     case T_FILL:
       e := t.entry;
-      if !q[e].valid | q[e].kind != K_FILL | q[e].phase != PH_READ_OUT | cache_state != C_FILLING then
+      if e >= num_valid | q[e].kind != K_FILL | q[e].phase != PH_READ_OUT |
+         line_state != C_FILLING then
         error "fill data that no fill is waiting for";
       end;
-      if t.transient | t.col.pois then
-        cache := t.col;
-        cache.pois := true;
-        cache.other_pois := true;
-        for s: Prof do
-          cache.slot[s].pois := true;
-        end;
+      -- Repeat an uncorrectable fill once before holding it poisoned
+      if (t.transient | col_pois) & q[e].tries = 0 then
+        q[e].tries := 1;
+        q[e].phase := PH_READ;
+        line_state := C_FILL_WAIT;
       else
-        cache := t.col;
+        cache := col;
+        if t.transient | col_pois then
+          cache.other_pois := true;
+          for s: Prof do
+            cache.slot[s].pois := true;
+          end;
+        end;
+        line_state := C_VALID;
+        complete(e);
       end;
-      cache_state := C_VALID;
-      cache_dirty := false;
-      complete(e);
 
     case T_READ:
       e := t.entry;
-      if !q[e].valid | q[e].kind = K_FULL | on_check(q[e].kind) | q[e].phase != PH_READ_OUT then
+      if e >= num_valid | q[e].kind = K_FULL | on_check(q[e].kind) |
+         q[e].phase != PH_READ_OUT then
         error "read data that no entry is waiting for";
       end;
       o := decode(e, t);
-      if o = O_UE & q[e].tries = 0 & q[e].kind != K_SCRUB then
+      if o = O_REPLAY then
+        assert q[e].replays = 0 "read replayed twice";
+        q[e].replays := 1;
+        q[e].phase := PH_READ;
+      elsif o = O_UE & q[e].tries = 0 & q[e].kind != K_SCRUB then
         q[e].tries := 1;
         q[e].phase := PH_READ;
       else
         switch q[e].kind
         case K_READ:
-          respond(q[e].port, false, t.ver, o = O_UE, q[e].ver);
+          respond(q[e].port, t.ver, o = O_UE, q[e].ver);
           complete(e);
           unpin();
         case K_PARTIAL:
@@ -652,66 +713,18 @@ ruleset corrected: boolean do
         end;
       end;
     end;
+    progress(p0);
   end;
-end;
-
--- Take responses at the ports
-ruleset p: PortId; i: RespId do
-  rule "port takes response"
-    port[p].resp[i].valid
-  ==>
-  begin
-    alias r: port[p].resp[i] do
-      if r.is_b then
-        if port[p].writes_out = 0 then
-          error "B with no write outstanding";
-        end;
-        port[p].writes_out := port[p].writes_out - 1;
-        if r.ver > bmax then
-          bmax := r.ver;
-        end;
-      else
-        if port[p].reads_out = 0 then
-          error "R with no read outstanding";
-        end;
-        port[p].reads_out := port[p].reads_out - 1;
-        assert r.ver >= r.minver "read returned data older than an acknowledged write";
-        assert r.ver <= wcount "read returned a version never written";
-        assert r.slverr = truth[r.ver] "read outcome disagrees with the write history";
-      end;
-      undefine r;
-      r.valid := false;
-    end;
-  end;
-end;
-
-function users(): PinCount;
-var n: PinCount;
-begin
-  n := 0;
-  for e: EntryId do
-    if q[e].valid & !on_check(q[e].kind) then
-      n := n + 1;
-    end;
-  end;
-  for i: PipeId do
-    if i < pipe_len then
-      if pipe[i].kind = T_WRITE then
-        n := n + 1;
-      end;
-    end;
-  end;
-  return n;
 end;
 
 function quiet(): boolean;
 begin
   for p: PortId do
-    if port[p].left > 0 | port[p].req_valid | port[p].writes_out > 0 | port[p].reads_out > 0 then
+    if reads_out[p] > 0 then
       return false;
     end;
   end;
-  return num_valid = 0 & pipe_len = 0 & !fill_req & !wb_req;
+  return host_left = 0 & num_valid = 0 & pipe_len = 0 & !fill_req & !wb_req;
 end;
 
 rule "idle"
@@ -724,7 +737,7 @@ invariant "pins match users"
   pins = users();
 
 invariant "no eviction while pinned"
-  pins > 0 -> cache_state != C_VICTIM & cache_state != C_INVALID;
+  pins > 0 -> line_state != C_VICTIM & line_state != C_INVALID;
 
-liveness "every request completes"
-  quiet();
+invariant "a victim has its writeback"
+  line_state = C_VICTIM -> wb_queued;
