@@ -6,10 +6,20 @@ out=$2
 mkdir -p "$(dirname "$out")"
 export TMPDIR=/tmp
 
+# Declare the register-file macro as a black box
+cat > "$out.macro.v" <<'V'
+(* blackbox *)
+module fakeregfile_64x64 (
+    input wclk, input wen_in, input [5:0] waddr_in, input [63:0] wdata_in, input [63:0] wmask_in,
+    input rclk, input ren_in, input [5:0] raddr_in, output [63:0] rdata_out
+);
+endmodule
+V
+
 # Read, elaborate and flatten, then fail on latches, loops and bad drivers
 echo "elab: $filelist"
 yosys -q -l "$out.log" -p "
-  read_slang -D SYNTHESIS -f $filelist --top lk_hbmc
+  read_slang -D SYNTHESIS -f $filelist $out.macro.v --top lk_hbmc
   hierarchy -check -top lk_hbmc
   proc
   flatten

@@ -3,10 +3,314 @@ module lk_timing
   import lk_pkg::*;
 (
     input  logic        clk_i,
+    // The assertion macros sample the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
     input  logic        rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // tREFI and RL, the row address and the column carry no spacing rule
+    /* verilator lint_off UNUSEDSIGNAL */
     input  timing_t     timing_i,
     input  row_cmd_t    row_cmd_i,
     input  col_cmd_t    col_cmd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output tim_status_t status_o
 );
+  `include "lk_assert.svh"
+
+  // Every counter holds the cycles left until its command is allowed, so zero means legal now
+  localparam int unsigned WAIT_W = 10;
+  localparam int unsigned ACT_W = T_LONG_W;
+  localparam int unsigned PRE_W = T_W + 1;
+  localparam int unsigned RCD_W = T_W;
+  localparam int unsigned WTR_W = T_W + 1;
+  localparam int unsigned ALL_W = T_LONG_W;
+  localparam int unsigned FAW_SLOTS = 4;
+
+  typedef logic [WAIT_W-1:0] wait_t;
+
+  logic [NUM_BANKS-1:0] open_d, open_q;
+  logic [NUM_BANKS-1:0] ap_d, ap_q;
+  logic [NUM_BANKS-1:0][ACT_W-1:0] act_d, act_q;
+  logic [NUM_BANKS-1:0][PRE_W-1:0] pre_d, pre_q;
+  logic [NUM_BANKS-1:0][RCD_W-1:0] rcd_d, rcd_q;
+  logic [NUM_GROUPS-1:0][T_W-1:0] ccd_l_d, ccd_l_q;
+  logic [NUM_GROUPS-1:0][WTR_W-1:0] wtr_l_d, wtr_l_q;
+  logic [NUM_GROUPS-1:0][T_W-1:0] rrd_l_d, rrd_l_q;
+  logic [NUM_SIDS-1:0][T_W-1:0] rrd_s_d, rrd_s_q;
+  logic [NUM_SIDS-1:0][T_W-1:0] rrefd_d, rrefd_q;
+  logic [NUM_SIDS-1:0][FAW_SLOTS-1:0][T_W-1:0] faw_d, faw_q;
+  logic [T_W-1:0] ccd_s_d, ccd_s_q;
+  logic [WTR_W-1:0] wtr_s_d, wtr_s_q;
+  logic [T_W-1:0] rtw_d, rtw_q;
+  logic [ALL_W-1:0] all_d, all_q;
+  logic [T_W-1:0] prechg_d, prechg_q;
+  logic [T_W-1:0] pdx_d, pdx_q;
+  logic [T_W-1:0] srx_d, srx_q;
+  logic pd_d, pd_q;
+  logic sr_d, sr_q;
+  tim_status_t status_d, status_q;
+
+  logic [T_W-1:0] t_rcd, t_rp, t_ras, t_rc, t_rrd_s, t_rrd_l, t_faw, t_ccd_s, t_ccd_l;
+  logic [T_W-1:0] t_rtw, t_rtp, t_rrefd, t_xp;
+  logic [WTR_W-1:0] t_wtr_s, t_wtr_l, t_wr;
+  logic [T_LONG_W-1:0] t_rfcab, t_rfcpb, t_xs;
+
+  // Count down towards zero
+  function automatic wait_t count_down(input wait_t current);
+    return (current != '0) ? current - 1'b1 : '0;
+  endfunction
+
+  // Load one less than the spacing, so that zero means the command is allowed
+  function automatic wait_t load(input wait_t spacing);
+    return (spacing != '0) ? spacing - 1'b1 : '0;
+  endfunction
+
+  // Spacings from command to command, as loads
+  assign t_rcd   = T_W'(load(wait_t'(timing_i.rcd)));
+  assign t_rp    = T_W'(load(wait_t'(timing_i.rp)));
+  assign t_ras   = T_W'(load(wait_t'(timing_i.ras)));
+  assign t_rc    = T_W'(load(wait_t'(timing_i.rc)));
+  assign t_rrd_s = T_W'(load(wait_t'(timing_i.rrd_s)));
+  assign t_rrd_l = T_W'(load(wait_t'(timing_i.rrd_l)));
+  assign t_faw   = T_W'(load(wait_t'(timing_i.faw)));
+  assign t_ccd_s = T_W'(load(wait_t'(timing_i.ccd_s)));
+  assign t_ccd_l = T_W'(load(wait_t'(timing_i.ccd_l)));
+  assign t_wtr_s = WTR_W'(timing_i.wl) + WTR_W'(timing_i.wtr_s);
+  assign t_wtr_l = WTR_W'(timing_i.wl) + WTR_W'(timing_i.wtr_l);
+  assign t_rtw   = T_W'(load(wait_t'(timing_i.rtw)));
+  assign t_wr    = WTR_W'(timing_i.wl) + WTR_W'(timing_i.wr);
+  assign t_rtp   = T_W'(load(wait_t'(timing_i.rtp)));
+  assign t_rfcab = T_LONG_W'(load(wait_t'(timing_i.rfcab)));
+  assign t_rfcpb = T_LONG_W'(load(wait_t'(timing_i.rfcpb)));
+  assign t_rrefd = T_W'(load(wait_t'(timing_i.rrefd)));
+  assign t_xp    = T_W'(load(wait_t'(timing_i.xp)));
+  assign t_xs    = T_LONG_W'(load(wait_t'(timing_i.xs)));
+
+  // A legal command finds its own counters at zero, and a later command of one kind always ends
+  // its window last, so most counters are loaded rather than compared. Only a precharge against
+  // tRC and a column command against tRAS need the larger of the two.
+  always_comb begin
+    logic row_hit, col_hit, col_read, col_write, ap_close, close, act_here, prechg_set;
+    logic [ACT_W-1:0] act_left;
+    logic [PRE_W-1:0] pre_left, col_need;
+    group_t row_group, col_group;
+    logic [SID_W-1:0] row_sid;
+
+    row_group  = row_cmd_i.bank[BANK_W-1:BA_W];
+    row_sid    = row_cmd_i.bank[BANK_W-1-:SID_W];
+    col_group  = col_cmd_i.bank[BANK_W-1:BA_W];
+    col_read   = col_cmd_i.cmd inside {COL_RD, COL_RDA};
+    col_write  = col_cmd_i.cmd inside {COL_WR, COL_WRA};
+    col_need   = col_write ? PRE_W'(t_wr) : PRE_W'(t_rtp);
+    prechg_set = row_cmd_i.cmd inside {ROW_PRE, ROW_PREA};
+
+    // Per bank; an auto-precharge closes the bank in the first cycle in which a PRE would be legal
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      row_hit    = row_cmd_i.bank == bank_t'(b);
+      col_hit    = col_cmd_i.bank == bank_t'(b) && (col_read || col_write);
+      act_here   = row_cmd_i.cmd == ROW_ACT && row_hit;
+      ap_close   = ap_q[b] && pre_q[b] == '0;
+      close      = ap_close || (row_cmd_i.cmd == ROW_PRE && row_hit) || row_cmd_i.cmd == ROW_PREA;
+      prechg_set = prechg_set || ap_close;
+      act_left   = (act_q[b] != '0) ? act_q[b] - 1'b1 : '0;
+      pre_left   = (pre_q[b] != '0) ? pre_q[b] - 1'b1 : '0;
+
+      open_d[b]  = (open_q[b] && !close) || act_here;
+      ap_d[b]    = (ap_q[b] && !ap_close) || (col_hit && col_cmd_i.cmd inside {COL_RDA, COL_WRA});
+
+      if (act_here) act_d[b] = ACT_W'(t_rc);
+      else if (row_cmd_i.cmd == ROW_REFPB && row_hit) act_d[b] = ACT_W'(t_rfcpb);
+      else if (close && ACT_W'(t_rp) > act_left) act_d[b] = ACT_W'(t_rp);
+      else act_d[b] = act_left;
+
+      if (act_here) pre_d[b] = PRE_W'(t_ras);
+      else if (col_hit && col_need > pre_left) pre_d[b] = col_need;
+      else pre_d[b] = pre_left;
+
+      rcd_d[b] = act_here ? RCD_W'(t_rcd) : ((rcd_q[b] != '0) ? rcd_q[b] - 1'b1 : '0);
+    end
+
+    // Per group
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      ccd_l_d[g] = T_W'(count_down(wait_t'(ccd_l_q[g])));
+      wtr_l_d[g] = WTR_W'(count_down(wait_t'(wtr_l_q[g])));
+      rrd_l_d[g] = T_W'(count_down(wait_t'(rrd_l_q[g])));
+      if ((col_read || col_write) && col_group == group_t'(g)) ccd_l_d[g] = T_W'(t_ccd_l);
+      if (col_write && col_group == group_t'(g)) wtr_l_d[g] = WTR_W'(t_wtr_l);
+      if (row_cmd_i.cmd == ROW_ACT && row_group == group_t'(g)) rrd_l_d[g] = T_W'(t_rrd_l);
+    end
+
+    // Per SID, with the last four ACTs for the four-activate window
+    for (int s = 0; s < NUM_SIDS; s++) begin
+      rrd_s_d[s] = T_W'(count_down(wait_t'(rrd_s_q[s])));
+      rrefd_d[s] = T_W'(count_down(wait_t'(rrefd_q[s])));
+      for (int k = 0; k < FAW_SLOTS; k++) faw_d[s][k] = T_W'(count_down(wait_t'(faw_q[s][k])));
+      if (row_cmd_i.cmd == ROW_REFPB && row_sid == SID_W'(s)) rrefd_d[s] = T_W'(t_rrefd);
+      if (row_cmd_i.cmd == ROW_ACT && row_sid == SID_W'(s)) begin
+        rrd_s_d[s] = T_W'(t_rrd_s);
+        for (int k = FAW_SLOTS - 1; k > 0; k--) faw_d[s][k] = faw_d[s][k-1];
+        faw_d[s][0] = T_W'(t_faw);
+      end
+    end
+
+    // Across the pseudo-channel
+    ccd_s_d  = T_W'(count_down(wait_t'(ccd_s_q)));
+    wtr_s_d  = WTR_W'(count_down(wait_t'(wtr_s_q)));
+    rtw_d    = T_W'(count_down(wait_t'(rtw_q)));
+    prechg_d = T_W'(count_down(wait_t'(prechg_q)));
+    all_d    = ALL_W'(count_down(wait_t'(all_q)));
+    pdx_d    = T_W'(count_down(wait_t'(pdx_q)));
+    srx_d    = T_W'(count_down(wait_t'(srx_q)));
+    if (col_read || col_write) ccd_s_d = T_W'(t_ccd_s);
+    if (col_write) wtr_s_d = WTR_W'(t_wtr_s);
+    if (col_read) rtw_d = T_W'(t_rtw);
+    if (prechg_set) prechg_d = T_W'(t_rp);
+    if (row_cmd_i.cmd == ROW_REFAB) all_d = ALL_W'(t_rfcab);
+    if (row_cmd_i.cmd == ROW_PDX) all_d = ALL_W'(t_xp);
+    if (row_cmd_i.cmd == ROW_SRX) all_d = ALL_W'(t_xs);
+    if (row_cmd_i.cmd == ROW_PDE) pdx_d = T_W'(t_xp);
+    if (row_cmd_i.cmd == ROW_SRE) srx_d = T_W'(load(wait_t'(T_CKESR)));
+    pd_d = (pd_q || row_cmd_i.cmd == ROW_PDE) && row_cmd_i.cmd != ROW_PDX;
+    sr_d = (sr_q || row_cmd_i.cmd == ROW_SRE) && row_cmd_i.cmd != ROW_SRX;
+  end
+
+  // Status for a command placed in the cycle after next, from the state of the next cycle
+  always_comb begin
+    logic free, all_closed, prea_ok, idle;
+    free = !pd_d && !sr_d && all_d <= ALL_W'(1);
+    all_closed = !(|open_d);
+    prea_ok = free;
+    idle       = free && all_closed && prechg_d <= T_W'(1) && ccd_s_d <= T_W'(1)
+        && wtr_s_d <= WTR_W'(1) && rtw_d <= T_W'(1) && pdx_d <= T_W'(1) && srx_d <= T_W'(1);
+
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      group_t group;
+      logic [SID_W-1:0] sid;
+      logic act_wait, col_wait;
+      group = group_t'(b / BANKS_PER_BG);
+      sid = SID_W'(b / (BANKS_PER_BG * BG_PER_SID));
+      act_wait = act_d[b] > ACT_W'(1) || rrd_l_d[group] > T_W'(1) || rrd_s_d[sid] > T_W'(1)
+          || faw_d[sid][FAW_SLOTS-1] > T_W'(1) || rrefd_d[sid] > T_W'(1);
+      col_wait = rcd_d[b] > RCD_W'(1) || ccd_l_d[group] > T_W'(1) || ccd_s_d > T_W'(1);
+
+      status_d.open[b] = open_d[b];
+      status_d.act_ok[b] = free && !open_d[b] && !act_wait;
+      status_d.refpb_ok[b] = free && !open_d[b] && act_d[b] <= ACT_W'(1) && rrefd_d[sid] <= T_W'(1);
+      status_d.pre_ok[b] = free && open_d[b] && !ap_d[b] && pre_d[b] <= PRE_W'(1);
+      status_d.rd_ok[b]    = free && open_d[b] && !ap_d[b] && !col_wait
+          && wtr_l_d[group] <= WTR_W'(1) && wtr_s_d <= WTR_W'(1);
+      status_d.wr_ok[b] = free && open_d[b] && !ap_d[b] && !col_wait && rtw_d <= T_W'(1);
+
+      prea_ok = prea_ok && !ap_d[b] && (!open_d[b] || pre_d[b] <= PRE_W'(1));
+      idle = idle && act_d[b] <= ACT_W'(1) && pre_d[b] <= PRE_W'(1) && rcd_d[b] <= RCD_W'(1);
+    end
+
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      idle = idle && ccd_l_d[g] <= T_W'(1) && wtr_l_d[g] <= WTR_W'(1) && rrd_l_d[g] <= T_W'(1);
+    end
+    for (int s = 0; s < NUM_SIDS; s++) begin
+      idle = idle && rrd_s_d[s] <= T_W'(1) && rrefd_d[s] <= T_W'(1)
+          && faw_d[s][FAW_SLOTS-1] <= T_W'(1);
+    end
+
+    status_d.prea_ok  = prea_ok;
+    status_d.refab_ok = free && all_closed && prechg_d <= T_W'(1);
+    status_d.pde_ok   = free && all_closed;
+    status_d.pdx_ok   = pd_d && pdx_d <= T_W'(1);
+    status_d.sre_ok   = free && all_closed && prechg_d <= T_W'(1);
+    status_d.srx_ok   = sr_d && srx_d <= T_W'(1);
+    status_d.idle     = idle;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q   <= '0;
+      ap_q     <= '0;
+      act_q    <= '0;
+      pre_q    <= '0;
+      rcd_q    <= '0;
+      ccd_l_q  <= '0;
+      wtr_l_q  <= '0;
+      rrd_l_q  <= '0;
+      rrd_s_q  <= '0;
+      rrefd_q  <= '0;
+      faw_q    <= '0;
+      ccd_s_q  <= '0;
+      wtr_s_q  <= '0;
+      rtw_q    <= '0;
+      all_q    <= '0;
+      prechg_q <= '0;
+      pdx_q    <= '0;
+      srx_q    <= '0;
+      pd_q     <= 1'b0;
+      sr_q     <= 1'b0;
+      status_q <= '0;
+    end else begin
+      open_q   <= open_d;
+      ap_q     <= ap_d;
+      act_q    <= act_d;
+      pre_q    <= pre_d;
+      rcd_q    <= rcd_d;
+      ccd_l_q  <= ccd_l_d;
+      wtr_l_q  <= wtr_l_d;
+      rrd_l_q  <= rrd_l_d;
+      rrd_s_q  <= rrd_s_d;
+      rrefd_q  <= rrefd_d;
+      faw_q    <= faw_d;
+      ccd_s_q  <= ccd_s_d;
+      wtr_s_q  <= wtr_s_d;
+      rtw_q    <= rtw_d;
+      all_q    <= all_d;
+      prechg_q <= prechg_d;
+      pdx_q    <= pdx_d;
+      srx_q    <= srx_d;
+      pd_q     <= pd_d;
+      sr_q     <= sr_d;
+      status_q <= status_d;
+    end
+  end
+
+  assign status_o = status_q;
+
+`ifndef SYNTHESIS
+  // Check every command against the exact state of its own cycle
+  logic free_now;
+  logic [NUM_BANKS-1:0] act_legal, pre_legal, rd_legal, wr_legal, refpb_legal, closing;
+  always_comb begin
+    free_now = !pd_q && !sr_q && all_q == '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      group_t group;
+      logic [SID_W-1:0] sid;
+      group = group_t'(b / BANKS_PER_BG);
+      sid = SID_W'(b / (BANKS_PER_BG * BG_PER_SID));
+      closing[b] = ap_q[b] && pre_q[b] == '0;
+      act_legal[b]   = free_now && !open_q[b] && act_q[b] == '0 && rrd_l_q[group] == '0
+          && rrd_s_q[sid] == '0 && faw_q[sid][FAW_SLOTS-1] == '0 && rrefd_q[sid] == '0;
+      refpb_legal[b] = free_now && !open_q[b] && act_q[b] == '0 && rrefd_q[sid] == '0;
+      pre_legal[b] = free_now && open_q[b] && !ap_q[b] && pre_q[b] == '0;
+      rd_legal[b]    = free_now && open_q[b] && !ap_q[b] && rcd_q[b] == '0 && ccd_l_q[group] == '0
+          && ccd_s_q == '0 && wtr_l_q[group] == '0 && wtr_s_q == '0;
+      wr_legal[b]    = free_now && open_q[b] && !ap_q[b] && rcd_q[b] == '0 && ccd_l_q[group] == '0
+          && ccd_s_q == '0 && rtw_q == '0;
+    end
+  end
+
+  `LK_ASSERT(ActLegal, row_cmd_i.cmd == ROW_ACT |-> act_legal[row_cmd_i.bank])
+  `LK_ASSERT(PreLegal,
+             row_cmd_i.cmd == ROW_PRE |-> pre_legal[row_cmd_i.bank] && !closing[row_cmd_i.bank])
+  `LK_ASSERT(RefpbLegal, row_cmd_i.cmd == ROW_REFPB |-> refpb_legal[row_cmd_i.bank])
+  `LK_ASSERT(PreaLegal,
+             row_cmd_i.cmd == ROW_PREA |-> free_now && (ap_q | (open_q & ~pre_legal)) == '0)
+  `LK_ASSERT(RefabLegal, row_cmd_i.cmd == ROW_REFAB |-> free_now && open_q == '0 && prechg_q == '0)
+  `LK_ASSERT(PdeLegal, row_cmd_i.cmd == ROW_PDE |-> free_now && open_q == '0)
+  `LK_ASSERT(PdxLegal, row_cmd_i.cmd == ROW_PDX |-> pd_q && pdx_q == '0)
+  `LK_ASSERT(SreLegal, row_cmd_i.cmd == ROW_SRE |-> free_now && open_q == '0 && prechg_q == '0)
+  `LK_ASSERT(SrxLegal, row_cmd_i.cmd == ROW_SRX |-> sr_q && srx_q == '0)
+  `LK_ASSERT(ReadLegal, col_cmd_i.cmd inside {COL_RD, COL_RDA} |-> rd_legal[col_cmd_i.bank])
+  `LK_ASSERT(WriteLegal, col_cmd_i.cmd inside {COL_WR, COL_WRA} |-> wr_legal[col_cmd_i.bank])
+  `LK_ASSERT(
+      PowerQuiet,
+      (pd_q || sr_q) && row_cmd_i.cmd != ROW_PDX && row_cmd_i.cmd != ROW_SRX |-> row_cmd_i.cmd == ROW_NOP && col_cmd_i.cmd == COL_NOP)
+`endif
+  `LK_ASSERT_KNOWN(StatusKnown, status_o)
 endmodule

@@ -87,7 +87,10 @@ module lk_hbmc
   power_cfg_t                            power_cfg;
   logic         [                   2:0] ecc_e;
   logic [NUM_PROFILES-1:0][NUM_ROWS-1:0] profile_mask;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // lk_defect refuses writes to busy profiles itself, so the top only carries the flags
   logic [NUM_PROFILES-1:0]               profile_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   ecc_cfg_t                              ecc_cfg;
   logic                                  init_start;
   logic         [NUM_PCS-1:0]            init_done;

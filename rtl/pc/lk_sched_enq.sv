@@ -1,0 +1,160 @@
+// Scheduler entry allocation
+module lk_sched_enq
+  import lk_pkg::*;
+  import lk_sched_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic       [      AGE_W-1:0] age_cap_i,
+    input  logic                         host_valid_i,
+    input  sched_req_t                   host_req_i,
+    output logic                         host_ready_o,
+    input  logic                         cb_valid_i,
+    input  sched_req_t                   cb_req_i,
+    output logic                         cb_ready_o,
+    input  logic                         maint_valid_i,
+    input  sched_req_t                   maint_req_i,
+    output logic                         maint_ready_o,
+    input  logic       [SCHED_DEPTH-1:0] valid_i,
+    input  complete_t  [            1:0] complete_i,
+    input  req_kind_e  [            1:0] complete_kind_i,
+    output logic                         alloc_o,
+    output logic       [    ENTRY_W-1:0] alloc_idx_o,
+    output sched_req_t                   alloc_req_o,
+    output logic       [    ENTRY_W-1:0] alloc_rank_o,
+    output logic       [            1:0] host_free_o
+);
+  `include "lk_assert.svh"
+
+  typedef enum logic [1:0] {
+    GRANT_HOST  = 2'd0,
+    GRANT_CB    = 2'd1,
+    GRANT_MAINT = 2'd2
+  } grant_e;
+
+  localparam int unsigned CNT_W = ENTRY_W + 1;
+
+  grant_e grant_d, grant_q;
+  logic [CNT_W-1:0] host_cnt_d, host_cnt_q;
+  logic [CNT_W-1:0] host_wr_cnt_d, host_wr_cnt_q;
+  logic [CNT_W-1:0] cb_cnt_d, cb_cnt_q;
+  logic [CNT_W-1:0] maint_cnt_d, maint_cnt_q;
+  logic [CNT_W-1:0] valid_cnt_d, valid_cnt_q;
+  logic [AGE_W-1:0] maint_wait_d, maint_wait_q;
+  logic [1:0] host_free_d, host_free_q;
+  logic free_any;
+  logic [ENTRY_W-1:0] free_idx;
+  logic host_fire, cb_fire, maint_fire;
+  logic [1:0] done_host, done_host_wr, done_cb, done_maint;
+
+  // Pick the lowest free slot
+  always_comb begin
+    free_any = 1'b0;
+    free_idx = '0;
+    for (int i = SCHED_DEPTH - 1; i >= 0; i--) begin
+      if (!valid_i[i]) begin
+        free_any = 1'b1;
+        free_idx = ENTRY_W'(i);
+      end
+    end
+  end
+
+  // Offer the slot to the granted source only
+  assign host_ready_o = grant_q == GRANT_HOST && host_cnt_q < CNT_W'(HOST_SLOTS) && free_any;
+  assign cb_ready_o = grant_q == GRANT_CB && cb_cnt_q < CNT_W'(CB_SLOTS) && free_any;
+  assign maint_ready_o = grant_q == GRANT_MAINT && maint_cnt_q < CNT_W'(MAINT_SLOTS) && free_any;
+
+  assign host_fire = host_valid_i && host_ready_o;
+  assign cb_fire = cb_valid_i && cb_ready_o;
+  assign maint_fire = maint_valid_i && maint_ready_o;
+
+  assign alloc_o = host_fire || cb_fire || maint_fire;
+  assign alloc_idx_o = free_idx;
+  assign alloc_rank_o = valid_cnt_q[ENTRY_W-1:0];
+
+  always_comb begin
+    alloc_req_o = host_req_i;
+    if (cb_fire) alloc_req_o = cb_req_i;
+    if (maint_fire) alloc_req_o = maint_req_i;
+  end
+
+  // Sort completions by class
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      done_host[k]    = complete_i[k].valid && kind_host(complete_kind_i[k]);
+      done_host_wr[k] = complete_i[k].valid && kind_wds(complete_kind_i[k]);
+      done_cb[k]      = complete_i[k].valid && kind_cb(complete_kind_i[k]);
+      done_maint[k]   = complete_i[k].valid && kind_maint(complete_kind_i[k]);
+    end
+  end
+
+  // Update occupancy
+  always_comb begin
+    host_cnt_d = host_cnt_q + CNT_W'(host_fire) - CNT_W'(done_host[0]) - CNT_W'(done_host[1]);
+    host_wr_cnt_d = host_wr_cnt_q + CNT_W'(host_fire && kind_wds(host_req_i.kind)) -
+        CNT_W'(done_host_wr[0]) - CNT_W'(done_host_wr[1]);
+    cb_cnt_d = cb_cnt_q + CNT_W'(cb_fire) - CNT_W'(done_cb[0]) - CNT_W'(done_cb[1]);
+    maint_cnt_d = maint_cnt_q + CNT_W'(maint_fire) - CNT_W'(done_maint[0]) - CNT_W'(done_maint[1]);
+    valid_cnt_d = valid_cnt_q + CNT_W'(alloc_o) - CNT_W'(complete_i[0].valid)
+        - CNT_W'(complete_i[1].valid);
+    host_free_d = 2'(done_host[0]) + 2'(done_host[1]);
+  end
+
+  // Count the cycles that maintenance waits
+  always_comb begin
+    maint_wait_d = '0;
+    if (maint_valid_i && !maint_fire) begin
+      maint_wait_d = (maint_wait_q == '1) ? maint_wait_q : maint_wait_q + 1'b1;
+    end
+  end
+
+  // Grant the next cycle: aged maintenance, then check-column traffic, then host, then maintenance
+  always_comb begin
+    logic want_cb, want_maint;
+    want_cb = cb_valid_i && !cb_fire && cb_cnt_d < CNT_W'(CB_SLOTS);
+    want_maint = maint_valid_i && !maint_fire && maint_cnt_d < CNT_W'(MAINT_SLOTS);
+    grant_d = GRANT_HOST;
+    if (want_maint && maint_wait_q >= age_cap_i) grant_d = GRANT_MAINT;
+    else if (want_cb) grant_d = GRANT_CB;
+    else if (want_maint && !host_valid_i) grant_d = GRANT_MAINT;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q       <= GRANT_HOST;
+      host_cnt_q    <= '0;
+      host_wr_cnt_q <= '0;
+      cb_cnt_q      <= '0;
+      maint_cnt_q   <= '0;
+      valid_cnt_q   <= '0;
+      maint_wait_q  <= '0;
+      host_free_q   <= '0;
+    end else begin
+      grant_q       <= grant_d;
+      host_cnt_q    <= host_cnt_d;
+      host_wr_cnt_q <= host_wr_cnt_d;
+      cb_cnt_q      <= cb_cnt_d;
+      maint_cnt_q   <= maint_cnt_d;
+      valid_cnt_q   <= valid_cnt_d;
+      maint_wait_q  <= maint_wait_d;
+      host_free_q   <= host_free_d;
+    end
+  end
+
+  assign host_free_o = host_free_q;
+
+  `LK_ASSERT(HostLimit, host_cnt_q <= CNT_W'(HOST_SLOTS))
+  `LK_ASSERT(HostWriteLimit, host_wr_cnt_q <= CNT_W'(HOST_WR_SLOTS))
+  `LK_ASSERT(HostWriteRoom, host_fire && kind_wds(host_req_i.kind
+                            ) |-> host_wr_cnt_q < CNT_W'(HOST_WR_SLOTS))
+  `LK_ASSERT(CbLimit, cb_cnt_q <= CNT_W'(CB_SLOTS))
+  `LK_ASSERT(MaintLimit, maint_cnt_q <= CNT_W'(MAINT_SLOTS))
+  `LK_ASSERT(ValidCount, valid_cnt_q == CNT_W'($countones(valid_i)))
+  `LK_ASSERT(HostKind, host_fire |-> kind_host(host_req_i.kind))
+  `LK_ASSERT(CbKind, cb_fire |-> kind_cb(cb_req_i.kind))
+  `LK_ASSERT(MaintKind, maint_fire |-> kind_maint(maint_req_i.kind))
+  `LK_ASSERT(OneAlloc, $onehot0({host_fire, cb_fire, maint_fire}))
+  `LK_ASSERT_KNOWN(HostReadyKnown, host_ready_o)
+  `LK_ASSERT_KNOWN(CbReadyKnown, cb_ready_o)
+  `LK_ASSERT_KNOWN(MaintReadyKnown, maint_ready_o)
+endmodule

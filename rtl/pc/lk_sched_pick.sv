@@ -1,0 +1,385 @@
+// Second pick level and command registers
+module lk_sched_pick
+  import lk_pkg::*;
+  import lk_sched_pkg::*;
+(
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    // Reads the column spacings, some fields of each entry and the command flags of the status
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  timing_t                                        timing_i,
+    input  entry_t      [SCHED_DEPTH-1:0]                  entry_i,
+    input  tim_status_t                                    tim_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] older_i,
+    input  logic        [SCHED_DEPTH-1:0]                  col_sel_i,
+    input  logic        [SCHED_DEPTH-1:0]                  row_sel_i,
+    input  logic        [  NUM_BANKS-1:0]                  block_bank_i,
+    input  logic                                           hold_i,
+    input  logic                                           aux_valid_i,
+    input  aux_row_t                                       aux_i,
+    output logic                                           aux_ready_o,
+    input  logic                                           credit_i,
+    input  logic        [  NUM_BANKS-1:0]                  open_i,
+    input  logic        [  NUM_BANKS-1:0][      ROW_W-1:0] open_row_i,
+    input  logic        [SCHED_DEPTH-1:0]                  shared_i,
+    input  logic                                           empty_i,
+    input  logic                                           alloc_i,
+    input  pc_addr_t                                       alloc_addr_i,
+    output row_cmd_t                                       row_cmd_o,
+    output col_cmd_t                                       col_cmd_o,
+    output req_kind_e                                      col_kind_o,
+    output logic        [    ENTRY_W-1:0]                  col_entry_o,
+    output logic        [    MERGE_W-1:0]                  col_buf_o,
+    output logic                                           col_retry_o,
+    output logic                                           col_poison_o,
+    output logic                                           col_new_profile_o,
+    output pc_addr_t                                       col_addr_o,
+    output logic        [    ENTRY_W-1:0]                  payload_idx_o,
+    output logic        [SCHED_DEPTH-1:0]                  issue_o,
+    output logic        [SCHED_DEPTH-1:0]                  forward_done_o,
+    output logic                                           credit_take_o,
+    output logic                                           read_issue_o,
+    output bank_event_t                                    bank_event_o
+);
+  `include "lk_assert.svh"
+
+  localparam int unsigned SPAN_W = T_W + 2;
+
+  // Commands of this cycle and the one before
+  row_cmd_t row_d, row_q;
+  col_cmd_t col_d, col_q;
+  logic   col_write_q;
+  group_t col_group_q;
+  logic prev_col_q, prev_col_write_q;
+  group_t prev_group_q;
+  logic   prev_stop_q;
+  logic   forward_q;
+  req_kind_e kind_d, kind_q;
+  logic [ENTRY_W-1:0] entry_d, entry_q;
+  logic [MERGE_W-1:0] buf_d, buf_q;
+  logic retry_d, retry_q;
+  logic poison_d, poison_q;
+  logic new_profile_d, new_profile_q;
+  pc_addr_t addr_d, addr_q;
+
+  logic col_now, row_stop_now;
+  logic aux_stop, aux_bank_kind, aux_conflict, aux_fire;
+  logic [SCHED_DEPTH-1:0] col_live, col_win;
+  logic [SCHED_DEPTH-1:0] row_live, row_win;
+  logic ccd_s_1, ccd_s_2, ccd_l_2, wtr_s_1, wtr_s_2, wtr_l_2, rtw_1, rtw_2;
+
+  // Winner of the column pick
+  logic win_any, win_read, win_write, win_forward, win_retried, win_poison;
+  req_kind_e               win_kind;
+  pc_addr_t                win_addr;
+  logic      [MERGE_W-1:0] win_buf;
+  logic [ENTRY_W-1:0] win_idx, win_dep;
+  bank_t win_bank;
+  logic col_go, auto_pre;
+
+  // Winner of the row pick
+  logic     rwin_any;
+  pc_addr_t rwin_addr;
+  bank_t    rwin_bank;
+  logic row_pre, row_go, bypass_act, bypass_pre;
+  bank_t alloc_bank;
+
+  function automatic logic row_stop(input row_cmd_e cmd);
+    return !(cmd inside {ROW_NOP, ROW_ACT, ROW_PRE, ROW_REFPB});
+  endfunction
+
+  // Spacings that still matter one or two cycles after a command
+  always_comb begin
+    logic [SPAN_W-1:0] wtr_s, wtr_l;
+    wtr_s   = SPAN_W'(timing_i.wl) + SPAN_W'(timing_i.wtr_s) + 1'b1;
+    wtr_l   = SPAN_W'(timing_i.wl) + SPAN_W'(timing_i.wtr_l) + 1'b1;
+    ccd_s_1 = timing_i.ccd_s > T_W'(1);
+    ccd_s_2 = timing_i.ccd_s > T_W'(2);
+    ccd_l_2 = timing_i.ccd_l > T_W'(2);
+    wtr_s_1 = wtr_s > SPAN_W'(1);
+    wtr_s_2 = wtr_s > SPAN_W'(2);
+    wtr_l_2 = wtr_l > SPAN_W'(2);
+    rtw_1   = timing_i.rtw > T_W'(1);
+    rtw_2   = timing_i.rtw > T_W'(2);
+  end
+
+  assign col_now = col_q.cmd != COL_NOP;
+  assign row_stop_now = row_stop(row_q.cmd);
+
+  // Check the auxiliary command against the commands of this cycle
+  assign aux_bank_kind = aux_i.cmd inside {ROW_PRE, ROW_REFPB};
+  assign aux_stop = aux_valid_i && !aux_bank_kind;
+  always_comb begin
+    if (!aux_bank_kind) begin
+      aux_conflict = row_q.cmd != ROW_NOP || col_now;
+    end else begin
+      aux_conflict = row_stop_now
+          || (row_q.cmd inside {ROW_ACT, ROW_REFPB} && row_q.bank[BANK_W-1-:SID_W] == aux_i.bank[BANK_W-1-:SID_W])
+          || (row_q.cmd != ROW_NOP && row_q.bank == aux_i.bank)
+          || (col_now && col_q.bank == aux_i.bank);
+    end
+  end
+  assign aux_fire = aux_valid_i && !hold_i && !aux_conflict;
+  assign aux_ready_o = aux_fire;
+
+  // Mask the column candidates that this cycle's commands have made illegal
+  always_comb begin
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      bank_t  bank;
+      group_t group;
+      logic is_read, is_write, is_forward, masked;
+      bank       = bank_of(entry_i[i].addr);
+      group      = group_of(entry_i[i].addr);
+      is_read    = entry_i[i].phase == PH_READ;
+      is_write   = entry_i[i].phase == PH_WRITE && !entry_i[i].fwd_pending;
+      is_forward = entry_i[i].phase == PH_FORWARD;
+      if (is_forward) begin
+        masked = hold_i || !credit_i;
+      end else begin
+        masked = hold_i || row_stop_now || prev_stop_q || aux_stop
+            || (col_now && (ccd_s_1 || group == col_group_q))
+            || (prev_col_q && (ccd_s_2 || (ccd_l_2 && group == prev_group_q)))
+            || (is_read && col_now && col_write_q && wtr_s_1)
+            || (is_read && prev_col_q && prev_col_write_q
+            && (wtr_s_2 || (wtr_l_2 && group == prev_group_q)))
+            || (is_write && col_now && !col_write_q && rtw_1)
+            || (is_write && prev_col_q && !prev_col_write_q && rtw_2)
+            || (row_q.cmd == ROW_PRE && bank == row_q.bank)
+            || (aux_valid_i && aux_bank_kind && bank == aux_i.bank)
+            || (is_read && entry_i[i].kind == REQ_HOST_RD && !credit_i);
+      end
+      col_live[i] = col_sel_i[i] && entry_i[i].valid && (is_read || is_write || is_forward) && !masked;
+    end
+  end
+
+  // Pick the oldest live column candidate
+  always_comb begin
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      col_win[i] = col_live[i] && !(|(col_live & older_i[i]));
+    end
+  end
+
+  always_comb begin
+    win_any     = 1'b0;
+    win_idx     = '0;
+    win_kind    = REQ_HOST_RD;
+    win_addr    = '0;
+    win_buf     = '0;
+    win_dep     = '0;
+    win_read    = 1'b0;
+    win_write   = 1'b0;
+    win_forward = 1'b0;
+    win_retried = 1'b0;
+    win_poison  = 1'b0;
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      if (col_win[i]) begin
+        win_any     = 1'b1;
+        win_idx     = ENTRY_W'(i);
+        win_kind    = entry_i[i].kind;
+        win_addr    = entry_i[i].addr;
+        win_buf     = entry_i[i].buf_idx;
+        win_dep     = entry_i[i].dep;
+        win_read    = entry_i[i].phase == PH_READ;
+        win_write   = entry_i[i].phase == PH_WRITE;
+        win_forward = entry_i[i].phase == PH_FORWARD;
+        win_retried = entry_i[i].retried;
+        win_poison  = entry_i[i].poison;
+      end
+    end
+  end
+
+  // Recheck the winner against the current status, which includes the command of the previous cycle
+  assign win_bank = bank_of(win_addr);
+  always_comb begin
+    col_go = 1'b0;
+    if (win_forward) col_go = 1'b1;
+    else if (win_read) col_go = tim_i.rd_ok[win_bank] && !block_bank_i[win_bank];
+    else if (win_write) col_go = tim_i.wr_ok[win_bank] && !block_bank_i[win_bank];
+    col_go = col_go && win_any;
+  end
+
+  // Close the row with the access when nothing else queued wants it
+  assign auto_pre = !(|(col_win & shared_i)) && !(win_read && kind_rmw(win_kind));
+
+  always_comb begin
+    col_d = '{cmd: COL_NOP, bank: win_bank, col: win_addr.col};
+    if (col_go && win_read) col_d.cmd = auto_pre ? COL_RDA : COL_RD;
+    if (col_go && win_write) col_d.cmd = auto_pre ? COL_WRA : COL_WR;
+  end
+
+  assign kind_d = win_forward ? REQ_FORWARD : win_kind;
+  assign entry_d = win_idx;
+  assign buf_d = win_buf;
+  assign retry_d = win_read && win_retried;
+  assign poison_d = win_write && win_poison;
+  assign new_profile_d = win_write && win_kind == REQ_MIGRATE;
+  assign addr_d = win_addr;
+
+  // Mask the row candidates that this cycle's commands have made illegal
+  always_comb begin
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      bank_t bank;
+      logic  masked;
+      bank = bank_of(entry_i[i].addr);
+      masked = hold_i || aux_valid_i || row_stop_now
+          || (row_q.cmd inside {ROW_ACT, ROW_REFPB} && row_q.bank[BANK_W-1-:SID_W] == entry_i[i].addr.sid)
+          || (row_q.cmd != ROW_NOP && row_q.bank == bank)
+          || (col_now && col_q.bank == bank);
+      row_live[i] = row_sel_i[i] && entry_i[i].valid && !entry_i[i].hit
+          && (entry_i[i].phase == PH_READ || entry_i[i].phase == PH_WRITE) && !masked;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      row_win[i] = row_live[i] && !(|(row_live & older_i[i]));
+    end
+  end
+
+  always_comb begin
+    rwin_any  = 1'b0;
+    rwin_addr = '0;
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      if (row_win[i]) begin
+        rwin_any  = 1'b1;
+        rwin_addr = entry_i[i].addr;
+      end
+    end
+  end
+
+  // Precharge an open bank, activate a closed one; yield to a column command on the same bank
+  assign rwin_bank = bank_of(rwin_addr);
+  assign row_pre   = open_i[rwin_bank];
+  always_comb begin
+    if (row_pre) row_go = tim_i.pre_ok[rwin_bank] && open_row_i[rwin_bank] != rwin_addr.row;
+    else row_go = tim_i.act_ok[rwin_bank] && !block_bank_i[rwin_bank];
+    row_go = row_go && rwin_any && !(col_go && !win_forward && win_bank == rwin_bank);
+  end
+
+  // Activate or precharge at once for a request that finds the queue empty
+  assign alloc_bank = bank_of(alloc_addr_i);
+  always_comb begin
+    logic clear;
+    clear = empty_i && alloc_i && !hold_i && !aux_valid_i && !row_stop_now
+        && !(row_q.cmd inside {ROW_ACT, ROW_REFPB}
+        && row_q.bank[BANK_W-1-:SID_W] == alloc_addr_i.sid)
+        && !(row_q.cmd != ROW_NOP && row_q.bank == alloc_bank)
+        && !(col_now && col_q.bank == alloc_bank);
+    bypass_act = clear && !open_i[alloc_bank] && tim_i.act_ok[alloc_bank]
+        && !block_bank_i[alloc_bank];
+    bypass_pre = clear && open_i[alloc_bank] && open_row_i[alloc_bank] != alloc_addr_i.row
+        && tim_i.pre_ok[alloc_bank];
+  end
+
+  always_comb begin
+    row_d = '{cmd: ROW_NOP, bank: '0, row: '0};
+    if (aux_fire) row_d = '{cmd: aux_i.cmd, bank: aux_i.bank, row: aux_i.row};
+    else if (row_go)
+      row_d = '{cmd: row_pre ? ROW_PRE : ROW_ACT, bank: rwin_bank, row: rwin_addr.row};
+    else if (bypass_act) row_d = '{cmd: ROW_ACT, bank: alloc_bank, row: alloc_addr_i.row};
+    else if (bypass_pre) row_d = '{cmd: ROW_PRE, bank: alloc_bank, row: alloc_addr_i.row};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_q            <= '{cmd: ROW_NOP, bank: '0, row: '0};
+      col_q            <= '{cmd: COL_NOP, bank: '0, col: '0};
+      col_write_q      <= 1'b0;
+      col_group_q      <= '0;
+      prev_col_q       <= 1'b0;
+      prev_col_write_q <= 1'b0;
+      prev_group_q     <= '0;
+      prev_stop_q      <= 1'b0;
+      forward_q        <= 1'b0;
+      kind_q           <= REQ_HOST_RD;
+      entry_q          <= '0;
+      buf_q            <= '0;
+      retry_q          <= 1'b0;
+      poison_q         <= 1'b0;
+      new_profile_q    <= 1'b0;
+      addr_q           <= '0;
+    end else begin
+      row_q            <= row_d;
+      col_q            <= col_d;
+      col_write_q      <= col_d.cmd inside {COL_WR, COL_WRA};
+      col_group_q      <= win_bank[BANK_W-1:BA_W];
+      prev_col_q       <= col_now;
+      prev_col_write_q <= col_write_q;
+      prev_group_q     <= col_group_q;
+      prev_stop_q      <= row_stop_now;
+      forward_q        <= col_go && win_forward;
+      kind_q           <= kind_d;
+      entry_q          <= entry_d;
+      buf_q            <= buf_d;
+      retry_q          <= retry_d;
+      poison_q         <= poison_d;
+      new_profile_q    <= new_profile_d;
+      addr_q           <= addr_d;
+    end
+  end
+
+  assign row_cmd_o = row_q;
+  assign col_cmd_o = col_q;
+  assign col_kind_o = kind_q;
+  assign col_entry_o = entry_q;
+  assign col_buf_o = buf_q;
+  assign col_retry_o = retry_q;
+  assign col_poison_o = poison_q;
+  assign col_new_profile_o = new_profile_q;
+  assign col_addr_o = addr_q;
+  assign payload_idx_o = win_idx;
+
+  // Report this edge's issue to the queue
+  assign issue_o = col_go ? col_win : '0;
+  always_comb begin
+    forward_done_o = '0;
+    if (col_go && win_forward) forward_done_o[win_dep] = 1'b1;
+  end
+  assign credit_take_o = col_go && (win_forward || (win_read && win_kind == REQ_HOST_RD));
+  assign read_issue_o = col_go && win_read;
+
+  assign bank_event_o = '{
+          act: row_d.cmd == ROW_ACT,
+          act_bank: row_d.bank,
+          act_row: row_d.row,
+          close_row: row_d.cmd == ROW_PRE,
+          close_row_bank: row_d.bank,
+          close_all: row_d.cmd == ROW_PREA,
+          close_col: col_d.cmd inside {COL_RDA, COL_WRA},
+          close_col_bank: col_d.bank
+      };
+
+`ifndef SYNTHESIS
+  // Status seen when this cycle's commands were picked
+  // A full copy of the status, of which the assertions read the command flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  tim_status_t tim_past_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tim_past_q <= '0;
+    else tim_past_q <= tim_i;
+  end
+`endif
+
+  `LK_ASSERT(OneRowSource, $onehot0({aux_fire, row_go, bypass_act || bypass_pre}))
+  `LK_ASSERT(OneColWinner, $onehot0(col_win))
+  `LK_ASSERT(CreditHeld, credit_take_o |-> credit_i)
+  `LK_ASSERT(HoldStops, $past(hold_i)
+                        |-> row_q.cmd == ROW_NOP && col_q.cmd == COL_NOP && !forward_q)
+  `LK_ASSERT(ForwardNoColumn, forward_q |-> col_q.cmd == COL_NOP)
+  `LK_ASSERT(RowColBank, row_q.cmd == ROW_PRE && col_now |-> row_q.bank != col_q.bank)
+  `LK_ASSERT(ActReady, row_q.cmd == ROW_ACT |-> (tim_past_q.act_ok[row_q.bank]))
+  `LK_ASSERT(PreReady, row_q.cmd == ROW_PRE |-> (tim_past_q.pre_ok[row_q.bank]))
+  `LK_ASSERT(RefpbReady, row_q.cmd == ROW_REFPB |-> (tim_past_q.refpb_ok[row_q.bank]))
+  `LK_ASSERT(PreaReady, row_q.cmd == ROW_PREA |-> (tim_past_q.prea_ok))
+  `LK_ASSERT(RefabReady, row_q.cmd == ROW_REFAB |-> (tim_past_q.refab_ok))
+  `LK_ASSERT(PdeReady, row_q.cmd == ROW_PDE |-> (tim_past_q.pde_ok))
+  `LK_ASSERT(PdxReady, row_q.cmd == ROW_PDX |-> (tim_past_q.pdx_ok))
+  `LK_ASSERT(SreReady, row_q.cmd == ROW_SRE |-> (tim_past_q.sre_ok))
+  `LK_ASSERT(SrxReady, row_q.cmd == ROW_SRX |-> (tim_past_q.srx_ok))
+  `LK_ASSERT(ReadReady, col_q.cmd inside {COL_RD, COL_RDA} |-> (tim_past_q.rd_ok[col_q.bank]))
+  `LK_ASSERT(WriteReady, col_q.cmd inside {COL_WR, COL_WRA} |-> (tim_past_q.wr_ok[col_q.bank]))
+  `LK_ASSERT_KNOWN(RowKnown, row_q)
+  `LK_ASSERT_KNOWN(ColKnown, col_q)
+endmodule

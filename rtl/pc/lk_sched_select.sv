@@ -1,0 +1,155 @@
+// First pick level: registered candidates per group and per SID
+module lk_sched_select
+  import lk_pkg::*;
+  import lk_sched_pkg::*;
+(
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    // Reads the state, line and rank fields of the entries
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  entry_t [SCHED_DEPTH-1:0]                  entry_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic   [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] older_i,
+    input  logic   [  NUM_BANKS-1:0]                  act_ok_i,
+    input  logic   [  NUM_BANKS-1:0]                  pre_ok_i,
+    input  logic   [  NUM_BANKS-1:0]                  rd_ok_i,
+    input  logic   [  NUM_BANKS-1:0]                  wr_ok_i,
+    input  logic   [  NUM_BANKS-1:0]                  block_bank_i,
+    input  logic   [  NUM_BANKS-1:0]                  open_i,
+    input  logic                                      write_mode_i,
+    input  logic                                      credit_i,
+    input  logic                                      urgent_i,
+    input  logic   [    ENTRY_W-1:0]                  urgent_idx_i,
+    input  bank_t                                     urgent_bank_i,
+    output logic   [SCHED_DEPTH-1:0]                  col_sel_o,
+    output logic   [SCHED_DEPTH-1:0]                  row_sel_o,
+    output logic   [SCHED_DEPTH-1:0]                  shared_o,
+    output logic   [SCHED_DEPTH-1:0]                  write_ready_o,
+    output logic   [SCHED_DEPTH-1:0]                  read_ready_o
+);
+  logic [SCHED_DEPTH-1:0] col_ok, fwd_ok, row_need, is_fwd;
+  logic [SCHED_DEPTH-1:0] eligible_hit, row_user;
+  logic [SCHED_DEPTH-1:0] bank_act, bank_pre;
+  logic [SCHED_DEPTH-1:0] col_set, row_ok;
+  logic [SCHED_DEPTH-1:0] col_sel_d, col_sel_q;
+  logic [SCHED_DEPTH-1:0] row_sel_d, row_sel_q;
+  logic [SCHED_DEPTH-1:0] eligible_d, eligible_q;
+  logic [SCHED_DEPTH-1:0] shared_d, shared_q;
+  logic [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] same_sid, same_group, same_bank;
+  logic [NUM_BANKS-1:0] rd_ready, wr_ready, act_ready, pre_ready;
+
+  // Combine the bank flags first, so that each entry looks up four of them
+  assign rd_ready  = rd_ok_i & ~block_bank_i;
+  assign wr_ready  = wr_ok_i & ~block_bank_i;
+  assign act_ready = ~open_i & act_ok_i & ~block_bank_i;
+  assign pre_ready = open_i & pre_ok_i;
+
+  // Classify every entry against its bank
+  always_comb begin
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      bank_t bank;
+      logic ready, data_ok, read_pend, write_ready, read_mode, urgent_block;
+      bank = bank_of(entry_i[i].addr);
+      ready = entry_i[i].valid && entry_i[i].resolved && !entry_i[i].waits;
+      data_ok = !kind_wds(entry_i[i].kind) || entry_i[i].data_ready;
+      read_pend = ready && entry_i[i].phase == PH_READ;
+      write_ready = ready && entry_i[i].phase == PH_WRITE && data_ok && !entry_i[i].fwd_pending;
+      read_mode = !write_mode_i || kind_any_dir(entry_i[i].kind);
+      urgent_block = urgent_i && urgent_bank_i == bank && urgent_idx_i != ENTRY_W'(i);
+
+      // Column command ready now
+      col_ok[i] = entry_i[i].hit && !urgent_block
+          && ((read_pend && read_mode && (entry_i[i].kind != REQ_HOST_RD || credit_i) && rd_ready[bank])
+          || (write_ready && write_mode_i && wr_ready[bank]));
+      is_fwd[i] = entry_i[i].phase == PH_FORWARD;
+      fwd_ok[i] = entry_i[i].valid && is_fwd[i] && entry_i[i].data_ready && credit_i;
+
+      // Hits that keep their row open, and all queued users of the row
+      eligible_hit[i] = entry_i[i].hit && !urgent_block
+          && ((read_pend && read_mode) || (write_ready && write_mode_i));
+      row_user[i] = entry_i[i].valid && entry_i[i].hit
+          && (entry_i[i].phase == PH_READ || entry_i[i].phase == PH_WRITE
+          || (entry_i[i].phase == PH_READ_WAIT && kind_rmw(entry_i[i].kind)));
+      write_ready_o[i] = write_ready;
+      read_ready_o[i] = read_pend && !kind_any_dir(entry_i[i].kind);
+
+      // Row command needed, and the bank's row timing
+      row_need[i] = entry_i[i].valid && !entry_i[i].hit
+          && ((entry_i[i].phase == PH_READ && read_mode)
+          || (entry_i[i].phase == PH_WRITE && write_mode_i && data_ok && !entry_i[i].fwd_pending));
+      bank_act[i] = act_ready[bank];
+      bank_pre[i] = pre_ready[bank];
+    end
+  end
+
+  // Precharge only a bank without an eligible hit, which the previous cycle's pair terms tell
+  assign row_ok  = row_need & (bank_act | (bank_pre & ~eligible_q));
+
+  assign col_set = col_ok | fwd_ok;
+
+  // Compare the banks of every pair of entries once
+  for (genvar i = 0; i < SCHED_DEPTH; i++) begin : g_pair
+    for (genvar j = 0; j < SCHED_DEPTH; j++) begin : g_with
+      if (j > i) begin : g_upper
+        assign same_sid[i][j]   = entry_i[i].addr.sid == entry_i[j].addr.sid;
+        assign same_group[i][j] = same_sid[i][j] && entry_i[i].addr.bg == entry_i[j].addr.bg;
+        assign same_bank[i][j]  = same_group[i][j] && entry_i[i].addr.ba == entry_i[j].addr.ba;
+      end else if (j < i) begin : g_lower
+        assign same_sid[i][j]   = same_sid[j][i];
+        assign same_group[i][j] = same_group[j][i];
+        assign same_bank[i][j]  = same_bank[j][i];
+      end else begin : g_self
+        assign same_sid[i][j]   = 1'b0;
+        assign same_group[i][j] = 1'b0;
+        assign same_bank[i][j]  = 1'b0;
+      end
+    end
+  end
+
+  // Keep the oldest column candidate of each group, forwards forming a group of their own
+  for (genvar i = 0; i < SCHED_DEPTH; i++) begin : g_col
+    always_comb begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int j = 0; j < SCHED_DEPTH; j++) begin
+        logic same_key;
+        same_key = is_fwd[i] ? is_fwd[j] : !is_fwd[j] && same_group[i][j];
+        beaten   = beaten | (col_set[j] && older_i[i][j] && same_key);
+      end
+      col_sel_d[i] = col_set[i] && !beaten;
+    end
+  end
+
+  // Look for eligible hits and for other users of the row in the same bank
+  always_comb begin
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      eligible_d[i] = |(eligible_hit & same_bank[i]);
+      shared_d[i]   = |(row_user & same_bank[i]);
+    end
+  end
+
+  // Keep the oldest row candidate of each SID
+  always_comb begin
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      row_sel_d[i] = row_ok[i] && !(|(row_ok & older_i[i] & same_sid[i]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      col_sel_q  <= '0;
+      row_sel_q  <= '0;
+      eligible_q <= '0;
+      shared_q   <= '0;
+    end else begin
+      col_sel_q  <= col_sel_d;
+      row_sel_q  <= row_sel_d;
+      eligible_q <= eligible_d;
+      shared_q   <= shared_d;
+    end
+  end
+
+  assign col_sel_o = col_sel_q;
+  assign row_sel_o = row_sel_q;
+  assign shared_o  = shared_q;
+endmodule
