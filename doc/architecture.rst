@@ -219,8 +219,25 @@ write or read-modify-write entry completes when its WR issues, and a host read c
 has decoded without an uncorrectable error or on its second attempt. A scrub that found nothing to
 correct completes when it decides not to write.
 
+Each line keeps a tail entry, and a forwarded read never becomes the tail, so a later read of the line
+forwards from the same write and a later write waits for that write. An entry that completes in the cycle
+in which a new entry is compared neither holds it back nor forwards to it. A read whose full write has
+already been picked for issue when the read enters therefore goes to DRAM after the write, which returns
+the same data. Maintenance write data is written into the merge buffer in the cycle the request is
+accepted, so maintenance writes are ready at enqueue, and only host writes wait for ``buf_ready``.
+
+A scrub whose read is uncorrectable is read once more. When the second read is also uncorrectable the
+scrub completes without writing, because a later read returns SLVERR anyway and a transient fault must not
+become permanent. The read phase of a partial write or a migration is also repeated once, and after a
+second uncorrectable result the line is written poisoned.
+
 Pick
 ~~~~
+
+``lk_timing`` registers its status in cycle n for a command placed on the command registers in cycle n + 1,
+counting every command up to cycle n - 1, and the scheduler masks conflicts with its own command of cycle
+n. An auxiliary command is accepted only when it cannot conflict with the command already in the output
+register, and while ``aux_valid_i`` is high the scheduler issues no row command of its own.
 
 The column pick has two levels. The first registers, for each of the 16 groups, the oldest entry whose row
 is open and whose bank timing is met. The one-cycle loop picks the oldest of those 16 candidates, masking
