@@ -59,6 +59,7 @@ def main():
     parser.add_argument("--table", default=os.path.join(ROOT, "dv/mutants/mutants.csv"))
     parser.add_argument("--units", default=os.path.join(ROOT, "dv/mutants/ci_units.txt"))
     parser.add_argument("--waivers", default=os.path.join(ROOT, "dv/mutants/waivers.csv"))
+    parser.add_argument("--equivalent", default=os.path.join(ROOT, "dv/mutants/equivalent.csv"))
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=900)
@@ -67,6 +68,7 @@ def main():
 
     units = {line.split("#")[0].strip() for line in open(args.units)} - {""}
     waived = {row["id"] for row in load(args.waivers)} if os.path.exists(args.waivers) else set()
+    proved = {row["id"] for row in load(args.equivalent)} if os.path.exists(args.equivalent) else set()
     rows = [row for row in load(args.table) if row["unit"] in units]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
@@ -77,14 +79,18 @@ def main():
         jobs = [pool.submit(run_one, row, os.path.abspath(args.work), args.timeout) for row in rows]
         for job in concurrent.futures.as_completed(jobs):
             ident, status, tail = job.result()
-            note = " (waived)" if ident in waived and status != "killed" else ""
+            note = ""
+            if status != "killed" and ident in proved:
+                note = " (proved equivalent, see equivalent.csv)"
+            elif status != "killed" and ident in waived:
+                note = " (waived)"
             print(f"mutants: {ident} {status}{note}", flush=True)
             if status != "killed" and not note:
                 failures += 1
                 if tail:
                     print(tail)
     killed = len(rows) - failures
-    print(f"mutants: {killed} killed or waived, {failures} not killed")
+    print(f"mutants: {killed} killed, proved equivalent or waived, {failures} not killed")
     sys.exit(1 if failures else 0)
 
 
