@@ -37,9 +37,11 @@ run-%:
 	  then touch $(BUILD)/results/$*.pass; echo "test: done $*"; \
 	  else touch $(BUILD)/results/$*.fail; echo "test: FAILED $*"; fi
 
+# The full build is checked module by module, because flattening eight copies of every unit takes more
+# memory than the machine has. The reduced build is flattened, so loops across modules are caught there.
 elab:
 	@mkdir -p $(BUILD)/elab
-	@syn/elab_check.sh $(FULL_F) $(BUILD)/elab/full
+	@syn/elab_check.sh $(FULL_F) $(BUILD)/elab/full hierarchy
 	@syn/elab_check.sh $(REDUCED_F) $(BUILD)/elab/reduced
 
 model:

@@ -3,6 +3,7 @@
 set -euo pipefail
 filelist=$1
 out=$2
+flatten=${3:-flatten}
 mkdir -p "$(dirname "$out")"
 export TMPDIR=/tmp
 
@@ -22,7 +23,7 @@ yosys -q -l "$out.log" -p "
   read_slang -D SYNTHESIS -f $filelist $out.macro.v --top lk_hbmc
   hierarchy -check -top lk_hbmc
   proc
-  flatten
+  $( [[ "$flatten" == flatten ]] && echo flatten )
   opt_clean
   select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
   check -assert

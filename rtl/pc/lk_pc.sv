@@ -2,55 +2,598 @@
 module lk_pc
   import lk_pkg::*;
 #(
+    /* verilator lint_off UNUSEDPARAM */
+    // Names the instance in waveforms and logs; the logic is the same for every PC
     parameter int unsigned PC_ID = 0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  timing_t                              timing_shadow_i,
-    input  logic                                 timing_apply_req_i,
-    output logic                                 timing_apply_ack_o,
-    input  sched_cfg_t                           sched_cfg_i,
-    input  refresh_cfg_t                         refresh_cfg_i,
-    input  power_cfg_t                           power_cfg_i,
-    input  ecc_cfg_t                             ecc_cfg_i,
-    input  logic [1:0]                           temp_i,
-    input  logic                                 init_start_i,
-    output logic                                 init_done_o,
-    output logic                                 idle_o,
-    output power_state_e                         power_state_o,
-    input  logic                                 host_req_valid_i,
-    input  host_req_t                            host_req_i,
-    input  logic                                 host_wdata_valid_i,
-    input  wdata_t                               host_wdata_i,
-    output logic                                 host_credit_o,
-    output logic                                 wr_credit_o,
-    output logic [MAX_PORTS-1:0]                 rsp_avail_o,
-    input  logic                                 rsp_pop_i,
-    input  logic [PORT_W-1:0]                    rsp_pop_port_i,
-    output logic                                 rsp_valid_o,
-    output rd_rsp_t                              rsp_o,
-    input  logic                                 maint_req_valid_i,
-    input  sched_req_t                           maint_req_i,
-    input  maint_wdata_t                         maint_wdata_i,
-    output logic                                 maint_req_ready_o,
-    output logic                                 maint_rsp_valid_o,
-    output maint_rsp_t                           maint_rsp_o,
-    input  logic                                 region_wr_valid_i,
-    input  region_t                              region_wr_idx_i,
-    input  region_entry_t                        region_wr_i,
-    input  migr_state_t                          migr_i,
-    output logic                                 ecc_event_valid_o,
-    output ecc_event_t                           ecc_event_o,
-    output row_cmd_t                             phy_row_o,
-    output col_cmd_t                             phy_col_o,
-    output logic [AXI_DATA_W-1:0]                phy_wdata_o,
-    output logic [SIDEBAND_W-1:0]                phy_wsb_o,
-    input  logic                                 phy_rvalid_i,
-    input  logic [AXI_DATA_W-1:0]                phy_rdata_i,
-    input  logic [SIDEBAND_W-1:0]                phy_rsb_i,
-    output logic                                 phy_init_req_o,
-    input  logic                                 phy_init_done_i,
-    input  logic                                 phy_upd_req_i,
-    output logic                                 phy_upd_ack_o
+    input  logic                           clk_i,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertions' disable iff samples the reset that clears every flop asynchronously
+    input  logic                           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  timing_t                        timing_shadow_i,
+    input  logic                           timing_apply_req_i,
+    output logic                           timing_apply_ack_o,
+    input  sched_cfg_t                     sched_cfg_i,
+    input  refresh_cfg_t                   refresh_cfg_i,
+    input  power_cfg_t                     power_cfg_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The random-error count e serves row selection only
+    input  ecc_cfg_t                       ecc_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [           1:0] temp_i,
+    input  logic                           init_start_i,
+    output logic                           init_done_o,
+    output logic                           idle_o,
+    output power_state_e                   power_state_o,
+    input  logic                           host_req_valid_i,
+    input  host_req_t                      host_req_i,
+    input  logic                           host_wdata_valid_i,
+    input  wdata_t                         host_wdata_i,
+    output logic                           host_credit_o,
+    output logic                           wr_credit_o,
+    output logic          [ MAX_PORTS-1:0] rsp_avail_o,
+    input  logic                           rsp_pop_i,
+    input  logic          [    PORT_W-1:0] rsp_pop_port_i,
+    output logic                           rsp_valid_o,
+    output rd_rsp_t                        rsp_o,
+    input  logic                           maint_req_valid_i,
+    input  sched_req_t                     maint_req_i,
+    input  maint_wdata_t                   maint_wdata_i,
+    output logic                           maint_req_ready_o,
+    output logic                           maint_rsp_valid_o,
+    output maint_rsp_t                     maint_rsp_o,
+    input  logic                           region_wr_valid_i,
+    input  region_t                        region_wr_idx_i,
+    input  region_entry_t                  region_wr_i,
+    input  migr_state_t                    migr_i,
+    output logic                           ecc_event_valid_o,
+    output ecc_event_t                     ecc_event_o,
+    output row_cmd_t                       phy_row_o,
+    output col_cmd_t                       phy_col_o,
+    output logic          [AXI_DATA_W-1:0] phy_wdata_o,
+    output logic          [SIDEBAND_W-1:0] phy_wsb_o,
+    input  logic                           phy_rvalid_i,
+    input  logic          [AXI_DATA_W-1:0] phy_rdata_i,
+    input  logic          [SIDEBAND_W-1:0] phy_rsb_i,
+    output logic                           phy_init_req_o,
+    input  logic                           phy_init_done_i,
+    input  logic                           phy_upd_req_i,
+    output logic                           phy_upd_ack_o
 );
+  `include "lk_assert.svh"
+
+  // Scheduler
+  logic                                            sched_host_valid;
+  sched_req_t                                      sched_host_req;
+  logic                                            sched_host_ready;
+  logic                                            sched_maint_valid;
+  sched_req_t                                      sched_maint_req;
+  logic                                            sched_maint_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Check-column requests start with the check-column cache
+  logic                                            sched_cb_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                            buf_ready_valid;
+  logic         [       MERGE_W-1:0]               buf_ready_idx;
+  logic                                            rd_done_valid;
+  rd_done_t                                        rd_done;
+  logic                                            pool_free;
+  logic                                            aux_valid;
+  aux_row_t                                        aux;
+  logic                                            aux_ready;
+  logic         [     NUM_BANKS-1:0]               block_bank;
+  logic                                            hold;
+  row_cmd_t                                        row_cmd;
+  col_cmd_t                                        col_cmd;
+  col_info_t                                       col_info;
+  logic         [               1:0]               host_free;
+  logic         [     NUM_BANKS-1:0]               bank_pending;
+  logic                                            sched_empty;
+  logic                                            sched_inflight;
+  tim_status_t                                     tim;
+  timing_t                                         timing;
+
+  // Refresh, power, PHY interface and timing apply
+  logic                                            ref_enable;
+  logic         [     NUM_BANKS-1:0]               ref_pending;
+  logic                                            ref_credit_ok;
+  logic                                            ref_req_valid;
+  aux_row_t                                        ref_req;
+  logic                                            ref_req_ready;
+  logic         [     NUM_BANKS-1:0]               ref_block;
+  logic                                            ref_urgent;
+  logic                                            ref_need;
+  logic                                            pwr_enable;
+  logic                                            pwr_wake;
+  logic                                            pwr_queue_empty;
+  logic                                            pwr_req_valid;
+  aux_row_t                                        pwr_req;
+  logic                                            pwr_req_ready;
+  logic                                            pwr_block;
+  power_state_e                                    pwr_state;
+  logic                                            phy_init_done;
+  logic                                            phy_hold;
+  logic                                            phy_pull_in;
+  logic                                            quiesce_req;
+  logic                                            quiesce_ack;
+  logic                                            rd_valid;
+  logic         [    AXI_DATA_W-1:0]               rd_data;
+  logic         [    SIDEBAND_W-1:0]               rd_sb;
+  logic                                            init_started_q;
+  logic                                            app_block_all;
+  logic                                            app_req_valid;
+  aux_row_t                                        app_req;
+  logic                                            app_req_ready;
+  logic                                            app_busy;
+  logic                                            sel_pwr;
+  logic                                            sel_ref;
+  logic                                            sel_app;
+  logic                                            aux_take;
+
+  // Datapath
+  logic         [  NUM_PROFILES-1:0]               inline_any_q;
+  logic                                            slot_alloc;
+  logic         [         WDS_W-1:0]               slot;
+  logic                                            slot_ok;
+  logic                                            wds_wr_valid;
+  logic         [         WDS_W-1:0]               wds_wr_slot;
+  wdata_t                                          wds_rdata;
+  logic                                            host_empty;
+  logic                                            host_pending;
+  logic                                            sweep_done;
+  logic                                            fwd_valid;
+  logic         [        PORT_W-1:0]               fwd_port;
+  logic         [         TAG_W-1:0]               fwd_tag;
+  logic         [    AXI_DATA_W-1:0]               fwd_data;
+  logic                                            wds_empty;
+  logic         [    AXI_DATA_W-1:0]               merge_rdata;
+  logic                                            merge_poison;
+  logic         [    SIDEBAND_W-1:0]               raw_sb;
+  logic                                            merge_ready_valid;
+  logic         [       MERGE_W-1:0]               merge_ready_idx;
+  logic                                            pool_wr_valid;
+  logic         [        PORT_W-1:0]               pool_wr_port;
+  logic         [         TAG_W-1:0]               pool_wr_tag;
+  axi_resp_e                                       pool_wr_resp;
+  logic         [    AXI_DATA_W-1:0]               pool_wr_data;
+  logic                                            dec_pool_valid;
+  logic         [        PORT_W-1:0]               dec_pool_port;
+  logic         [         TAG_W-1:0]               dec_pool_tag;
+  axi_resp_e                                       dec_pool_resp;
+  logic         [    AXI_DATA_W-1:0]               dec_pool_data;
+  logic                                            pool_busy_next;
+  logic                                            pool_empty;
+  logic                                            dec_wr_valid;
+  req_kind_e                                       dec_wr_kind;
+  logic         [       MERGE_W-1:0]               dec_wr_idx;
+  logic         [    AXI_DATA_W-1:0]               dec_wr_data;
+  logic                                            dec_wr_ue;
+  logic                                            dec_wr_ce;
+  logic                                            rd_empty;
+  logic                                            idle_q;
+
+  // Codec
+  logic                                            enc_valid_in;
+  codec_mode_e                                     enc_mode;
+  profile_id_t                                     enc_profile;
+  logic         [WORDS_PER_LINE-1:0]               enc_poison;
+  logic         [    AXI_DATA_W-1:0]               enc_data_in;
+  logic         [    SIDEBAND_W-1:0]               enc_sideband_in;
+  col_info_t                                       enc_user_in;
+  logic                                            enc_valid_out;
+  logic         [    AXI_DATA_W-1:0]               enc_data_out;
+  logic         [    SIDEBAND_W-1:0]               enc_sideband_out;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Inline slots go to the check-column cache once it exists
+  logic         [WORDS_PER_LINE-1:0][INLINE_W-1:0] enc_slot_out;
+  // The encoder returns the column information, of which only the address is checked
+  col_info_t                                       enc_user_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                            dec_valid_in;
+  codec_mode_e                                     dec_mode;
+  profile_id_t                                     dec_profile;
+  logic         [    AXI_DATA_W-1:0]               dec_data_in;
+  logic         [    SIDEBAND_W-1:0]               dec_sideband_in;
+  col_info_t                                       dec_user_in;
+  logic                                            dec_valid_out;
+  logic         [    AXI_DATA_W-1:0]               dec_data_out;
+  logic         [    SIDEBAND_W-1:0]               dec_sideband_out;
+  dec_status_t  [WORDS_PER_LINE-1:0]               dec_status_out;
+  col_info_t                                       dec_user_out;
+
+  // Mark the profiles that need inline slots, which the check-column cache would serve
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inline_any_q   <= '0;
+      init_started_q <= 1'b0;
+      idle_q         <= 1'b0;
+    end else begin
+      for (int p = 0; p < NUM_PROFILES; p++) begin
+        inline_any_q[p] <= |ecc_cfg_i.masks[p][NUM_ROWS-1:BASE_ROWS];
+      end
+      if (init_start_i) init_started_q <= 1'b1;
+      idle_q <= sched_empty && !sched_inflight && host_empty && pool_empty && wds_empty && rd_empty;
+    end
+  end
+
+  // Host intake
+  lk_pc_host_in u_host_in (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .host_req_valid_i  (host_req_valid_i),
+      .host_req_i        (host_req_i),
+      .host_wdata_valid_i(host_wdata_valid_i),
+      .region_wr_valid_i (region_wr_valid_i),
+      .region_wr_idx_i   (region_wr_idx_i),
+      .region_wr_i       (region_wr_i),
+      .migr_i            (migr_i),
+      .inline_any_i      (inline_any_q),
+      .slot_alloc_o      (slot_alloc),
+      .slot_i            (slot),
+      .slot_ok_i         (slot_ok),
+      .wds_wr_valid_o    (wds_wr_valid),
+      .wds_wr_slot_o     (wds_wr_slot),
+      .sched_valid_o     (sched_host_valid),
+      .sched_req_o       (sched_host_req),
+      .sched_ready_i     (sched_host_ready),
+      .host_free_i       (host_free),
+      .host_credit_o     (host_credit_o),
+      .sweep_done_o      (sweep_done),
+      .empty_o           (host_empty),
+      .pending_o         (host_pending)
+  );
+
+  // Write-data store and forwards
+  lk_pc_wds u_wds (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_i         (slot_alloc),
+      .alloc_slot_o    (slot),
+      .alloc_ok_o      (slot_ok),
+      .wr_valid_i      (wds_wr_valid),
+      .wr_slot_i       (wds_wr_slot),
+      .wr_data_i       (host_wdata_i),
+      .col_cmd_i       (col_cmd),
+      .col_info_i      (col_info),
+      .rdata_o         (wds_rdata),
+      .pool_busy_next_i(pool_busy_next),
+      .fwd_valid_o     (fwd_valid),
+      .fwd_port_o      (fwd_port),
+      .fwd_tag_o       (fwd_tag),
+      .fwd_data_o      (fwd_data),
+      .wr_credit_o     (wr_credit_o),
+      .empty_o         (wds_empty)
+  );
+
+  // Merge buffer and maintenance intake
+  lk_pc_merge u_merge (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .inline_any_i     (inline_any_q),
+      .maint_req_valid_i(maint_req_valid_i),
+      .maint_req_i      (maint_req_i),
+      .maint_wdata_i    (maint_wdata_i),
+      .maint_req_ready_o(maint_req_ready_o),
+      .sched_valid_o    (sched_maint_valid),
+      .sched_req_o      (sched_maint_req),
+      .sched_ready_i    (sched_maint_ready),
+      .dec_wr_valid_i   (dec_wr_valid),
+      .dec_wr_kind_i    (dec_wr_kind),
+      .dec_wr_idx_i     (dec_wr_idx),
+      .dec_wr_data_i    (dec_wr_data),
+      .dec_wr_ue_i      (dec_wr_ue),
+      .dec_wr_ce_i      (dec_wr_ce),
+      .col_cmd_i        (col_cmd),
+      .col_info_i       (col_info),
+      .rdata_o          (merge_rdata),
+      .poison_o         (merge_poison),
+      .raw_sb_o         (raw_sb),
+      .buf_ready_busy_i (wds_wr_valid),
+      .buf_ready_valid_o(merge_ready_valid),
+      .buf_ready_idx_o  (merge_ready_idx)
+  );
+
+  // Report written data. A maintenance line is taken only in a cycle without host data.
+  assign buf_ready_valid = wds_wr_valid || merge_ready_valid;
+  assign buf_ready_idx   = wds_wr_valid ? MERGE_W'(wds_wr_slot) : merge_ready_idx;
+
+  // Scheduler and bank timing
+  lk_sched u_sched (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (sched_cfg_i),
+      .timing_i         (timing),
+      .host_valid_i     (sched_host_valid),
+      .host_req_i       (sched_host_req),
+      .host_ready_o     (sched_host_ready),
+      .cb_valid_i       (1'b0),
+      .cb_req_i         ('0),
+      .cb_ready_o       (sched_cb_ready),
+      .maint_valid_i    (sched_maint_valid),
+      .maint_req_i      (sched_maint_req),
+      .maint_ready_o    (sched_maint_ready),
+      .buf_ready_valid_i(buf_ready_valid),
+      .buf_ready_idx_i  (buf_ready_idx),
+      .rd_done_valid_i  (rd_done_valid),
+      .rd_done_i        (rd_done),
+      .pool_free_i      (pool_free),
+      .tim_i            (tim),
+      .aux_valid_i      (aux_valid),
+      .aux_i            (aux),
+      .aux_ready_o      (aux_ready),
+      .block_bank_i     (block_bank),
+      .hold_i           (hold),
+      .row_cmd_o        (row_cmd),
+      .col_cmd_o        (col_cmd),
+      .col_info_o       (col_info),
+      .host_free_o      (host_free),
+      .bank_pending_o   (bank_pending),
+      .empty_o          (sched_empty),
+      .inflight_o       (sched_inflight)
+  );
+
+  lk_timing u_timing (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .timing_i (timing),
+      .row_cmd_i(row_cmd),
+      .col_cmd_i(col_cmd),
+      .status_o (tim)
+  );
+
+  // Hold the queue while the stack is powered down, except for the cycles that lk_power requests
+  assign hold = phy_hold || (pwr_block && !pwr_req_valid);
+  assign block_bank = ref_block | {NUM_BANKS{app_block_all || (pwr_block && pwr_req_valid)}};
+
+  // Give the row slot to power, then refresh, then the timing apply
+  assign sel_pwr = pwr_req_valid;
+  assign sel_ref = !pwr_req_valid && ref_req_valid;
+  assign sel_app = !pwr_req_valid && !ref_req_valid && app_req_valid;
+  assign aux_valid = (sel_pwr || sel_ref || sel_app) && !hold;
+  assign aux = sel_pwr ? pwr_req : sel_ref ? ref_req : app_req;
+  assign aux_take = aux_valid && aux_ready;
+  assign pwr_req_ready = aux_take && sel_pwr;
+  assign ref_req_ready = aux_take && sel_ref;
+  assign app_req_ready = aux_take && sel_app;
+
+  // Refresh. A timing apply waits for every timer to expire, so only urgent or pulled-in
+  // refreshes go out while it runs.
+  assign ref_enable = phy_init_done && !pwr_block;
+  assign ref_pending = bank_pending | {NUM_BANKS{app_busy}};
+
+  lk_refresh u_refresh (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (refresh_cfg_i),
+      .timing_i      (timing),
+      .temp_i        (temp_i),
+      .enable_i      (ref_enable),
+      .self_refresh_i(pwr_state == PWR_SREF),
+      .tim_i         (tim),
+      .bank_pending_i(ref_pending),
+      .issued_i      (row_cmd),
+      .pull_in_i     (phy_pull_in),
+      .credit_ok_o   (ref_credit_ok),
+      .req_valid_o   (ref_req_valid),
+      .req_o         (ref_req),
+      .req_ready_i   (ref_req_ready),
+      .block_bank_o  (ref_block),
+      .urgent_o      (ref_urgent),
+      .need_o        (ref_need)
+  );
+
+  // Power
+  assign pwr_enable = phy_init_done && !app_busy;
+  assign pwr_wake = host_pending || maint_req_valid_i || ref_need || ref_urgent || phy_pull_in;
+  assign pwr_queue_empty = sched_empty && !sched_inflight && host_empty && wds_empty && rd_empty;
+
+  lk_power u_power (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (power_cfg_i),
+      .timing_i     (timing),
+      .enable_i     (pwr_enable),
+      .wake_i       (pwr_wake),
+      .queue_empty_i(pwr_queue_empty),
+      .tim_i        (tim),
+      .req_valid_o  (pwr_req_valid),
+      .req_o        (pwr_req),
+      .req_ready_i  (pwr_req_ready),
+      .block_o      (pwr_block),
+      .state_o      (pwr_state)
+  );
+
+  // Timing set
+  lk_pc_apply u_apply (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .shadow_i      (timing_shadow_i),
+      .apply_req_i   (timing_apply_req_i),
+      .apply_ack_o   (timing_apply_ack_o),
+      .timing_o      (timing),
+      .init_started_i(init_started_q),
+      .init_done_i   (phy_init_done),
+      .tim_i         (tim),
+      .issued_i      (row_cmd),
+      .reads_idle_i  (!sched_inflight && rd_empty),
+      .power_active_i(pwr_state == PWR_ACTIVE && !pwr_block),
+      .quiesce_req_o (quiesce_req),
+      .quiesce_ack_i (quiesce_ack),
+      .block_all_o   (app_block_all),
+      .req_valid_o   (app_req_valid),
+      .req_o         (app_req),
+      .req_ready_i   (app_req_ready),
+      .busy_o        (app_busy)
+  );
+
+  // PHY slots, init and PHY update
+  lk_phy_if u_phy_if (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .timing_i       (timing),
+      .init_start_i   (init_start_i),
+      .init_done_o    (phy_init_done),
+      .row_cmd_i      (row_cmd),
+      .col_cmd_i      (col_cmd),
+      .wdata_i        (enc_data_out),
+      .wsb_i          (enc_sideband_out),
+      .phy_row_o      (phy_row_o),
+      .phy_col_o      (phy_col_o),
+      .phy_wdata_o    (phy_wdata_o),
+      .phy_wsb_o      (phy_wsb_o),
+      .phy_rvalid_i   (phy_rvalid_i),
+      .phy_rdata_i    (phy_rdata_i),
+      .phy_rsb_i      (phy_rsb_i),
+      .phy_init_req_o (phy_init_req_o),
+      .phy_init_done_i(phy_init_done_i),
+      .phy_upd_req_i  (phy_upd_req_i),
+      .phy_upd_ack_o  (phy_upd_ack_o),
+      .rd_valid_o     (rd_valid),
+      .rd_data_o      (rd_data),
+      .rd_sb_o        (rd_sb),
+      .quiesce_req_i  (quiesce_req),
+      .quiesce_ack_o  (quiesce_ack),
+      .refresh_ready_i(ref_credit_ok),
+      .pull_in_o      (phy_pull_in),
+      .hold_o         (phy_hold)
+  );
+
+  // Merge write columns a cycle after issue and encode them into the PHY slot
+  lk_pc_col u_col (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .col_cmd_i     (col_cmd),
+      .col_info_i    (col_info),
+      .wds_rdata_i   (wds_rdata),
+      .merge_rdata_i (merge_rdata),
+      .merge_poison_i(merge_poison),
+      .raw_sb_i      (raw_sb),
+      .enc_valid_o   (enc_valid_in),
+      .enc_mode_o    (enc_mode),
+      .enc_profile_o (enc_profile),
+      .enc_poison_o  (enc_poison),
+      .enc_data_o    (enc_data_in),
+      .enc_sideband_o(enc_sideband_in),
+      .enc_user_o    (enc_user_in)
+  );
+
+  // Decode and route read columns
+  lk_pc_rd u_rd (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .profile_mask_i   (ecc_cfg_i.masks),
+      .col_cmd_i        (col_cmd),
+      .col_info_i       (col_info),
+      .phy_rvalid_i     (phy_rvalid_i),
+      .rd_valid_i       (rd_valid),
+      .rd_data_i        (rd_data),
+      .rd_sb_i          (rd_sb),
+      .dec_valid_o      (dec_valid_in),
+      .dec_mode_o       (dec_mode),
+      .dec_profile_o    (dec_profile),
+      .dec_data_o       (dec_data_in),
+      .dec_sideband_o   (dec_sideband_in),
+      .dec_user_o       (dec_user_in),
+      .dec_valid_i      (dec_valid_out),
+      .dec_data_i       (dec_data_out),
+      .dec_sideband_i   (dec_sideband_out),
+      .dec_status_i     (dec_status_out),
+      .dec_user_i       (dec_user_out),
+      .rd_done_valid_o  (rd_done_valid),
+      .rd_done_o        (rd_done),
+      .pool_wr_valid_o  (dec_pool_valid),
+      .pool_wr_port_o   (dec_pool_port),
+      .pool_wr_tag_o    (dec_pool_tag),
+      .pool_wr_resp_o   (dec_pool_resp),
+      .pool_wr_data_o   (dec_pool_data),
+      .pool_busy_next_o (pool_busy_next),
+      .merge_wr_valid_o (dec_wr_valid),
+      .merge_wr_kind_o  (dec_wr_kind),
+      .merge_wr_idx_o   (dec_wr_idx),
+      .merge_wr_data_o  (dec_wr_data),
+      .merge_wr_ue_o    (dec_wr_ue),
+      .merge_wr_ce_o    (dec_wr_ce),
+      .maint_rsp_valid_o(maint_rsp_valid_o),
+      .maint_rsp_o      (maint_rsp_o),
+      .ecc_event_valid_o(ecc_event_valid_o),
+      .ecc_event_o      (ecc_event_o),
+      .empty_o          (rd_empty)
+  );
+
+  lk_ols_codec #(
+      .USER_W($bits(col_info_t))
+  ) u_codec (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .profile_mask_i(ecc_cfg_i.masks),
+      .enc_valid_i   (enc_valid_in),
+      .enc_mode_i    (enc_mode),
+      .enc_profile_i (enc_profile),
+      .enc_poison_i  (enc_poison),
+      .enc_data_i    (enc_data_in),
+      .enc_sideband_i(enc_sideband_in),
+      .enc_user_i    (enc_user_in),
+      .enc_valid_o   (enc_valid_out),
+      .enc_data_o    (enc_data_out),
+      .enc_sideband_o(enc_sideband_out),
+      .enc_slot_o    (enc_slot_out),
+      .enc_user_o    (enc_user_out),
+      .dec_valid_i   (dec_valid_in),
+      .dec_mode_i    (dec_mode),
+      .dec_profile_i (dec_profile),
+      .dec_data_i    (dec_data_in),
+      .dec_sideband_i(dec_sideband_in),
+      .dec_slot_i    ('0),
+      .dec_user_i    (dec_user_in),
+      .dec_valid_o   (dec_valid_out),
+      .dec_data_o    (dec_data_out),
+      .dec_sideband_o(dec_sideband_out),
+      .dec_status_o  (dec_status_out),
+      .dec_user_o    (dec_user_out)
+  );
+
+  // Write the pool from decoded host reads, or from forwards in cycles the decoder leaves free
+  assign pool_wr_valid = dec_pool_valid || fwd_valid;
+  assign pool_wr_port  = dec_pool_valid ? dec_pool_port : fwd_port;
+  assign pool_wr_tag   = dec_pool_valid ? dec_pool_tag : fwd_tag;
+  assign pool_wr_resp  = dec_pool_valid ? dec_pool_resp : RESP_OKAY;
+  assign pool_wr_data  = dec_pool_valid ? dec_pool_data : fwd_data;
+
+  lk_pc_pool u_pool (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .wr_valid_i (pool_wr_valid),
+      .wr_port_i  (pool_wr_port),
+      .wr_tag_i   (pool_wr_tag),
+      .wr_resp_i  (pool_wr_resp),
+      .wr_data_i  (pool_wr_data),
+      .pop_i      (rsp_pop_i),
+      .pop_port_i (rsp_pop_port_i),
+      .avail_o    (rsp_avail_o),
+      .rsp_valid_o(rsp_valid_o),
+      .rsp_o      (rsp_o),
+      .free_o     (pool_free),
+      .empty_o    (pool_empty)
+  );
+
+  assign init_done_o   = phy_init_done && sweep_done;
+  assign idle_o        = idle_q;
+  assign power_state_o = pwr_state;
+
+  `LK_ASSERT_KNOWN(HoldKnown, hold)
+  `LK_ASSERT_KNOWN(AuxValidKnown, aux_valid)
+  `LK_ASSERT(PoolWriteSingle, !(dec_pool_valid && fwd_valid))
+  `LK_ASSERT(AuxIssued, aux_take |=> row_cmd.cmd == $past(aux.cmd) && row_cmd.bank == $past
+                        (aux.bank))
+  `LK_ASSERT(NothingWhileHeld, hold |=> row_cmd.cmd == ROW_NOP && col_cmd.cmd == COL_NOP)
+  `LK_ASSERT(BlockedBankNoColumn, col_cmd.cmd != COL_NOP |-> !(|($past(block_bank)
+                                  & (NUM_BANKS'(1) << col_cmd.bank))))
+  `LK_ASSERT(BlockedBankNoActivate, row_cmd.cmd == ROW_ACT |-> !(|($past(block_bank)
+                                    & (NUM_BANKS'(1) << row_cmd.bank))))
+  `LK_ASSERT(WriteDataAligned, (phy_col_o.cmd inside {COL_WR, COL_WRA}) == enc_valid_out)
+  `LK_ASSERT(
+      WriteDataOwner,
+      enc_valid_out |-> phy_col_o.bank == {enc_user_out.addr.sid, enc_user_out.addr.bg, enc_user_out.addr.ba} && phy_col_o.col == enc_user_out.addr.col)
 endmodule
