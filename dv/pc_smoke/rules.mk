@@ -1,0 +1,45 @@
+# Pseudo-channel benches: refresh, power, PHY interface, and the whole PC
+PC_SMOKE_BUILD := $(BUILD)/pc_smoke
+PC_SMOKE_VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal --x-assign unique --x-initial unique \
+  +incdir+rtl/common +incdir+dv/pc_smoke -CFLAGS -O1
+PC_SMOKE_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7
+PC_SMOKE_BENCHES := refresh power phy_if pc
+
+PC_SMOKE_SRC_refresh := rtl/pkg/lk_pkg.sv rtl/pc/lk_refresh.sv dv/pc_smoke/tb_refresh.sv
+PC_SMOKE_SRC_power := rtl/pkg/lk_pkg.sv rtl/pc/lk_power.sv dv/pc_smoke/tb_power.sv
+PC_SMOKE_SRC_phy_if := rtl/pkg/lk_pkg.sv rtl/pc/lk_phy_if.sv dv/pc_smoke/tb_phy_if.sv
+PC_SMOKE_SRC_pc := rtl/pkg/lk_pkg.sv rtl/pc/lk_sched_pkg.sv $(wildcard rtl/ecc/lk_ols*_pkg.sv) \
+  rtl/common/lk_ram_1r1w.sv $(filter-out %_pkg.sv,$(wildcard rtl/ecc/lk_ols*.sv)) rtl/pc/lk_timing.sv \
+  $(filter-out %_pkg.sv,$(wildcard rtl/pc/lk_sched*.sv)) rtl/pc/lk_refresh.sv rtl/pc/lk_power.sv \
+  rtl/pc/lk_phy_if.sv rtl/pc/lk_pc_host_in.sv rtl/pc/lk_pc_wds.sv rtl/pc/lk_pc_merge.sv \
+  rtl/pc/lk_pc_col.sv rtl/pc/lk_pc_rd.sv rtl/pc/lk_pc_pool.sv rtl/pc/lk_pc_apply.sv rtl/pc/lk_pc.sv \
+  dv/pc_smoke/tb_pc.sv
+
+TEST_TARGETS += test-pc-smoke
+
+.PHONY: test-pc-smoke
+test-pc-smoke:
+	@pass=0; fail=0; \
+	for b in $(PC_SMOKE_BENCHES); do \
+	  dir=$(PC_SMOKE_BUILD)/$$b; mkdir -p $$dir; \
+	  echo "pc_smoke: building tb_$$b in $$dir"; \
+	  case $$b in \
+	    refresh) src="$(PC_SMOKE_SRC_refresh)";; \
+	    power) src="$(PC_SMOKE_SRC_power)";; \
+	    phy_if) src="$(PC_SMOKE_SRC_phy_if)";; \
+	    pc) src="$(PC_SMOKE_SRC_pc)";; \
+	  esac; \
+	  if ! $(VERILATOR) $(PC_SMOKE_VFLAGS) --top-module tb_$$b -Mdir $$dir -o tb_$$b $$src \
+	      > $$dir/build.log 2>&1; then \
+	    tail -n 30 $$dir/build.log; echo "pc_smoke: tb_$$b failed to build"; fail=$$((fail+1)); continue; \
+	  fi; \
+	  echo "pc_smoke: running tb_$$b"; \
+	  if $$dir/tb_$$b $(PC_SMOKE_RUN_ARGS) 2>&1 | tee $$dir/run.log && \
+	      grep -qE '^[0-9]+ passed, 0 failed$$' $$dir/run.log; then \
+	    pass=$$((pass+1)); \
+	  else \
+	    echo "pc_smoke: tb_$$b failed"; fail=$$((fail+1)); \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0

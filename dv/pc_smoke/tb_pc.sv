@@ -1,0 +1,989 @@
+// lk_pc integration bench
+module tb_pc;
+  import lk_pkg::*;
+
+  localparam int unsigned SEED = 32'h5eed_0004;
+  localparam int TAGS = 64;
+  localparam int HOST_CREDITS = HOST_IN_DEPTH + HOST_SLOTS;
+
+  // Completion bound of the interface specification for a single-beat burst, without PHY updates
+  localparam int COMPLETION_BOUND = 8192 + 256;
+  localparam int APPLY_BOUND = 4096;
+  localparam int ACK_LIMIT = 2048;
+  localparam int LINE_BITS = AXI_DATA_W + SIDEBAND_W;
+
+  typedef logic [LINE_BITS-1:0] stored_t;
+
+  typedef struct {
+    host_req_t req;
+    wdata_t    wdata;
+    longint    sent;
+  } pending_t;
+
+  // Ports of the PC
+  logic                           clk;
+  logic                           rst_n;
+  timing_t                        timing_shadow;
+  logic                           apply_req;
+  logic                           apply_ack;
+  sched_cfg_t                     sched_cfg;
+  refresh_cfg_t                   refresh_cfg;
+  power_cfg_t                     power_cfg;
+  ecc_cfg_t                       ecc_cfg;
+  logic          [           1:0] temp;
+  logic                           init_start;
+  logic                           init_done;
+  logic                           idle;
+  power_state_e                   pstate;
+  logic                           host_req_valid;
+  host_req_t                      host_req;
+  logic                           host_wdata_valid;
+  wdata_t                         host_wdata;
+  logic                           host_credit;
+  logic                           wr_credit;
+  logic          [ MAX_PORTS-1:0] rsp_avail;
+  logic                           rsp_pop;
+  logic          [    PORT_W-1:0] rsp_pop_port;
+  logic                           rsp_valid;
+  rd_rsp_t                        rsp;
+  logic                           maint_valid;
+  sched_req_t                     maint_req;
+  maint_wdata_t                   maint_wdata;
+  logic                           maint_ready;
+  logic                           maint_rsp_valid;
+  maint_rsp_t                     maint_rsp;
+  logic                           region_wr_valid;
+  region_t                        region_wr_idx;
+  region_entry_t                  region_wr;
+  migr_state_t                    migr;
+  logic                           ecc_event_valid;
+  ecc_event_t                     ecc_event;
+  row_cmd_t                       phy_row;
+  col_cmd_t                       phy_col;
+  logic          [AXI_DATA_W-1:0] phy_wdata;
+  logic          [SIDEBAND_W-1:0] phy_wsb;
+  logic                           phy_rvalid;
+  logic          [AXI_DATA_W-1:0] phy_rdata;
+  logic          [SIDEBAND_W-1:0] phy_rsb;
+  logic                           phy_init_req;
+  logic                           phy_init_done;
+  logic                           phy_upd_req;
+  logic                           phy_upd_ack;
+
+  timing_t                        tp;
+
+  // Stack model
+  stored_t                        stack_mem         [int];
+  stored_t                        flip_once         [int];
+  int                             open_row          [NUM_BANKS];
+  longint                         ret_due           [        $];
+  stored_t                        ret_line          [        $];
+  int                             init_wait;
+
+  // Reference and scoreboard
+  logic          [AXI_DATA_W-1:0] ref_mem           [int];
+  bit                             ref_bad           [int];
+  pending_t                       pending           [        $];
+  logic          [AXI_DATA_W-1:0] exp_data          [int];
+  bit                             exp_slverr        [int];
+  longint                         exp_sent          [int];
+  bit                             tag_busy          [int];
+  stored_t                        maint_exp         [int];
+  maint_wdata_t                   raw_exp           [int];
+  bit                             maint_busy        [int];
+  int                             host_credits;
+  int                             wr_credits;
+  bit                             pop_q;
+  logic          [    PORT_W-1:0] pop_port_q;
+
+  // Stimulus controls
+  bit                             traffic;
+  int                             traffic_writes;
+  int                             traffic_maint;
+  int                             flip_rate;
+  int                             hot_lines;
+  bit                             send_wdata_q;
+  wdata_t                         send_wdata_q_data;
+
+  // Results
+  int                             errors;
+  bit                             verbose;
+  int                             forwards_seen;
+  int                             rmw_seen;
+  int                             late_release_seen;
+  int                             forward_wait_seen;
+  bit                             probe;
+  pc_addr_t                       probe_addr;
+  longint                         probe_req_at;
+  longint                         probe_act_at;
+  longint                         probe_ret_at;
+  longint                         probe_avail_at;
+  int                             reads_done;
+  int                             writes_sent;
+  int                             maint_done;
+  int                             slverr_seen;
+  int                             ce_events;
+  int                             ue_events;
+  int                             poison_events;
+  ecc_event_t                     last_event;
+  longint                         latency_max;
+  int                             pde_seen;
+  int                             sre_seen;
+  int                             wr_seen;
+  int unsigned                    rng;
+  int                             passed;
+  int                             failed;
+
+  `include "tb_dram.svh"
+
+lk_pc #(
+      .PC_ID(0)
+  ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .timing_shadow_i   (timing_shadow),
+      .timing_apply_req_i(apply_req),
+      .timing_apply_ack_o(apply_ack),
+      .sched_cfg_i       (sched_cfg),
+      .refresh_cfg_i     (refresh_cfg),
+      .power_cfg_i       (power_cfg),
+      .ecc_cfg_i         (ecc_cfg),
+      .temp_i            (temp),
+      .init_start_i      (init_start),
+      .init_done_o       (init_done),
+      .idle_o            (idle),
+      .power_state_o     (pstate),
+      .host_req_valid_i  (host_req_valid),
+      .host_req_i        (host_req),
+      .host_wdata_valid_i(host_wdata_valid),
+      .host_wdata_i      (host_wdata),
+      .host_credit_o     (host_credit),
+      .wr_credit_o       (wr_credit),
+      .rsp_avail_o       (rsp_avail),
+      .rsp_pop_i         (rsp_pop),
+      .rsp_pop_port_i    (rsp_pop_port),
+      .rsp_valid_o       (rsp_valid),
+      .rsp_o             (rsp),
+      .maint_req_valid_i (maint_valid),
+      .maint_req_i       (maint_req),
+      .maint_wdata_i     (maint_wdata),
+      .maint_req_ready_o (maint_ready),
+      .maint_rsp_valid_o (maint_rsp_valid),
+      .maint_rsp_o       (maint_rsp),
+      .region_wr_valid_i (region_wr_valid),
+      .region_wr_idx_i   (region_wr_idx),
+      .region_wr_i       (region_wr),
+      .migr_i            (migr),
+      .ecc_event_valid_o (ecc_event_valid),
+      .ecc_event_o       (ecc_event),
+      .phy_row_o         (phy_row),
+      .phy_col_o         (phy_col),
+      .phy_wdata_o       (phy_wdata),
+      .phy_wsb_o         (phy_wsb),
+      .phy_rvalid_i      (phy_rvalid),
+      .phy_rdata_i       (phy_rdata),
+      .phy_rsb_i         (phy_rsb),
+      .phy_init_req_o    (phy_init_req),
+      .phy_init_done_i   (phy_init_done),
+      .phy_upd_req_i     (phy_upd_req),
+      .phy_upd_ack_o     (phy_upd_ack)
+  );
+
+  initial clk = 0;
+  always #1 clk = ~clk;
+
+  function automatic int unsigned rand_next();
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return rng;
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] rand_line();
+    logic [AXI_DATA_W-1:0] line;
+    for (int k = 0; k < AXI_DATA_W / 32; k++) line[32*k+:32] = rand_next();
+    return line;
+  endfunction
+
+  function automatic void error(string what);
+    errors++;
+    if (errors <= 20) $display("  error: cycle %0d: %s", cycle_now, what);
+  endfunction
+
+  // Lines: a hot set for same-line hazards and row hits, the rest spread over all banks
+  function automatic pc_addr_t pick_addr();
+    pc_addr_t a;
+    int unsigned r;
+    r = rand_next();
+    a = '0;
+    if (int'(r % 100) < hot_lines) begin
+      a.row = ROW_W'(8 + (r >> 8) % 2);
+      {a.sid, a.bg, a.ba} = BANK_W'((r >> 12) % 16);
+      a.col = COL_W'((r >> 20) % 4);
+    end else begin
+      a.row = ROW_W'(8 + (r >> 8) % 8);
+      {a.sid, a.bg, a.ba} = BANK_W'(r >> 12);
+      a.col = COL_W'(r >> 20);
+    end
+    return a;
+  endfunction
+
+  function automatic int key_of(pc_addr_t a);
+    return int'(a);
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] ref_read(int key);
+    return ref_mem.exists(key) ? ref_mem[key] : '0;
+  endfunction
+
+  function automatic stored_t stack_read(int key);
+    return stack_mem.exists(key) ? stack_mem[key] : '0;
+  endfunction
+
+  // Apply a request to the reference at the point where it enters the queue
+  function automatic void reference_host(host_req_t req, wdata_t wd);
+    int key;
+    int rkey;
+    logic [AXI_DATA_W-1:0] line;
+    key = key_of(req.addr);
+    if (req.write) begin
+      line = ref_read(key);
+      for (int k = 0; k < AXI_STRB_W; k++) if (wd.strb[k]) line[8*k+:8] = wd.data[8*k+:8];
+      ref_mem[key] = line;
+      if (&wd.strb) ref_bad[key] = 0;
+    end else begin
+      rkey = int'(req.port) * TAGS + int'(req.tag);
+      exp_data[rkey] = ref_read(key);
+      exp_slverr[rkey] = ref_bad.exists(key) && ref_bad[key];
+    end
+  endfunction
+
+  // Stack model, PHY returns, host and maintenance drivers, scoreboard
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phy_rvalid <= 0;
+      phy_init_done <= 0;
+      host_req_valid <= 0;
+      host_wdata_valid <= 0;
+      pop_q <= 0;
+      maint_valid <= 0;
+      send_wdata_q <= 0;
+      init_wait = 0;
+    end else begin
+      int key;
+      model_step(phy_row, phy_col);
+      // Budget probe: descriptor to ACT in the PHY slot, read return to rsp_avail_o
+      if (probe) begin
+        if (host_req_valid && host_req.addr == probe_addr && probe_req_at == NEVER)
+          probe_req_at = cycle_now;
+        if (phy_row.cmd == ROW_ACT && phy_row.bank == {probe_addr.sid, probe_addr.bg, probe_addr.ba} &&
+            probe_req_at != NEVER && probe_act_at == NEVER)
+          probe_act_at = cycle_now;
+        if (phy_rvalid && probe_act_at != NEVER && probe_ret_at == NEVER) probe_ret_at = cycle_now;
+        if (rsp_avail != '0 && probe_ret_at != NEVER && probe_avail_at == NEVER)
+          probe_avail_at = cycle_now;
+      end
+      // Count the datapath cases that the checks rely on
+      if (u_dut.col_cmd.cmd == COL_NOP && u_dut.col_info.kind == REQ_FORWARD) forwards_seen++;
+      if (u_dut.col_cmd.cmd inside {COL_WR, COL_WRA} && u_dut.col_info.kind == REQ_HOST_RMW)
+        rmw_seen++;
+      if (u_dut.u_wds.release_late) late_release_seen++;
+      if (u_dut.u_wds.fwd_count_q != '0 && !u_dut.u_wds.fwd_pop) forward_wait_seen++;
+      if (phy_row.cmd == ROW_PDE) pde_seen++;
+      if (phy_row.cmd == ROW_SRE) sre_seen++;
+      if (phy_upd_ack && (phy_row.cmd != ROW_NOP || phy_col.cmd != COL_NOP))
+        error("command at the PHY slot during a PHY-update acknowledge");
+
+      // PHY init handshake
+      if (phy_init_req && !phy_init_done) begin
+        init_wait++;
+        if (init_wait == 40) phy_init_done <= 1;
+      end
+
+      // Stack data: ACT opens a row, WR stores, RD returns RL cycles later
+      if (phy_row.cmd == ROW_ACT) open_row[phy_row.bank] = int'(phy_row.row);
+      if (phy_col.cmd != COL_NOP) begin
+        pc_addr_t a;
+        a = '0;
+        a.row = ROW_W'(open_row[phy_col.bank]);
+        {a.sid, a.bg, a.ba} = phy_col.bank;
+        a.col = phy_col.col;
+        key = key_of(a);
+        if (verbose && a.row >= 200)
+          $display(
+              "  trace: cycle %0d: %s row %0d bank %0d col %0d data %h sb %h",
+              cycle_now,
+              phy_col.cmd inside {COL_WR, COL_WRA} ? "WR" : "RD",
+              a.row,
+              phy_col.bank,
+              phy_col.col,
+              phy_wdata[31:0],
+              phy_wsb[31:0]
+          );
+        if (phy_col.cmd inside {COL_WR, COL_WRA}) begin
+          stack_mem[key] = {phy_wsb, phy_wdata};
+          wr_seen++;
+        end else begin
+          stored_t line;
+          line = stack_read(key);
+          if (flip_once.exists(key)) begin
+            line ^= flip_once[key];
+            flip_once.delete(key);
+          end
+          ret_due.push_back(cycle_now - 1 + longint'(tp.rl));
+          ret_line.push_back(line);
+        end
+      end
+      phy_rvalid <= 0;
+      if (ret_due.size() > 0 && ret_due[0] == cycle_now) begin
+        stored_t line;
+        void'(ret_due.pop_front());
+        line = ret_line.pop_front();
+        phy_rvalid <= 1;
+        phy_rdata <= line[AXI_DATA_W-1:0];
+        phy_rsb <= line[LINE_BITS-1:AXI_DATA_W];
+      end
+
+      // Credits back from the PC
+      if (host_credit) host_credits++;
+      if (wr_credit) wr_credits++;
+
+      // Host requests enter the queue in arrival order
+      if (u_dut.sched_host_valid && u_dut.sched_host_ready) begin
+        pending_t p;
+        if (pending.size() == 0) error("enqueue without a pending request");
+        else begin
+          p = pending.pop_front();
+          if (u_dut.sched_host_req.addr != p.req.addr) error("enqueue out of arrival order");
+          reference_host(p.req, p.wdata);
+        end
+      end
+
+      // Maintenance requests enter the queue at acceptance
+      if (maint_valid && maint_ready) begin
+        key = key_of(maint_req.addr);
+        unique case (maint_req.kind)
+          REQ_MAINT_WR: begin
+            ref_mem[key] = maint_wdata.data;
+            ref_bad[key] = 0;
+          end
+          REQ_MAINT_RD: maint_exp[int'(maint_req.tag)] = {{SIDEBAND_W{1'b0}}, ref_read(key)};
+          REQ_RAW_RD: begin
+            if (raw_exp.exists(key))
+              maint_exp[int'(maint_req.tag)] = {raw_exp[key].sideband, raw_exp[key].data};
+            else maint_exp[int'(maint_req.tag)] = stack_read(key);
+          end
+          default: ;
+        endcase
+        maint_valid <= 0;
+      end
+
+      // Host responses: pop a port with data, check the beat a cycle later
+      if (pop_q) begin
+        int rkey;
+        if (!rsp_valid) error("no response after a pop");
+        else begin
+          rkey = int'(rsp.port) * TAGS + int'(rsp.tag);
+          if (rsp.port != pop_port_q) error("response for another port");
+          if (!tag_busy.exists(rkey) || !tag_busy[rkey]) error("response for no outstanding read");
+          else begin
+            if (exp_slverr[rkey]) begin
+              if (rsp.resp != RESP_SLVERR)
+                error($sformatf("expected SLVERR, port %0d tag %0d", rsp.port, rsp.tag));
+              slverr_seen++;
+            end else begin
+              if (rsp.resp != RESP_OKAY)
+                error($sformatf(
+                      "unexpected response %0d, port %0d tag %0d", rsp.resp, rsp.port, rsp.tag));
+              if (rsp.data != exp_data[rkey])
+                error($sformatf("read data differs, port %0d tag %0d", rsp.port, rsp.tag));
+            end
+            if (cycle_now - exp_sent[rkey] > latency_max) latency_max = cycle_now - exp_sent[rkey];
+            tag_busy[rkey] = 0;
+            reads_done++;
+          end
+        end
+      end else if (rsp_valid) error("response without a pop");
+      pop_q <= rsp_pop;
+      pop_port_q <= rsp_pop_port;
+
+      // Maintenance responses
+      if (maint_rsp_valid) begin
+        int t;
+        t = int'(maint_rsp.tag);
+        if (verbose)
+          $display(
+              "  trace: cycle %0d: maintenance response %0d tag %0d data %h sb %h, expected %h",
+              cycle_now,
+              maint_rsp.kind,
+              t,
+              maint_rsp.data[31:0],
+              maint_rsp.sideband[31:0],
+              maint_exp.exists(
+                  t
+              ) ? maint_exp[t][31:0] : 32'h0
+          );
+        if (!maint_busy.exists(t) || !maint_busy[t]) error("maintenance response for nothing");
+        else begin
+          // A maintenance read is not retried, so an uncorrectable one carries no data to check
+          if (maint_rsp.kind == REQ_RAW_RD) begin
+            if ({maint_rsp.sideband, maint_rsp.data} != maint_exp[t]) error("raw read differs");
+          end else if (!maint_rsp.status[0].ue && !maint_rsp.status[1].ue) begin
+            if (maint_rsp.data != maint_exp[t][AXI_DATA_W-1:0]) error("maintenance read differs");
+          end
+          maint_busy[t] = 0;
+          maint_done++;
+        end
+      end
+
+      // ECC events
+      if (ecc_event_valid) begin
+        if (verbose)
+          $display(
+              "  trace: cycle %0d: ECC event %0d for %0d, row %0d bank %0d col %0d word %0d",
+              cycle_now,
+              ecc_event.kind,
+              ecc_event.req,
+              ecc_event.addr.row,
+              {
+                ecc_event.addr.sid, ecc_event.addr.bg, ecc_event.addr.ba
+              },
+              ecc_event.addr.col,
+              ecc_event.word
+          );
+        last_event = ecc_event;
+        unique case (ecc_event.kind)
+          EVT_CE:  ce_events++;
+          EVT_UE:  ue_events++;
+          default: poison_events++;
+        endcase
+      end
+
+      // Write data follows its descriptor by one cycle
+      host_wdata_valid <= send_wdata_q;
+      host_wdata <= send_wdata_q_data;
+      send_wdata_q <= 0;
+
+      // New host request
+      host_req_valid <= 0;
+      if (traffic && host_credits > 0 && (rand_next() % 4) != 0) begin
+        host_req_t req;
+        wdata_t wd;
+        pending_t p;
+        int rkey;
+        bit ok;
+        req = '0;
+        wd = '0;
+        req.addr = pick_addr();
+        req.port = PORT_W'(rand_next());
+        ok = 1;
+        rkey = 0;
+        if (int'(rand_next() % 100) < traffic_writes) begin
+          if (wr_credits == 0) ok = 0;
+          req.write = 1;
+          wd.data   = rand_line();
+          if (rand_next() % 2 == 0) wd.strb = '1;
+          else wd.strb = {rand_next(), rand_next() | 1};
+          req.full = &wd.strb;
+        end else begin
+          req.tag = TAG_W'(rand_next());
+          rkey = int'(req.port) * TAGS + int'(req.tag);
+          if (tag_busy.exists(rkey) && tag_busy[rkey]) ok = 0;
+        end
+        if (ok) begin
+          if (req.write) begin
+            wr_credits--;
+            writes_sent++;
+            send_wdata_q <= 1;
+            send_wdata_q_data <= wd;
+          end else begin
+            tag_busy[rkey] = 1;
+            exp_sent[rkey] = cycle_now;
+
+            // Flip bits on the next read of the line: one bit, sometimes a second in word 0
+            if (flip_rate > 0 && int'(rand_next() % 1000) < flip_rate) begin
+              stored_t flip;
+              flip = '0;
+              flip[rand_next()%AXI_DATA_W] = 1;
+              if (rand_next() % 4 == 0) flip[rand_next()%WORD_W] = 1;
+              flip_once[key_of(req.addr)] = flip;
+            end
+          end
+          p.req   = req;
+          p.wdata = wd;
+          p.sent  = cycle_now;
+          pending.push_back(p);
+          host_req <= req;
+          host_req_valid <= 1;
+          host_credits--;
+        end
+      end
+
+      // New maintenance read or write
+      if (traffic && !maint_valid && traffic_maint > 0 && int'(rand_next() % 1000) < traffic_maint) begin
+        sched_req_t m;
+        int t;
+        t = int'(rand_next() % TAGS);
+        if (!(maint_busy.exists(t) && maint_busy[t])) begin
+          m = '0;
+          m.addr = pick_addr();
+          m.tag = TAG_W'(t);
+          if (rand_next() % 2 == 0) begin
+            m.kind = REQ_MAINT_RD;
+            maint_busy[t] = 1;
+          end else begin
+            m.kind = REQ_MAINT_WR;
+            maint_wdata <= '{sideband: '0, data: rand_line()};
+          end
+          maint_req   <= m;
+          maint_valid <= 1;
+        end
+      end
+
+    end
+  end
+
+  // Pop a port that holds a beat, as the response switch does, in most cycles
+  always @(negedge clk) begin
+    rsp_pop = 0;
+    if (rst_n && rsp_avail != '0 && (rand_next() % 8) != 0) begin
+      int p;
+      p = int'(rand_next() % MAX_PORTS);
+      while (!rsp_avail[p]) p = (p + 1) % MAX_PORTS;
+      rsp_pop = 1;
+      rsp_pop_port = PORT_W'(p);
+    end
+  end
+
+  task automatic check(string name, bit ok, string detail);
+    if (ok) begin
+      passed++;
+      $display("PASS %s (%s)", name, detail);
+    end else begin
+      failed++;
+      $display("FAIL %s (%s)", name, detail);
+    end
+  endtask
+
+  task automatic wait_idle(int limit);
+    int n;
+    n = 0;
+
+    // Give idle_o time to see the request that was just taken
+    repeat (4) @(negedge clk);
+    while (!(idle && pending.size() == 0 && !host_req_valid && !maint_valid && reads_outstanding() == 0)
+           && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n >= limit) begin
+      error($sformatf(
+            "not idle after %0d cycles: queue empty %0d, reads in flight %0d, intake empty %0d, pool empty %0d, forwards empty %0d, read path empty %0d, pending %0d, reads owed %0d",
+            limit,
+            u_dut.sched_empty,
+            u_dut.sched_inflight,
+            u_dut.host_empty,
+            u_dut.pool_empty,
+            u_dut.wds_empty,
+            u_dut.rd_empty,
+            pending.size(),
+            reads_outstanding()
+            ));
+      foreach (tag_busy[k])
+      if (tag_busy[k]) $display("  owed read: port %0d tag %0d", k / TAGS, k % TAGS);
+      foreach (maint_busy[k]) if (maint_busy[k]) $display("  owed maintenance read: tag %0d", k);
+    end
+
+    // Let the last commands pass the delay line into the stack
+    repeat (2 * CMD_DELAY + 4) @(negedge clk);
+  endtask
+
+  function automatic int reads_outstanding();
+    int n;
+    n = 0;
+    foreach (tag_busy[k]) if (tag_busy[k]) n++;
+    foreach (maint_busy[k]) if (maint_busy[k]) n++;
+    return n;
+  endfunction
+
+  // Send one host request from the initial block, between clock edges
+  task automatic host_send(bit write, pc_addr_t addr, logic [AXI_DATA_W-1:0] data,
+                           logic [AXI_STRB_W-1:0] strb, int port, int tag);
+    pending_t p;
+    host_req_t req;
+    wdata_t wd;
+    while (host_credits == 0 || (write && wr_credits == 0)) @(negedge clk);
+    req = '0;
+    req.addr = addr;
+    req.port = PORT_W'(port);
+    req.tag = TAG_W'(tag);
+    req.write = write;
+    req.full = write && (&strb);
+    wd = '{strb: strb, data: data};
+    if (write) wr_credits--;
+    else begin
+      tag_busy[port*TAGS+tag] = 1;
+      exp_sent[port*TAGS+tag] = cycle_now;
+    end
+    p.req   = req;
+    p.wdata = wd;
+    p.sent  = cycle_now;
+    pending.push_back(p);
+    host_credits--;
+    host_req = req;
+    host_req_valid = 1;
+    @(negedge clk);
+    host_req_valid = 0;
+    if (write) begin
+      host_wdata = wd;
+      host_wdata_valid = 1;
+    end
+    @(negedge clk);
+    host_wdata_valid = 0;
+  endtask
+
+  task automatic maint_send(req_kind_e kind, pc_addr_t addr, int tag, maint_wdata_t wd);
+    sched_req_t m;
+    m = '0;
+    m.kind = kind;
+    m.addr = addr;
+    m.tag = TAG_W'(tag);
+    if (kind inside {REQ_MAINT_RD, REQ_RAW_RD}) maint_busy[tag] = 1;
+    if (kind == REQ_RAW_WR) raw_exp[key_of(addr)] = wd;
+    maint_req   = m;
+    maint_wdata = wd;
+    maint_valid = 1;
+    for (int n = 0; n < 10000 && maint_valid; n++) @(negedge clk);
+    if (maint_valid) begin
+      error("maintenance request not accepted");
+      maint_valid = 0;
+    end
+  endtask
+
+  function automatic pc_addr_t line_at(int row, int bank, int col);
+    pc_addr_t a;
+    a = '0;
+    a.row = ROW_W'(row);
+    {a.sid, a.bg, a.ba} = BANK_W'(bank);
+    a.col = COL_W'(col);
+    return a;
+  endfunction
+
+  // Flip stored bits of one line
+  function automatic void corrupt(pc_addr_t a, int bit_a, int bit_b);
+    stored_t line;
+    line = stack_read(key_of(a));
+    line[bit_a] = ~line[bit_a];
+    if (bit_b >= 0) line[bit_b] = ~line[bit_b];
+    stack_mem[key_of(a)] = line;
+  endfunction
+
+  function automatic bit traffic_on();
+    return !$test$plusargs("directed");
+  endfunction
+
+  task automatic run(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  initial begin
+    int ack_wait;
+    int err_before;
+    int ce_before;
+    int ue_before;
+    int wr_before;
+    pc_addr_t la;
+    passed = 0;
+    failed = 0;
+    errors = 0;
+    verbose = $test$plusargs("verbose");
+    rng = SEED;
+    tp = TIMING_DEFAULT;
+    timing_shadow = TIMING_DEFAULT;
+    apply_req = 0;
+    sched_cfg = SCHED_CFG_DEFAULT;
+    refresh_cfg = REFRESH_CFG_DEFAULT;
+    power_cfg = '{pd_enable: 1'b0, sr_enable: 1'b0, pd_idle: 16'd100, sr_idle: 20'd3000};
+    ecc_cfg = '0;
+    for (int p = 0; p < NUM_PROFILES; p++) ecc_cfg.masks[p] = PROFILE0_MASK;
+    temp = 0;
+    init_start = 1;
+    host_req_valid = 0;
+    host_wdata_valid = 0;
+    maint_valid = 0;
+    region_wr_valid = 0;
+    region_wr_idx = '0;
+    region_wr = '0;
+    migr = '0;
+    phy_upd_req = 0;
+    traffic = 0;
+    traffic_writes = 40;
+    traffic_maint = 0;
+    flip_rate = 0;
+    hot_lines = 30;
+    host_credits = HOST_CREDITS;
+    wr_credits = HOST_WR_SLOTS;
+    latency_max = 0;
+    probe = 0;
+    forwards_seen = 0;
+    rmw_seen = 0;
+    late_release_seen = 0;
+    forward_wait_seen = 0;
+    for (int b = 0; b < NUM_BANKS; b++) open_row[b] = 0;
+    model_reset();
+    rst_n = 0;
+    run(3);
+    rst_n = 1;
+
+    $display("pc: init, then the idle read budget");
+    while (!init_done) @(negedge clk);
+    check("init_done", init_done && model_errors == 0, $sformatf("violations %0d", model_errors));
+    probe = 1;
+    probe_addr = line_at(210, 21, 4);
+    probe_req_at = NEVER;
+    probe_act_at = NEVER;
+    probe_ret_at = NEVER;
+    probe_avail_at = NEVER;
+    host_send(0, probe_addr, '0, '0, 5, 40);
+    wait_idle(2000);
+    probe = 0;
+    check("idle_read_budget",
+          errors == 0 && probe_act_at - probe_req_at == 2 + CMD_DELAY &&
+          probe_avail_at - probe_ret_at == 4,
+          $sformatf(
+          "descriptor to PHY slot %0d cycles, PHY return to rsp_avail_o %0d cycles",
+          probe_act_at - probe_req_at,
+          probe_avail_at - probe_ret_at
+          ));
+
+    $display("pc: random host traffic with hazards on a hot set");
+    traffic = !$test$plusargs("directed");
+    run(20000);
+    traffic = 0;
+    wait_idle(20000);
+    check("random_traffic",
+          errors == 0 && model_errors == 0 && (reads_done > 1000 || !traffic_on()) &&
+          latency_max <= COMPLETION_BOUND,
+          $sformatf(
+          "errors %0d, violations %0d, reads %0d, writes %0d, longest read %0d cycles",
+          errors,
+          model_errors,
+          reads_done,
+          writes_sent,
+          latency_max
+          ));
+    check("datapath_cases",
+          !traffic_on() || (forwards_seen > 0 && rmw_seen > 0 && late_release_seen > 0 &&
+          forward_wait_seen > 0),
+          $sformatf(
+          "forwards %0d, partial writes %0d, late slot releases %0d, forward waits %0d",
+          forwards_seen,
+          rmw_seen,
+          late_release_seen,
+          forward_wait_seen
+          ));
+    check("credits_returned", host_credits == HOST_CREDITS && wr_credits == HOST_WR_SLOTS && idle,
+          $sformatf("host %0d, write %0d, idle %0d", host_credits, wr_credits, idle));
+
+    $display("pc: maintenance reads and writes mixed with host traffic, transient bit flips");
+    traffic = traffic_on();
+    traffic_maint = 50;
+    flip_rate = 20;
+    run(20000);
+    traffic = 0;
+    wait_idle(20000);
+    check("mixed_traffic",
+          errors == 0 && model_errors == 0 &&
+          ((maint_done > 100 && ce_events > 0) || !traffic_on()),
+          $sformatf(
+          "errors %0d, violations %0d, maintenance reads %0d, CE %0d, UE %0d",
+          errors,
+          model_errors,
+          maint_done,
+          ce_events,
+          ue_events
+          ));
+    traffic_maint = 0;
+    flip_rate = 0;
+
+    $display("pc: stored single-bit error is corrected and reported");
+    la = line_at(200, 9, 3);
+    host_send(1, la, rand_line(), '1, 0, 0);
+    wait_idle(5000);
+    corrupt(la, 100, -1);
+    ce_before = ce_events;
+    host_send(0, la, '0, '0, 1, 5);
+    wait_idle(5000);
+    check("stored_ce",
+          errors == 0 && ce_events == ce_before + 1 && last_event.addr == la &&
+          last_event.word == 1'b0 && last_event.kind == EVT_CE,
+          $sformatf("errors %0d, CE events %0d", errors, ce_events - ce_before));
+
+    $display("pc: transient double error is retried and answered OKAY");
+    la = line_at(201, 17, 7);
+    host_send(1, la, rand_line(), '1, 2, 0);
+    wait_idle(5000);
+    flip_once[key_of(la)] = '0;
+    flip_once[key_of(la)][300] = 1;
+    flip_once[key_of(la)][301] = 1;
+    ue_before = ue_events;
+    host_send(0, la, '0, '0, 2, 9);
+    wait_idle(5000);
+    check("transient_ue_retry",
+          errors == 0 && ue_events == ue_before + 1 && last_event.word == 1'b1, $sformatf(
+          "errors %0d, UE events %0d", errors, ue_events - ue_before));
+
+    $display("pc: stored double error gives SLVERR; partial write poisons, full write repairs");
+    la = line_at(202, 33, 1);
+    host_send(1, la, rand_line(), '1, 3, 0);
+    wait_idle(5000);
+    corrupt(la, 10, 20);
+    ref_bad[key_of(la)] = 1;
+    err_before = slverr_seen;
+    host_send(0, la, '0, '0, 3, 11);
+    wait_idle(5000);
+    check("stored_ue_slverr", errors == 0 && slverr_seen == err_before + 1, $sformatf(
+          "errors %0d", errors));
+    host_send(1, la, rand_line(), 64'h0000_0000_ffff_0000, 3, 1);
+    host_send(0, la, '0, '0, 3, 12);
+    wait_idle(5000);
+    check("partial_write_poisons",
+          errors == 0 && slverr_seen == err_before + 2 && last_event.kind == EVT_POISON, $sformatf(
+          "errors %0d, last event %0d", errors, last_event.kind));
+    host_send(1, la, rand_line(), '1, 3, 2);
+    host_send(0, la, '0, '0, 3, 13);
+    wait_idle(5000);
+    check("full_write_repairs", errors == 0 && slverr_seen == err_before + 2, $sformatf(
+          "errors %0d", errors));
+
+    $display("pc: scrub corrects a stored error and writes it back");
+    la = line_at(203, 40, 2);
+    host_send(1, la, rand_line(), '1, 4, 0);
+    wait_idle(5000);
+    corrupt(la, 400, -1);
+    wr_before = wr_seen;
+    maint_send(REQ_SCRUB, la, 1, '0);
+    wait_idle(5000);
+    ce_before = ce_events;
+    host_send(0, la, '0, '0, 4, 3);
+    wait_idle(5000);
+    check("scrub_writes_back", errors == 0 && wr_seen == wr_before + 1 && ce_events == ce_before,
+          $sformatf("errors %0d, writes %0d", errors, wr_seen - wr_before));
+
+    $display("pc: clean scrubs do not write and free their buffers");
+    wr_before = wr_seen;
+    for (int k = 0; k < 3 * MAINT_SLOTS; k++) maint_send(REQ_SCRUB, line_at(204, k, 0), 2, '0);
+    wait_idle(10000);
+    check("clean_scrubs", errors == 0 && wr_seen == wr_before && idle, $sformatf(
+          "errors %0d, writes %0d", errors, wr_seen - wr_before));
+
+    $display("pc: raw write and raw read of a column");
+    begin
+      maint_wdata_t raw;
+      raw = '{sideband: {rand_next(), rand_next()}, data: rand_line()};
+      la  = line_at(205, 50, 9);
+      maint_send(REQ_RAW_WR, la, 3, raw);
+      maint_send(REQ_RAW_RD, la, 4, '0);
+      wait_idle(5000);
+      check("raw_column", errors == 0 && stack_read(key_of(la)) == {raw.sideband, raw.data},
+            $sformatf("errors %0d", errors));
+    end
+
+    $display("pc: PHY updates under traffic");
+    traffic = 1;
+    run(2000);
+    for (int k = 0; k < 6; k++) begin
+      @(negedge clk);
+      phy_upd_req = 1;
+      ack_wait = 0;
+      while (!phy_upd_ack && ack_wait < 4 * ACK_LIMIT) begin
+        @(negedge clk);
+        ack_wait++;
+      end
+      if (ack_wait > ACK_LIMIT)
+        error($sformatf("PHY update acknowledged after %0d cycles", ack_wait));
+      run(int'(rand_next() % PHY_UPD_MAX));
+      phy_upd_req = 0;
+      @(negedge clk);
+      if (phy_upd_ack) error("acknowledge not dropped the cycle after the request");
+      run(1500);
+    end
+    traffic = 0;
+    wait_idle(20000);
+    check("phy_update", errors == 0 && model_errors == 0, $sformatf(
+          "errors %0d, violations %0d", errors, model_errors));
+
+    $display("pc: timing change under traffic at 4x refresh");
+    temp = 2'd2;
+    traffic = 1;
+    run(3000);
+    timing_shadow = TIMING_DEFAULT;
+    timing_shadow.rcd = 6'd9;
+    timing_shadow.rp = 6'd9;
+    timing_shadow.ras = 6'd18;
+    timing_shadow.rc = 6'd27;
+    timing_shadow.wr = 6'd10;
+    timing_shadow.rfcpb = 9'd110;
+    @(negedge clk);
+    apply_req = 1;
+    ack_wait  = 0;
+    while (!apply_ack && ack_wait < 2 * APPLY_BOUND) begin
+      @(negedge clk);
+      ack_wait++;
+    end
+    tp = timing_shadow;
+    apply_req = 0;
+    run(10000);
+    traffic = 0;
+    wait_idle(20000);
+    check("timing_apply", errors == 0 && model_errors == 0 && ack_wait <= APPLY_BOUND, $sformatf(
+          "errors %0d, violations %0d, apply took %0d cycles", errors, model_errors, ack_wait));
+    temp = 2'd0;
+
+    $display("pc: timing change on an idle PC");
+    timing_shadow = TIMING_DEFAULT;
+    @(negedge clk);
+    apply_req = 1;
+    ack_wait  = 0;
+    while (!apply_ack && ack_wait < 2 * APPLY_BOUND) begin
+      @(negedge clk);
+      ack_wait++;
+    end
+    tp = timing_shadow;
+    apply_req = 0;
+    traffic = 1;
+    run(3000);
+    traffic = 0;
+    wait_idle(20000);
+    check("timing_apply_idle", errors == 0 && model_errors == 0 && ack_wait < 1024, $sformatf(
+          "errors %0d, violations %0d, apply took %0d cycles", errors, model_errors, ack_wait));
+
+    $display("pc: power-down and self-refresh between bursts");
+    power_cfg = '{pd_enable: 1'b1, sr_enable: 1'b1, pd_idle: 16'd100, sr_idle: 20'd3000};
+    for (int k = 0; k < 6; k++) begin
+      traffic = 1;
+      run(500 + int'(rand_next() % 1000));
+      traffic = 0;
+      run((k % 2 == 0) ? 1500 : 6000);
+    end
+    wait_idle(20000);
+    check(
+        "power_cycles", errors == 0 && model_errors == 0 && pde_seen > 0 && sre_seen > 0, $sformatf(
+        "errors %0d, violations %0d, PDE %0d, SRE %0d", errors, model_errors, pde_seen, sre_seen));
+    power_cfg.pd_enable = 0;
+    power_cfg.sr_enable = 0;
+
+    check("final_state",
+          errors == 0 && model_errors == 0 && host_credits == HOST_CREDITS &&
+          wr_credits == HOST_WR_SLOTS && idle && reads_outstanding() == 0,
+          $sformatf(
+          "errors %0d, violations %0d, reads %0d, peak debt %0.3f",
+          errors,
+          model_errors,
+          reads_done,
+          real'(debt_peak) / real'(tp.refi)
+          ));
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+endmodule

@@ -1,0 +1,259 @@
+// lk_power unit bench
+module tb_power;
+  import lk_pkg::*;
+
+  localparam int unsigned SEED = 32'h5eed_0002;
+  localparam int unsigned PD_IDLE = 64;
+  localparam int unsigned SR_IDLE = 3000;
+
+  // Entry after the idle timer: settle, PREA, tRP, PDE or SRE, with margin
+  localparam int ENTRY_SLACK = 40;
+
+  // Arrival to first read out of power-down: tXP from PDE, PDX, tXP, ACT, tRCD, with margin
+  localparam int PD_EXIT_BOUND = 2 * 4 + 7 + 8;
+
+  logic               clk;
+  logic               rst_n;
+  timing_t            tp;
+  logic         [1:0] temp;
+  power_cfg_t         cfg;
+  logic               enable;
+  logic               wake;
+  logic               queue_empty;
+  tim_status_t        tim_q;
+  logic               req_valid;
+  aux_row_t           req;
+  logic               req_ready;
+  logic               block;
+  power_state_e       state;
+  logic               hold;
+  row_cmd_t           row_q;
+  col_cmd_t           col_q;
+
+  int                 work;
+  int                 arrivals;
+  bit                 arrive;
+  bit                 arrive_on_sre;
+  bit                 race_q;
+  longint             idle_since;
+  longint             arrive_at;
+  longint             sre_race_at;
+  int                 entry_late_max;
+  int                 pd_exit_max;
+  int                 sr_race_wait;
+  int                 pde_count;
+  int                 sre_count;
+  int unsigned        rng;
+  int                 passed;
+  int                 failed;
+
+  `include "tb_dram.svh"
+
+lk_power u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .timing_i     (tp),
+      .enable_i     (enable),
+      .wake_i       (wake),
+      .queue_empty_i(queue_empty),
+      .tim_i        (tim_q),
+      .req_valid_o  (req_valid),
+      .req_o        (req),
+      .req_ready_i  (req_ready),
+      .block_o      (block),
+      .state_o      (state)
+  );
+
+  initial clk = 0;
+  always #1 clk = ~clk;
+
+  // Hold the queue as lk_pc does, except in the cycles that lk_power requests a command
+  assign hold = block && !req_valid;
+  assign req_ready = !hold;
+  assign wake = arrive || race_q;
+  assign queue_empty = (work == 0);
+
+  function automatic int unsigned rand_next();
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return rng;
+  endfunction
+
+  // Stand in for the scheduler: serve queued work with ACT and RD, leave rows open
+  always @(posedge clk) begin
+    row_cmd_t row_n;
+    col_cmd_t col_n;
+    int b;
+    if (!rst_n) begin
+      row_q  <= '{cmd: ROW_NOP, bank: '0, row: '0};
+      col_q  <= '{cmd: COL_NOP, bank: '0, col: '0};
+      tim_q  <= '0;
+      race_q <= 0;
+    end else begin
+      model_step(row_q, col_q);
+      if (row_q.cmd == ROW_PDE) begin
+        pde_count++;
+        if (int'(cycle_now - idle_since) - int'(PD_IDLE) > entry_late_max)
+          entry_late_max = int'(cycle_now - idle_since) - int'(PD_IDLE);
+      end
+      if (row_q.cmd == ROW_SRE) sre_count++;
+
+      row_n = '{cmd: ROW_NOP, bank: '0, row: '0};
+      col_n = '{cmd: COL_NOP, bank: '0, col: '0};
+      if (req_valid && req_ready) row_n = '{cmd: req.cmd, bank: req.bank, row: req.row};
+
+      // A request arrives in the cycle that SRE sits in the command register
+      race_q <= arrive_on_sre && (row_n.cmd == ROW_SRE);
+      if (race_q) begin
+        arrive_on_sre = 0;
+        sre_race_at   = cycle_now;
+        work += 4;
+      end
+
+      if (arrive) begin
+        work += 1 + int'(rand_next() % 8);
+        arrive_at = cycle_now;
+        arrivals++;
+      end
+
+      if (!hold && work > 0) begin
+        b = int'(rand_next() % 8);
+        if (!block && bank_open[b] && can_col(b, 0, cycle_now)) begin
+          col_n = '{cmd: COL_RD, bank: bank_t'(b), col: '0};
+          work--;
+          if (arrive_at != NEVER) begin
+            if (state == PWR_ACTIVE && int'(cycle_now - arrive_at) > pd_exit_max)
+              pd_exit_max = int'(cycle_now - arrive_at);
+            arrive_at = NEVER;
+          end
+          if (sre_race_at != NEVER) begin
+            sr_race_wait = int'(cycle_now - sre_race_at);
+            sre_race_at  = NEVER;
+          end
+        end else if (row_n.cmd == ROW_NOP && !block && !bank_open[b] && can_act(b, cycle_now)) begin
+          row_n = '{cmd: ROW_ACT, bank: bank_t'(b), row: '0};
+        end
+      end
+      if (work == 0 && idle_since == NEVER) idle_since = cycle_now;
+      if (work != 0) idle_since = NEVER;
+
+      tim_q <= status_at(cycle_now);
+      row_q <= row_n;
+      col_q <= col_n;
+    end
+  end
+
+  task automatic restart();
+    @(negedge clk);
+    rst_n = 0;
+    enable = 1;
+    arrive = 0;
+    arrive_on_sre = 0;
+    work = 0;
+    arrivals = 0;
+    idle_since = NEVER;
+    arrive_at = NEVER;
+    sre_race_at = NEVER;
+    entry_late_max = 0;
+    pd_exit_max = 0;
+    sr_race_wait = -1;
+    pde_count = 0;
+    sre_count = 0;
+    model_reset();
+    debt_frozen = 1;
+    repeat (2) @(negedge clk);
+    rst_n = 1;
+  endtask
+
+  task automatic arrive_once();
+    @(negedge clk);
+    arrive = 1;
+    @(negedge clk);
+    arrive = 0;
+  endtask
+
+  task automatic check(string name, bit ok, string detail);
+    if (ok) begin
+      passed++;
+      $display("PASS %s (%s)", name, detail);
+    end else begin
+      failed++;
+      $display("FAIL %s (%s)", name, detail);
+    end
+  endtask
+
+  initial begin
+    int gap;
+    passed = 0;
+    failed = 0;
+    rng = SEED;
+    tp = TIMING_DEFAULT;
+    temp = 2'd0;
+    cfg = '{pd_enable: 1'b1, sr_enable: 1'b1, pd_idle: 16'(PD_IDLE), sr_idle: 20'(SR_IDLE)};
+    rst_n = 0;
+
+    $display("power: bursts with gaps around the power-down timer");
+    restart();
+    for (int k = 0; k < 60; k++) begin
+      arrive_once();
+      gap = int'(rand_next() % 400);
+      repeat (gap) @(negedge clk);
+    end
+    repeat (400) @(negedge clk);
+    check("power_down_cycles",
+          model_errors == 0 && pde_count > 10 && entry_late_max <= ENTRY_SLACK &&
+          pd_exit_max <= PD_EXIT_BOUND,
+          $sformatf(
+          "violations %0d, PDE %0d, entry late %0d, first read after arrival %0d",
+          model_errors,
+          pde_count,
+          entry_late_max,
+          pd_exit_max
+          ));
+
+    $display("power: long gaps reach self-refresh");
+    restart();
+    for (int k = 0; k < 8; k++) begin
+      arrive_once();
+      gap = int'(SR_IDLE) + 200 + int'(rand_next() % 2000);
+      repeat (gap) @(negedge clk);
+    end
+    arrive_once();
+    repeat (500) @(negedge clk);
+    check("self_refresh_cycles", model_errors == 0 && sre_count >= 8 && work == 0, $sformatf(
+          "violations %0d, SRE %0d, work left %0d", model_errors, sre_count, work));
+
+    $display("power: request in the cycle that SRE issues");
+    restart();
+    arrive_once();
+    @(negedge clk);
+    arrive_on_sre = 1;
+    repeat (int'(SR_IDLE) + 600) @(negedge clk);
+    check("request_at_sre",
+          model_errors == 0 && sre_count == 1 &&
+          sr_race_wait >= int'(T_CKESR) + int'(tp.xs) && sr_race_wait <= int'(T_CKESR) + int'(tp.xs) + 40 &&
+          work == 0,
+          $sformatf(
+          "violations %0d, SRE %0d, served after %0d cycles", model_errors, sre_count, sr_race_wait
+          ));
+
+    $display("power: enable dropped while powered down");
+    restart();
+    arrive_once();
+    repeat (PD_IDLE + 60) @(negedge clk);
+    check("entered_before_disable", state == PWR_PDN, $sformatf("state %0d", state));
+    @(negedge clk);
+    enable = 0;
+    repeat (40) @(negedge clk);
+    check("exit_on_disable", model_errors == 0 && state == PWR_ACTIVE && !block, $sformatf(
+          "violations %0d, state %0d", model_errors, state));
+    repeat (4000) @(negedge clk);
+    check("stay_active_while_disabled", state == PWR_ACTIVE && pde_count == 1, $sformatf(
+          "PDE %0d", pde_count));
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+endmodule

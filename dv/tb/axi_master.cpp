@@ -1,0 +1,328 @@
+// AXI4 manager of one port
+#include "axi_master.h"
+
+#include <algorithm>
+
+namespace tb {
+
+namespace {
+
+constexpr int64_t kBoundBase = 8192;
+constexpr int64_t kBoundPerBeat = 256;
+constexpr int kAwWaitLimit = 256;
+
+uint64_t txn_counter = 0;
+
+}  // namespace
+
+uint64_t next_txn_uid() { return ++txn_counter; }
+
+TxnPtr make_read(const AddrMap& map, int port, int id, uint64_t addr, int len, int size, int burst) {
+  auto t = std::make_shared<Txn>();
+  t->uid = next_txn_uid();
+  t->port = port;
+  t->id = id;
+  t->addr = addr;
+  t->len = len;
+  t->size = size;
+  t->burst = burst;
+  plan_beats(*t, map);
+  return t;
+}
+
+TxnPtr make_write(const AddrMap& map, Rng& rng, int port, int id, uint64_t addr, int len, int size, int burst,
+                  Strobe strobe) {
+  TxnPtr t = make_read(map, port, id, addr, len, size, burst);
+  t->write = true;
+  t->wdata.resize(t->beat_count());
+  t->wstrb.resize(t->beat_count());
+  for (int n = 0; n < t->beat_count(); n++) {
+    for (auto& word : t->wdata[n].w) word = rng.next();
+    const uint64_t lanes = t->beats[n].lanes();
+    Strobe mode = strobe;
+    if (mode == Strobe::kMixed) {
+      const int64_t pick = rng.range(0, 9);
+      mode = pick < 6 ? Strobe::kFull : pick < 9 ? Strobe::kPartial : Strobe::kZero;
+    }
+    if (mode == Strobe::kFull) t->wstrb[n] = lanes;
+    else if (mode == Strobe::kZero) t->wstrb[n] = 0;
+    else {
+      t->wstrb[n] = lanes & rng.next();
+      if (t->wstrb[n] == lanes) t->wstrb[n] &= ~(uint64_t{1} << t->beats[n].lane_lo);
+      if (t->wstrb[n] == 0) t->wstrb[n] = uint64_t{1} << t->beats[n].lane_hi;
+    }
+  }
+  return t;
+}
+
+AxiMaster::AxiMaster(int port, RefModel& ref, uint64_t seed) : port_(port), ref_(ref), rng_(seed * 977 + port) {}
+
+void AxiMaster::submit(const TxnPtr& t) {
+  t->port = port_;
+  if (t->write && cfg.w_ahead > 0) t->aw_delay = int(rng_.range(0, cfg.aw_delay));
+  if (t->write) {
+    writes_.push_back(t);
+    wdata_.push_back(t);
+  } else {
+    reads_.push_back(t);
+  }
+}
+
+void AxiMaster::reset() {
+  reads_.clear();
+  writes_.clear();
+  wdata_.clear();
+  read_ids_.clear();
+  write_ids_.clear();
+  ar_txn_ = aw_txn_ = w_txn_ = r_txn_ = nullptr;
+  wvalid_ = false;
+  reads_out_ = writes_out_ = 0;
+}
+
+TxnPtr AxiMaster::next_w_txn() {
+  if (wdata_.empty()) return nullptr;
+  const TxnPtr& t = wdata_.front();
+  if (t->addr_cycle != kNever) return t;
+
+  // W may lead its AW by a bounded number of bursts
+  int leading = 0;
+  for (const TxnPtr& w : wdata_)
+    if (w->addr_cycle == kNever && w->w_sent > 0) leading++;
+  if (t->w_sent > 0 || leading < cfg.w_ahead) return t;
+  return nullptr;
+}
+
+void AxiMaster::drive(int64_t cycle, AxiIn& in) {
+  (void)cycle;
+  if (generator) generator(*this);
+
+  // AR
+  if (!ar_txn_ && !reads_.empty() && reads_out_ < cfg.max_reads) {
+    if (ar_gap_ > 0) ar_gap_--;
+    else {
+      ar_txn_ = reads_.front();
+      reads_.pop_front();
+    }
+  }
+  in.arvalid = bool(ar_txn_);
+  if (ar_txn_) {
+    in.arid = ar_txn_->id;
+    in.araddr = ar_txn_->addr;
+    in.arlen = ar_txn_->len;
+    in.arsize = ar_txn_->size;
+    in.arburst = ar_txn_->burst;
+    in.arlock = ar_txn_->lock;
+  }
+
+  // AW, possibly trailing its W data
+  if (!aw_txn_ && !writes_.empty() && writes_out_ < cfg.max_writes) {
+    const TxnPtr& t = writes_.front();
+    if (aw_gap_ > 0) {
+      aw_gap_--;
+    } else if (t->aw_delay > 0) {
+      // Count down once W has started; give up waiting if the port never takes W first
+      if (t->w_sent > 0 || ++t->aw_wait > kAwWaitLimit) t->aw_delay--;
+    } else {
+      aw_txn_ = t;
+      writes_.pop_front();
+    }
+  }
+  in.awvalid = bool(aw_txn_);
+  if (aw_txn_) {
+    in.awid = aw_txn_->id;
+    in.awaddr = aw_txn_->addr;
+    in.awlen = aw_txn_->len;
+    in.awsize = aw_txn_->size;
+    in.awburst = aw_txn_->burst;
+    in.awlock = aw_txn_->lock;
+  }
+
+  // W, held once valid
+  if (!wvalid_) {
+    w_txn_ = next_w_txn();
+    wvalid_ = w_txn_ && rng_.chance(cfg.wvalid);
+  }
+  in.wvalid = wvalid_;
+  if (wvalid_) {
+    in.wdata = &w_txn_->wdata[w_txn_->w_sent];
+    in.wstrb = w_txn_->wstrb[w_txn_->w_sent];
+    in.wlast = w_txn_->w_sent == w_txn_->len;
+  }
+
+  bready_ = rng_.chance(cfg.bready);
+  rready_ = rng_.chance(cfg.rready);
+  in.bready = bready_;
+  in.rready = rready_;
+}
+
+int64_t AxiMaster::allowed(const Txn& t, int64_t cycle) const {
+  (void)cycle;
+  int64_t acks = 0;
+  if (acks_of)
+    for (int pc = 0; pc < 8; pc++)
+      if ((t.pcs >> pc) & 1) acks += acks_of(pc) - t.acks_at_start[pc];
+  const int64_t stall = t.write ? b_stall_ - t.stall_cycles : r_stall_ - t.stall_cycles;
+  return kBoundBase + kBoundPerBeat * t.beat_count() + kPhyUpdMax * acks + stall;
+}
+
+void AxiMaster::complete(const TxnPtr& t, int64_t cycle) {
+  t->done_cycle = cycle;
+  const int64_t start = t->write ? std::max(t->addr_cycle, t->last_w_cycle) : t->addr_cycle;
+  const int64_t elapsed = cycle - start;
+  const int64_t bound = allowed(*t, cycle);
+  worst_elapsed_ = std::max(worst_elapsed_, elapsed);
+  worst_bound_use_ = std::max(worst_bound_use_, double(elapsed) / double(bound));
+  if (elapsed > bound)
+    TB_FAIL("port %d id %d %s %llu addr %09llx len %d: completed after %lld cycles, bound %lld", port_, t->id,
+            t->write ? "write" : "read", (unsigned long long)t->uid, (unsigned long long)t->addr, t->len + 1,
+            (long long)elapsed, (long long)bound);
+  else
+    Report::get().pass_check();
+  if (t->write) writes_done_++;
+  else reads_done_++;
+}
+
+void AxiMaster::check_bound(int64_t cycle) {
+  auto check = [&](const std::map<int, std::deque<TxnPtr>>& ids) {
+    for (const auto& [id, list] : ids)
+      for (const TxnPtr& t : list) {
+        const int64_t start = t->write ? std::max(t->addr_cycle, t->last_w_cycle) : t->addr_cycle;
+        if (start == kNever) continue;
+        if (!t->bound_reported && cycle - start > allowed(*t, cycle)) {
+          t->bound_reported = true;
+          TB_FAIL("port %d id %d %s %llu addr %09llx len %d: not complete %lld cycles after its %s handshake at "
+                  "cycle %lld (%d beats returned), past the completion bound",
+                  port_, id, t->write ? "write" : "read", (unsigned long long)t->uid, (unsigned long long)t->addr,
+                  t->len + 1, (long long)(cycle - start), t->write ? "last W" : "AR", (long long)start,
+                  t->r_received);
+        }
+      }
+  };
+  check(read_ids_);
+  check(write_ids_);
+}
+
+void AxiMaster::print_outstanding(int limit) const {
+  int printed = 0;
+  for (const auto* ids : {&read_ids_, &write_ids_})
+    for (const auto& [id, list] : *ids)
+      for (const TxnPtr& t : list) {
+        if (printed++ == limit) return;
+        const Beat& b = t->beats.front();
+        DramAddr d = DramAddr::from_key(b.pc, b.key);
+        std::printf("outstanding: port %d id %d %s %llu addr %09llx len %d burst %d size %d, handshake %lld, "
+                    "%d beats %s, first line PC %d bank %d row %d column %d\n",
+                    port_, id, t->write ? "write" : "read", (unsigned long long)t->uid, (unsigned long long)t->addr,
+                    t->len + 1, t->burst, t->size, (long long)t->addr_cycle, t->write ? t->w_sent : t->r_received,
+                    t->write ? "sent" : "returned", d.pc, d.bank, d.row, d.col);
+      }
+}
+
+void AxiMaster::sample(int64_t cycle, const AxiIn& in, const AxiOut& out) {
+  if (!in.rready && reads_out_ > 0) r_stall_++;
+  if (!in.bready && writes_out_ > 0) b_stall_++;
+
+  // AR handshake
+  if (in.arvalid && out.arready) {
+    const TxnPtr t = ar_txn_;
+    t->addr_cycle = cycle;
+    t->stall_cycles = r_stall_;
+    if (acks_of)
+      for (int pc = 0; pc < 8; pc++) t->acks_at_start[pc] = acks_of(pc);
+    read_ids_[t->id].push_back(t);
+    reads_out_++;
+    ref_.read_addr(*t, cycle);
+    ar_txn_ = nullptr;
+    ar_gap_ = int(rng_.range(0, cfg.addr_gap));
+  }
+
+  // AW handshake
+  if (in.awvalid && out.awready) {
+    const TxnPtr t = aw_txn_;
+    t->addr_cycle = cycle;
+    t->w_before_aw = t->w_sent;
+    t->seq = aw_seq_++;
+    t->stall_cycles = b_stall_;
+    if (acks_of)
+      for (int pc = 0; pc < 8; pc++) t->acks_at_start[pc] = acks_of(pc);
+    write_ids_[t->id].push_back(t);
+    writes_out_++;
+    ref_.write_addr(*t, cycle);
+    aw_txn_ = nullptr;
+    aw_gap_ = int(rng_.range(0, cfg.addr_gap));
+  }
+
+  // W handshake
+  if (in.wvalid && out.wready) {
+    const TxnPtr t = w_txn_;
+    t->w_sent++;
+    if (t->w_sent == t->beat_count()) {
+      t->last_w_cycle = cycle;
+      wdata_.pop_front();
+      w_txn_ = nullptr;
+    }
+    wvalid_ = false;
+  }
+
+  // B
+  if (out.bvalid && in.bready) {
+    auto it = write_ids_.find(out.bid);
+    if (it == write_ids_.end() || it->second.empty()) {
+      TB_FAIL("port %d cycle %lld: B with ID %d, which has no outstanding write", port_, (long long)cycle, out.bid);
+    } else {
+      const TxnPtr t = it->second.front();
+      it->second.pop_front();
+      if (it->second.empty()) write_ids_.erase(it);
+      writes_out_--;
+      if (t->w_sent != t->beat_count())
+        TB_FAIL("port %d id %d write %llu: B at cycle %lld before its last W beat (%d of %d sent)", port_, t->id,
+                (unsigned long long)t->uid, (long long)cycle, t->w_sent, t->beat_count());
+      t->bresp = out.bresp;
+      ref_.write_resp(*t, out.bresp, cycle);
+      complete(t, cycle);
+    }
+  }
+
+  // R
+  if (out.rvalid && in.rready) {
+    TxnPtr t = r_txn_;
+    if (t && t->id != out.rid) {
+      TB_FAIL("port %d cycle %lld: R beat of ID %d inside the burst of ID %d (beat %d of %d)", port_,
+              (long long)cycle, out.rid, t->id, t->r_received, t->beat_count());
+      t = nullptr;
+    }
+    if (!t) {
+      auto it = read_ids_.find(out.rid);
+      if (it == read_ids_.end() || it->second.empty()) {
+        TB_FAIL("port %d cycle %lld: R beat with ID %d, which has no outstanding read", port_, (long long)cycle,
+                out.rid);
+        return;
+      }
+      t = it->second.front();
+      r_txn_ = t;
+    }
+    const int n = t->r_received++;
+    if (n == 0) last_latency_ = cycle - t->addr_cycle;
+    beats_read_++;
+    t->resp_seen.push_back(out.rresp);
+    t->rdata_seen.push_back(out.rdata);
+    ref_.read_beat(*t, n, out.rdata, out.rresp, cycle);
+    const bool last = n == t->len;
+    if (out.rlast != last)
+      TB_FAIL("port %d id %d read %llu: RLAST %d on beat %d of %d (cycle %lld)", port_, t->id,
+              (unsigned long long)t->uid, out.rlast, n, t->beat_count(), (long long)cycle);
+    if (out.rlast || last) {
+      auto it = read_ids_.find(t->id);
+      if (it != read_ids_.end() && !it->second.empty() && it->second.front() == t) {
+        it->second.pop_front();
+        if (it->second.empty()) read_ids_.erase(it);
+      }
+      reads_out_--;
+      r_txn_ = nullptr;
+      ref_.read_done(*t, cycle);
+      complete(t, cycle);
+    }
+  }
+}
+
+}  // namespace tb

@@ -1,0 +1,126 @@
+// AXI4 manager of one port
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <vector>
+
+#include "axi_txn.h"
+#include "common.h"
+#include "ref_model.h"
+
+namespace tb {
+
+// Signals driven into one slave port
+struct AxiIn {
+  bool awvalid = false;
+  int awid = 0;
+  uint64_t awaddr = 0;
+  int awlen = 0, awsize = 0, awburst = 0;
+  bool awlock = false;
+  bool wvalid = false;
+  const Line* wdata = nullptr;
+  uint64_t wstrb = 0;
+  bool wlast = false;
+  bool bready = false;
+  bool arvalid = false;
+  int arid = 0;
+  uint64_t araddr = 0;
+  int arlen = 0, arsize = 0, arburst = 0;
+  bool arlock = false;
+  bool rready = false;
+};
+
+// Signals returned by one slave port
+struct AxiOut {
+  bool awready = false, wready = false, bvalid = false, arready = false, rvalid = false, rlast = false;
+  int bid = 0, bresp = 0, rid = 0, rresp = 0;
+  Line rdata;
+};
+
+struct MasterCfg {
+  double rready = 1.0;
+  double bready = 1.0;
+  double wvalid = 1.0;
+  int max_reads = 64;
+  int max_writes = 32;
+  int w_ahead = 0;     // write bursts whose W may lead their AW
+  int aw_delay = 0;    // most cycles an AW trails its first W beat
+  int addr_gap = 0;    // most idle cycles between address handshakes
+};
+
+class AxiMaster {
+ public:
+  AxiMaster(int port, RefModel& ref, uint64_t seed);
+
+  MasterCfg cfg;
+  // Called once per cycle to keep the queues fed
+  std::function<void(AxiMaster&)> generator;
+  // Cumulative PHY-update acknowledges of a PC, for the completion bound
+  std::function<int(int pc)> acks_of;
+
+  int port() const { return port_; }
+  void submit(const TxnPtr& t);
+  void drive(int64_t cycle, AxiIn& in);
+  void sample(int64_t cycle, const AxiIn& in, const AxiOut& out);
+  void reset();
+
+  size_t queued() const { return reads_.size() + writes_.size(); }
+  size_t queued_reads() const { return reads_.size(); }
+  size_t queued_writes() const { return writes_.size(); }
+  int reads_outstanding() const { return reads_out_; }
+  int writes_outstanding() const { return writes_out_; }
+  bool idle() const { return reads_.empty() && writes_.empty() && reads_out_ == 0 && writes_out_ == 0 && !w_txn_; }
+  int64_t reads_done() const { return reads_done_; }
+  int64_t writes_done() const { return writes_done_; }
+  int64_t beats_read() const { return beats_read_; }
+  int64_t worst_ratio_cycles() const { return worst_elapsed_; }
+  double worst_bound_use() const { return worst_bound_use_; }
+  void check_bound(int64_t cycle);
+  void print_outstanding(int limit) const;
+
+  // Latency of the first R beat after its AR handshake, for the last read
+  int64_t last_first_beat_latency() const { return last_latency_; }
+
+ private:
+  TxnPtr next_w_txn();
+  void complete(const TxnPtr& t, int64_t cycle);
+  int64_t allowed(const Txn& t, int64_t cycle) const;
+
+  int port_;
+  RefModel& ref_;
+  Rng rng_;
+
+  std::deque<TxnPtr> reads_;   // waiting for AR
+  std::deque<TxnPtr> writes_;  // waiting for AW
+  std::deque<TxnPtr> wdata_;   // waiting for W beats, AW order
+  std::map<int, std::deque<TxnPtr>> read_ids_;
+  std::map<int, std::deque<TxnPtr>> write_ids_;
+  TxnPtr ar_txn_, aw_txn_, w_txn_, r_txn_;
+  bool bready_ = false;
+  bool rready_ = false;
+  bool wvalid_ = false;
+  int ar_gap_ = 0, aw_gap_ = 0;
+  int reads_out_ = 0;
+  int writes_out_ = 0;
+  uint64_t aw_seq_ = 0;
+  int64_t r_stall_ = 0;
+  int64_t b_stall_ = 0;
+  int64_t reads_done_ = 0;
+  int64_t writes_done_ = 0;
+  int64_t beats_read_ = 0;
+  int64_t worst_elapsed_ = 0;
+  double worst_bound_use_ = 0;
+  int64_t last_latency_ = -1;
+};
+
+// Transaction builders
+enum class Strobe { kFull, kPartial, kZero, kMixed };
+TxnPtr make_read(const AddrMap& map, int port, int id, uint64_t addr, int len, int size, int burst);
+TxnPtr make_write(const AddrMap& map, Rng& rng, int port, int id, uint64_t addr, int len, int size, int burst,
+                  Strobe strobe);
+uint64_t next_txn_uid();
+
+}  // namespace tb

@@ -1,0 +1,127 @@
+// Top-level test environment
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "addr_map.h"
+#include "axi_master.h"
+#include "common.h"
+#include "ref_model.h"
+#include "stack.h"
+
+class Vlk_hbmc;
+class VerilatedContext;
+
+namespace tb {
+
+#ifndef TB_PORTS
+#define TB_PORTS 2
+#endif
+#ifndef TB_PCS
+#define TB_PCS 2
+#endif
+
+constexpr int kPorts = TB_PORTS;
+constexpr int kPcs = TB_PCS;
+
+// Thrown to end a test early: watchdog, too many failures, assertion
+struct StopTest {
+  std::string reason;
+};
+
+class Env {
+ public:
+  Env(const std::string& test, uint64_t seed, int64_t watchdog, int argc, char** argv);
+  ~Env();
+
+  // Setup before start()
+  void set_fill(Fill fill);
+  void set_defects(const DefectMap& map);
+  MapCfg map_cfg;
+  bool wait_for_init = true;
+
+  void start();
+  // Write MAP_CFG and wait until it is applied
+  void apply_map(const MapCfg& cfg, int64_t limit = 20000);
+  void step();
+  void run(int64_t cycles);
+  // Step until cond holds; a timeout fails the test
+  bool wait(const std::function<bool()>& cond, int64_t limit, const char* what);
+  bool drain(int64_t limit = 200000);
+  void apply_reset(int cycles);
+  bool logic_in_reset() const { return logic_reset_; }
+  int64_t release_cycle() const { return release_cycle_; }
+
+  // APB4, blocking: the rest of the environment keeps running
+  uint32_t apb_read(uint32_t addr, bool* slverr = nullptr);
+  void apb_write(uint32_t addr, uint32_t data, bool* slverr = nullptr, uint8_t strb = 0xf);
+  void timing_write(const TimingParams& p);
+
+  int64_t cycle() const { return cycle_; }
+  uint64_t seed() const { return seed_; }
+  Rng& rng() { return rng_; }
+  AxiMaster& port(int p) { return *masters_[p]; }
+  StackModel& pc(int n) { return *stacks_[n]; }
+  RefModel& ref() { return *ref_; }
+  const AddrMap& map() const { return map_; }
+  int temp = 0;
+
+  // Column-slot use per PC over a window
+  void start_windows();
+  std::vector<double> slot_use() const;
+
+  int finish(const std::string& test);
+
+  // Print PHY commands and AXI handshakes in [from, to)
+  void trace(int64_t from, int64_t to) {
+    trace_from_ = from;
+    trace_to_ = to;
+  }
+
+ private:
+  struct ApbOp {
+    bool active = false;
+    bool access = false;
+    bool write = false;
+    uint32_t addr = 0;
+    uint32_t data = 0;
+    uint8_t strb = 0xf;
+    bool done = false;
+    uint32_t rdata = 0;
+    bool slverr = false;
+  };
+
+  void drive_inputs();
+  void sample_outputs();
+  void apb_run(ApbOp& op);
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vlk_hbmc> top_;
+  uint64_t seed_;
+  int64_t watchdog_;
+  Rng rng_;
+  AddrMap map_;
+  std::vector<std::unique_ptr<StackModel>> stacks_;
+  std::unique_ptr<RefModel> ref_;
+  std::vector<std::unique_ptr<AxiMaster>> masters_;
+  std::vector<AxiIn> axi_in_;
+  std::vector<PhyDrive> phy_drive_;
+  std::vector<bool> phy_rvalid_last_;
+  ApbOp apb_;
+
+  int64_t cycle_ = 0;
+  bool rst_n_ = false;
+  bool logic_reset_ = true;
+  int64_t release_cycle_ = kNever;
+  int64_t rebase_cycle_ = kNever;
+  int64_t window_start_ = 0;
+  int resets_ = 0;
+  int64_t trace_from_ = 0;
+  int64_t trace_to_ = 0;
+};
+
+}  // namespace tb

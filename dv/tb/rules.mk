@@ -1,0 +1,97 @@
+# Top-level testbench
+TB_CXX_SRC := $(addprefix dv/tb/,tb_main.cpp env.cpp tests.cpp timing_check.cpp stack.cpp ref_model.cpp \
+  axi_master.cpp) dv/model/ols_codec.cpp
+TB_MODEL_SRC := $(addprefix dv/tb/,selftest.cpp timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp) \
+  dv/model/ols_codec.cpp
+TB_DEPS := $(wildcard dv/tb/*.h dv/tb/*.cpp dv/model/*.h dv/model/*.cpp rtl/*.f rtl/*/*.sv rtl/*/*.svh) \
+  sw/lk_hbmc_regs.h
+TB_CFLAGS := -O1 -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/sw
+TB_VFLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+  -Wno-style --top-module lk_hbmc -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+TB_RUN_LIMIT := 1800
+
+TB_REDUCED := $(BUILD)/tb_reduced/tb
+TB_FULL := $(BUILD)/tb_full/tb
+TB_SELFTEST := $(BUILD)/tb_selftest/tb_selftest
+
+# Tests of each build, name:seed
+TB_REDUCED_TESTS := random:1 random:2 early_traffic:3 bursts:1 id_order:1 w_before_aw:1 narrow_merge:1 \
+  decerr:1 slverr_burst:1 zero_strobe:1 backpressure:1 exclusive:1 poison:1 dr2_partial_writes_one_bank:1 \
+  dr3_partial_write_under_stream:1 dr4_write_partial_read:1 dr8_update_at_credit_end:1 dr8_temperature_rise:1 \
+  dr9_clean_scrub_then_read:1 refresh_streak:1 \
+  transient:1 transient_error_on_partial_write:1 map_change_with_early_w:1 retry_keeps_order:1 timing_change:1 \
+  reset_mid_traffic:1 defects_1e5:1 defects_1e4:1 defects_1e3:1 latency:1
+TB_FULL_TESTS := random:1 early_traffic:3 decerr:1 slverr_burst:1 dr3_partial_write_under_stream:1 \
+  dr8_update_at_credit_end:1 \
+  reset_mid_traffic:1 latency:1 perf_stream:1 perf_random:1
+
+tb_name = $(word 1,$(subst :, ,$(1)))
+tb_seed = $(word 2,$(subst :, ,$(1)))
+tb_target = tb-$(1)-$(subst _,-,$(call tb_name,$(2)))-s$(call tb_seed,$(2))
+tb_result = $(BUILD)/tb_$(1)/results/$(call tb_name,$(2))-s$(call tb_seed,$(2))
+TB_REDUCED_TARGETS := $(foreach t,$(TB_REDUCED_TESTS),$(call tb_target,reduced,$(t)))
+TB_FULL_TARGETS := $(foreach t,$(TB_FULL_TESTS),$(call tb_target,full,$(t)))
+TB_RESULTS := $(foreach t,$(TB_REDUCED_TESTS),$(call tb_result,reduced,$(t)).status) \
+  $(foreach t,$(TB_FULL_TESTS),$(call tb_result,full,$(t)).status)
+
+TEST_TARGETS += tb-build tb-selftest tb-run $(TB_REDUCED_TARGETS) $(TB_FULL_TARGETS)
+.PHONY: tb-build tb-selftest tb-run tb-reduced tb-full $(TB_REDUCED_TARGETS) $(TB_FULL_TARGETS)
+
+# Build the testbenches one after the other, because each build already uses every core and the full one
+# needs several GB
+tb-build:
+	@$(MAKE) --no-print-directory -k $(TB_SELFTEST) $(TB_REDUCED) $(TB_FULL)
+
+# Run every test, as many at once as there are cores; each test target then reports its own result
+tb-run:
+	@echo "tb: running $(words $(TB_RESULTS)) tests, $(JOBS) at a time"
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TB_RESULTS) || true
+	@echo "tb: all tests ran"
+
+tb-reduced: $(TB_REDUCED_TARGETS)
+tb-full: $(TB_FULL_TARGETS)
+
+# A failed build is not retried by every test until a source changes
+define tb_verilate
+	@mkdir -p $(@D)
+	@if [ -f $(@D)/failed ] && [ -z "$$(find $(TB_DEPS) -newer $(@D)/failed 2>/dev/null | head -1)" ]; then \
+	  echo "FAIL: $(1) testbench build failed before, see $(@D)/build.log"; exit 1; fi
+	@echo "tb: building the $(1) testbench in $(@D)"
+	@rm -f $(@D)/failed
+	@$(VERILATOR) $(TB_VFLAGS) -f $(2) --Mdir $(@D) -o tb -CFLAGS "$(TB_CFLAGS) $(3)" \
+	  $(abspath $(TB_CXX_SRC)) > $(@D)/build.log 2>&1 || \
+	  { touch $(@D)/failed; tail -40 $(@D)/build.log; echo "FAIL: $(1) testbench build"; exit 1; }
+	@echo "tb: $(1) testbench built"
+endef
+
+$(TB_REDUCED): $(TB_DEPS)
+	$(call tb_verilate,reduced,$(REDUCED_F),-DTB_PORTS=2 -DTB_PCS=2)
+
+$(TB_FULL): $(TB_DEPS)
+	$(call tb_verilate,full,$(FULL_F),-DTB_PORTS=8 -DTB_PCS=8)
+
+$(TB_SELFTEST): $(TB_DEPS)
+	@mkdir -p $(@D)
+	@$(CXX) $(TB_CFLAGS) -o $@ $(TB_MODEL_SRC)
+
+tb-selftest: $(TB_SELFTEST)
+	@$(TB_SELFTEST)
+
+# A result holds the log and the exit status of one run; a crash or a time-out is a failure
+define tb_test_rule
+$(call tb_result,$(1),$(2)).status: $(3)
+	@mkdir -p $$(@D)
+	@echo "tb: $(1) $(call tb_name,$(2)) seed $(call tb_seed,$(2)) started"
+	@timeout $(TB_RUN_LIMIT) $(3) --test $(call tb_name,$(2)) --seed $(call tb_seed,$(2)) +verilator+rand+reset+2 \
+	  +verilator+seed+$(call tb_seed,$(2)) > $(call tb_result,$(1),$(2)).log 2>&1; \
+	  status=$$$$?; echo $$$$status > $$@; \
+	  echo "tb: $(1) $(call tb_name,$(2)) seed $(call tb_seed,$(2)) ended with status $$$$status"
+
+$(call tb_target,$(1),$(2)): $(call tb_result,$(1),$(2)).status
+	@cat $(call tb_result,$(1),$(2)).log
+	@status=$$$$(cat $$<); test "$$$$status" = 0 || \
+	  { echo "FAIL: $(call tb_name,$(2)) ended with status $$$$status (failure, crash or time-out)"; exit 1; }
+endef
+
+$(foreach t,$(TB_REDUCED_TESTS),$(eval $(call tb_test_rule,reduced,$(t),$(TB_REDUCED))))
+$(foreach t,$(TB_FULL_TESTS),$(eval $(call tb_test_rule,full,$(t),$(TB_FULL))))

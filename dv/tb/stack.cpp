@@ -1,0 +1,313 @@
+// HBM stack and PHY model of one pseudo-channel
+#include "stack.h"
+
+#include <cmath>
+
+#include "ols_codec.h"
+
+namespace tb {
+
+namespace {
+
+struct BaseRows {
+  uint64_t h[32][4];
+  BaseRows() {
+    for (int r = 0; r < 32; r++)
+      for (int k = 0; k < 4; k++) h[r][k] = ols::h_row(r).w[k];
+  }
+};
+
+const BaseRows& base_rows() {
+  static const BaseRows rows;
+  return rows;
+}
+
+uint32_t word_checks(const uint64_t* limbs) {
+  const BaseRows& rows = base_rows();
+  uint32_t checks = 0;
+  for (int r = 0; r < 32; r++) {
+    const uint64_t x = (limbs[0] & rows.h[r][0]) ^ (limbs[1] & rows.h[r][1]) ^ (limbs[2] & rows.h[r][2]) ^
+                       (limbs[3] & rows.h[r][3]);
+    checks |= uint32_t(__builtin_parityll(x)) << r;
+  }
+  return checks;
+}
+
+ols::Stored to_stored(const Column& column) {
+  ols::Stored stored;
+  for (int k = 0; k < 8; k++) stored.data.w[k] = column.data.w[k];
+  stored.sideband.w[0] = column.sb;
+  return stored;
+}
+
+int poisson(Rng& rng, double mean) {
+  const double limit = std::exp(-mean);
+  double product = rng.unit();
+  int n = 0;
+  while (product > limit) {
+    n++;
+    product *= rng.unit();
+  }
+  return n;
+}
+
+}  // namespace
+
+uint64_t sideband_of(const Line& data) {
+  return uint64_t(word_checks(&data.w[0])) | (uint64_t(word_checks(&data.w[4])) << 32);
+}
+
+StackModel::StackModel(int pc, uint64_t seed) : pc_(pc), rng_(seed * 131 + pc), checker_(pc) {}
+
+void StackModel::set_fill(Fill fill, uint64_t seed) {
+  fill_ = fill;
+  fill_seed_ = seed;
+}
+
+void StackModel::add_stuck(uint32_t key, int bit, bool value) {
+  directed_stuck_[key].push_back(Defect{uint16_t(bit), value ? kStuck1 : kStuck0});
+}
+
+void StackModel::add_transient(uint32_t key, const std::vector<int>& bits, int reads) {
+  transients_[key] = Transient{bits, reads};
+}
+
+void StackModel::request_update(int64_t at_cycle, int hold) {
+  upd_at_ = at_cycle;
+  upd_hold_ = hold;
+}
+
+void StackModel::random_updates(int64_t mean_gap, int hold_lo, int hold_hi) {
+  random_gap_ = mean_gap;
+  random_hold_lo_ = hold_lo;
+  random_hold_hi_ = hold_hi;
+}
+
+Column StackModel::fill_value(uint32_t key) const {
+  Column column;
+  if (fill_ == Fill::kCodeword) {
+    const uint64_t base = mix64(fill_seed_ ^ (uint64_t(pc_) << 40) ^ key);
+    for (int k = 0; k < 8; k++) column.data.w[k] = mix64(base + k);
+    column.sb = sideband_of(column.data);
+  }
+  return column;
+}
+
+Column StackModel::peek(uint32_t key) const {
+  auto it = mem_.find(key);
+  return it == mem_.end() ? fill_value(key) : it->second;
+}
+
+bool StackModel::poisoned(uint32_t key) const {
+  const Column column = peek(key);
+  const uint64_t expected = sideband_of(column.data);
+  return uint32_t(expected ^ column.sb) == 0xffffffffu || uint32_t((expected ^ column.sb) >> 32) == 0xffffffffu;
+}
+
+const std::deque<ReadRecord>* StackModel::read_log(uint32_t key) const {
+  auto it = read_log_.find(key);
+  return it == read_log_.end() ? nullptr : &it->second;
+}
+
+const std::vector<Defect>& StackModel::defects(uint32_t key) {
+  auto it = defect_cache_.find(key);
+  if (it != defect_cache_.end()) return it->second;
+  std::vector<Defect> list;
+  if (defects_.ber > 0) {
+    Rng draw(defects_.seed ^ (uint64_t(pc_) << 48) ^ (uint64_t(key) << 8));
+    const int count = poisson(draw, defects_.ber * kColumnBits);
+    for (int n = 0; n < count; n++) {
+      const uint64_t kind = draw.range(0, 99);
+      list.push_back(Defect{uint16_t(draw.range(0, kColumnBits - 1)),
+                            kind < 35 ? kStuck0 : kind < 70 ? kStuck1 : kWeak});
+    }
+  }
+  return defect_cache_.emplace(key, std::move(list)).first->second;
+}
+
+void StackModel::apply_writes(int64_t cycle) {
+  while (!writes_.empty() && writes_.front().cycle <= cycle) {
+    mem_[writes_.front().key] = writes_.front().column;
+    writes_.pop_front();
+  }
+}
+
+void StackModel::drive(int64_t cycle, PhyDrive& out) {
+  apply_writes(cycle);
+  out.rvalid = false;
+  out.init_done = init_done_;
+  out.upd_req = upd_state_ != kUpdIdle;
+  if (in_reset_) {
+    returns_.clear();
+    out.init_done = false;
+    out.upd_req = false;
+    return;
+  }
+
+  // Read data RL cycles after its RD
+  if (!returns_.empty() && returns_.front().cycle == cycle) {
+    out.rvalid = true;
+    out.rdata = returns_.front().column.data;
+    out.rsb = returns_.front().column.sb;
+    returns_.pop_front();
+  }
+
+  // Init handshake
+  if (!init_done_ && init_done_at_ != kNever && cycle >= init_done_at_) init_done_ = true;
+  out.init_done = init_done_;
+
+  // PHY update: raise, then drop after the hold that follows the acknowledge
+  if (upd_state_ == kUpdIdle && upd_at_ == kNever && random_gap_ > 0 && init_done_)
+    request_update(cycle + rng_.range(1, 2 * random_gap_), int(rng_.range(random_hold_lo_, random_hold_hi_)));
+  if (upd_state_ == kUpdIdle && upd_at_ != kNever && cycle >= upd_at_) {
+    upd_state_ = kUpdReq;
+    upd_at_ = kNever;
+  }
+  if (upd_state_ == kUpdAcked && cycle >= upd_drop_at_) upd_state_ = kUpdIdle;
+  out.upd_req = upd_state_ != kUpdIdle;
+}
+
+void StackModel::observe(int64_t cycle, const PhyObs& obs, int temp) {
+  PhyCycle in;
+  in.row.cycle = cycle;
+  in.row.code = obs.row_cmd;
+  in.row.bank = obs.row_bank;
+  in.row.addr = obs.row_addr;
+  in.col.cycle = cycle;
+  in.col.column = true;
+  in.col.code = obs.col_cmd;
+  in.col.bank = obs.col_bank;
+  in.col.addr = obs.col_addr;
+  in.init_req = obs.init_req;
+  in.init_done = init_done_;
+  in.upd_req = upd_state_ != kUpdIdle;
+  in.upd_ack = obs.upd_ack;
+  in.temp = temp;
+  in.reads_in_flight = !returns_.empty();
+
+  if (in_reset_) {
+    checker_.check_reset_cycle(cycle, in);
+    return;
+  }
+  checker_.step(cycle, in);
+
+  if (obs.init_req && init_done_at_ == kNever) init_done_at_ = cycle + rng_.range(init_delay_lo_, init_delay_hi_);
+  if (upd_state_ == kUpdReq && obs.upd_ack) {
+    upd_state_ = kUpdAcked;
+    upd_ack_cycle_ = cycle;
+    upd_drop_at_ = cycle + upd_hold_;
+  }
+
+  if (obs.col_cmd >= kRd && obs.col_cmd <= kWra) {
+    DramAddr a;
+    a.pc = pc_;
+    a.bank = obs.col_bank & 63;
+    a.row = checker_.bank_row(a.bank);
+    a.col = obs.col_addr & 15;
+    if (obs.col_cmd <= kRda) column_read(cycle, a.key());
+    else column_write(cycle, a.key(), obs);
+  }
+}
+
+void StackModel::column_read(int64_t cycle, uint32_t key) {
+  const Column stored = peek(key);
+  Column column = stored;
+
+  // Defects from the map, directed stuck bits, then one-shot transients
+  auto apply = [&](const Defect& d) {
+    const bool current = d.bit < 512 ? column.data.bit(d.bit) : ((column.sb >> (d.bit - 512)) & 1);
+    bool flip = false;
+    if (d.kind == kStuck0) flip = current;
+    else if (d.kind == kStuck1) flip = !current;
+    else flip = rng_.chance(0.5);
+    if (!flip) return;
+    if (d.bit < 512) column.data.flip(d.bit);
+    else column.sb ^= uint64_t{1} << (d.bit - 512);
+  };
+  for (const Defect& d : defects(key)) apply(d);
+  auto directed = directed_stuck_.find(key);
+  if (directed != directed_stuck_.end())
+    for (const Defect& d : directed->second) apply(d);
+  auto transient = transients_.find(key);
+  if (transient != transients_.end()) {
+    for (int bit : transient->second.bits) {
+      if (bit < 512) column.data.flip(bit);
+      else column.sb ^= uint64_t{1} << (bit - 512);
+    }
+    if (--transient->second.reads == 0) transients_.erase(transient);
+  }
+
+  ReadRecord record{cycle, false, !(column == stored), false};
+  const bool clean_stored = stored.sb == sideband_of(stored.data);
+  if (record.corrupted || !clean_stored) {
+    const bool ccol = in_carve_out(key);
+    const ols::Result result =
+        ccol ? ols::decode_ccol(to_stored(column)) : ols::decode_line(to_stored(column), ols::profile0_mask());
+    record.ue = result.status[0].ue || result.status[1].ue;
+    if (!record.ue && clean_stored && !ccol)
+      for (int k = 0; k < 8; k++) record.miscorrected |= result.data.w[k] != stored.data.w[k];
+  }
+  if (record.miscorrected) {
+    miscorrected_reads_++;
+    if (on_miscorrect) on_miscorrect(pc_, key, cycle);
+  }
+  reads_++;
+  corrupted_reads_ += record.corrupted;
+  ue_reads_ += record.ue;
+  if (record.ue) ue_since_write_[key]++;
+  auto& log = read_log_[key];
+  log.push_back(record);
+  if (log.size() > 16) log.pop_front();
+  returns_.push_back(PendingRead{cycle + kPhyRl, column});
+}
+
+void StackModel::column_write(int64_t cycle, uint32_t key, const PhyObs& obs) {
+  Column column;
+  if (obs.wdata) column.data = *obs.wdata;
+  column.sb = obs.wsb;
+
+  bool poisoned = false;
+  if (!in_carve_out(key)) {
+    const uint64_t expected = sideband_of(column.data);
+    for (int word = 0; word < 2; word++) {
+      const uint32_t diff = uint32_t((expected ^ column.sb) >> (32 * word));
+      if (diff == 0) continue;
+      if (diff == 0xffffffffu) {
+        poisoned = true;
+        continue;
+      }
+      const DramAddr a = DramAddr::from_key(pc_, key);
+      TB_FAIL("PC %d cycle %lld: stored check bits of word %d in bank %d row %d column %d are neither the profile-0 "
+              "code of the data nor its poisoned form (sideband %08x, expected %08x)",
+              pc_, (long long)cycle, word, a.bank, a.row, a.col, unsigned(column.sb >> (32 * word)),
+              unsigned(expected >> (32 * word)));
+    }
+    if (poisoned && ue_since_write_[key] < 2) {
+      const DramAddr a = DramAddr::from_key(pc_, key);
+      TB_FAIL("PC %d cycle %lld: poisoned WR to bank %d row %d column %d without two uncorrectable reads of the line "
+              "before it (saw %d)",
+              pc_, (long long)cycle, a.bank, a.row, a.col, ue_since_write_[key]);
+    }
+  }
+  ue_since_write_[key] = 0;
+  write_count_[key]++;
+  writes_.push_back(PendingWrite{cycle + kPhyWl, key, column});
+  if (on_write) on_write(pc_, key, cycle, poisoned);
+}
+
+void StackModel::reset_asserted(int64_t cycle) {
+  (void)cycle;
+  in_reset_ = true;
+  returns_.clear();
+  init_done_ = false;
+  init_done_at_ = kNever;
+  upd_state_ = kUpdIdle;
+  upd_at_ = kNever;
+}
+
+void StackModel::reset_released(int64_t cycle) {
+  in_reset_ = false;
+  checker_.restart(cycle);
+}
+
+}  // namespace tb

@@ -1,0 +1,193 @@
+// HBM stack and PHY model of one pseudo-channel
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "addr_map.h"
+#include "common.h"
+#include "timing_check.h"
+
+namespace tb {
+
+constexpr int kPhyRl = 10;
+constexpr int kPhyWl = 4;
+constexpr int kColumnBits = 576;
+
+struct Column {
+  Line data;
+  uint64_t sb = 0;
+  bool operator==(const Column& o) const { return data == o.data && sb == o.sb; }
+};
+
+enum class Fill { kZero, kCodeword };
+
+struct DefectMap {
+  std::string name;
+  double ber = 0;
+  uint64_t seed = 0;
+  static DefectMap named(const std::string& name, double ber) { return DefectMap{name, ber, hash_string(name)}; }
+};
+
+enum DefectKind : uint8_t { kStuck0, kStuck1, kWeak };
+
+struct Defect {
+  uint16_t bit;
+  DefectKind kind;
+};
+
+struct ReadRecord {
+  int64_t cycle;
+  bool ue;
+  bool corrupted;
+  bool miscorrected;  // the codec returns other data without flagging it
+};
+
+// Commands and control outputs of the controller for one PC in one cycle
+struct PhyObs {
+  int row_cmd = 0, row_bank = 0, row_addr = 0;
+  int col_cmd = 0, col_bank = 0, col_addr = 0;
+  const Line* wdata = nullptr;
+  uint64_t wsb = 0;
+  bool init_req = false;
+  bool upd_ack = false;
+};
+
+// Inputs driven into the controller for one PC in one cycle
+struct PhyDrive {
+  bool rvalid = false;
+  Line rdata;
+  uint64_t rsb = 0;
+  bool init_done = false;
+  bool upd_req = false;
+};
+
+// Profile-0 check bits of one column: rows 0 to 31 of each word
+uint64_t sideband_of(const Line& data);
+
+class StackModel {
+ public:
+  StackModel(int pc, uint64_t seed);
+
+  // Configuration
+  void set_fill(Fill fill, uint64_t seed);
+  Fill fill() const { return fill_; }
+  void set_defects(const DefectMap& map) {
+    defects_ = map;
+    defect_cache_.clear();
+  }
+  void set_carve_k(int k) { carve_k_ = k; }
+  void add_stuck(uint32_t key, int bit, bool value);
+  // Flip bits on the next reads of one column only
+  void add_transient(uint32_t key, const std::vector<int>& bits, int reads = 1);
+  void set_init_delay(int lo, int hi) {
+    init_delay_lo_ = lo;
+    init_delay_hi_ = hi;
+  }
+
+  // PHY update requests: one at a given cycle, or at random
+  void request_update(int64_t at_cycle, int hold);
+  void random_updates(int64_t mean_gap, int hold_lo, int hold_hi);
+  bool update_idle() const { return upd_state_ == kUpdIdle && upd_at_ == kNever; }
+  int64_t last_ack_cycle() const { return upd_ack_cycle_; }
+
+  // Per cycle
+  void drive(int64_t cycle, PhyDrive& out);
+  void observe(int64_t cycle, const PhyObs& obs, int temp);
+  void reset_asserted(int64_t cycle);
+  void reset_released(int64_t cycle);
+  bool in_reset() const { return in_reset_; }
+
+  // Storage
+  Column fill_value(uint32_t key) const;
+  Column peek(uint32_t key) const;
+  bool written(uint32_t key) const { return mem_.count(key) != 0; }
+  bool poisoned(uint32_t key) const;
+  void poke(uint32_t key, const Column& column) { mem_[key] = column; }
+  const std::deque<ReadRecord>* read_log(uint32_t key) const;
+  const std::vector<Defect>& defects(uint32_t key);
+  size_t columns_written() const { return mem_.size(); }
+  int64_t reads() const { return reads_; }
+  int64_t corrupted_reads() const { return corrupted_reads_; }
+  int64_t ue_reads() const { return ue_reads_; }
+  int64_t miscorrected_reads() const { return miscorrected_reads_; }
+  int64_t writes_to(uint32_t key) const {
+    auto it = write_count_.find(key);
+    return it == write_count_.end() ? 0 : it->second;
+  }
+  bool reads_in_flight() const { return !returns_.empty(); }
+
+  TimingChecker& checker() { return checker_; }
+  const TimingChecker& checker() const { return checker_; }
+
+  // Called at every WR with the column key and whether a word was poisoned
+  std::function<void(int pc, uint32_t key, int64_t cycle, bool poisoned)> on_write;
+  // Called at a RD whose injected errors the codec miscorrects
+  std::function<void(int pc, uint32_t key, int64_t cycle)> on_miscorrect;
+
+ private:
+  enum UpdState { kUpdIdle, kUpdReq, kUpdAcked };
+
+  struct PendingWrite {
+    int64_t cycle;
+    uint32_t key;
+    Column column;
+  };
+  struct PendingRead {
+    int64_t cycle;
+    Column column;
+  };
+
+  void apply_writes(int64_t cycle);
+  void column_read(int64_t cycle, uint32_t key);
+  void column_write(int64_t cycle, uint32_t key, const PhyObs& obs);
+  bool in_carve_out(uint32_t key) const { return ((key >> 4) & 0x3fff) >> 4 >= uint32_t(1024 - carve_k_); }
+
+  int pc_;
+  Rng rng_;
+  Fill fill_ = Fill::kZero;
+  uint64_t fill_seed_ = 0;
+  DefectMap defects_;
+  std::unordered_map<uint32_t, std::vector<Defect>> defect_cache_;
+  std::unordered_map<uint32_t, std::vector<Defect>> directed_stuck_;
+  struct Transient {
+    std::vector<int> bits;
+    int reads;
+  };
+  std::unordered_map<uint32_t, Transient> transients_;
+  int carve_k_ = 0;
+
+  std::unordered_map<uint32_t, Column> mem_;
+  std::unordered_map<uint32_t, std::deque<ReadRecord>> read_log_;
+  std::unordered_map<uint32_t, int> ue_since_write_;
+  std::unordered_map<uint32_t, int64_t> write_count_;
+  std::deque<PendingWrite> writes_;
+  std::deque<PendingRead> returns_;
+  int64_t reads_ = 0;
+  int64_t corrupted_reads_ = 0;
+  int64_t ue_reads_ = 0;
+  int64_t miscorrected_reads_ = 0;
+
+  bool in_reset_ = true;
+  int init_delay_lo_ = 4;
+  int init_delay_hi_ = 40;
+  int64_t init_done_at_ = kNever;
+  bool init_done_ = false;
+
+  UpdState upd_state_ = kUpdIdle;
+  int64_t upd_at_ = kNever;
+  int upd_hold_ = 0;
+  int64_t upd_drop_at_ = 0;
+  int64_t upd_ack_cycle_ = kNever;
+  int64_t random_gap_ = 0;
+  int random_hold_lo_ = 1;
+  int random_hold_hi_ = kPhyUpdMax;
+
+  TimingChecker checker_;
+};
+
+}  // namespace tb
