@@ -10,7 +10,10 @@ total_known=0
 for target in "$@"; do
   log="$results/$target.log"
   line=$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' "$log" 2>/dev/null | tail -n 1)
-  if [[ -z "$line" ]]; then
+  if [[ -z "$line" && -e "$results/$target.pass" ]]; then
+    pass=1
+    fail=0
+  elif [[ -z "$line" ]]; then
     pass=0
     fail=1
   else
