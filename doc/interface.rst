@@ -17,7 +17,8 @@ stack contents are not touched (the controller issues nothing while in reset, so
 length of the reset).
 
 While the logic is in reset, every READY output and ``apb_pready_o`` are low, and no VALID output is
-asserted. The AXI READY outputs rise in the second cycle after the logic leaves reset. A manager may hold
+asserted. After power-up the outputs are defined from the first falling edge of ``rst_ni`` or the first
+rising edge of ``clk_i`` with ``rst_ni`` low, whichever comes first. The AXI READY outputs rise in the second cycle after the logic leaves reset. A manager may hold
 VALID from the first cycle after ``rst_ni`` rises, and the transfer is accepted as soon as READY rises. After reset each PC runs its init sequence before it issues traffic, and
 requests accepted meanwhile wait in the queues.
 
@@ -117,8 +118,9 @@ result.
 
 The capacity of the block is ``NUM_PCS x (1024 - K)`` MiB, where K is the carve-out size in regions
 (register ``CARVE_K``). An address is outside the capacity when its PC-local region index (row bits 13 to
-4) is ``1024 - K`` or more, or when it has address bits set above the range that ``NUM_PCS`` uses
-(bit 30 and up in the full build, bit 28 and up in the reduced build, for a 1 GiB PC).
+4) is ``1024 - K`` or more, or when it has address bits set above the range that ``NUM_PCS`` uses.
+A PC holds 1 GiB, so the full build uses all 33 address bits and the reduced build needs bits 32 and 31 to
+be zero.
 
 Ordering
 ~~~~~~~~
