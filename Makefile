@@ -59,3 +59,6 @@ clean:
 
 mutants:
 	@python3 dv/mutants/run.py --work $(abspath $(BUILD))/mutants
+
+synth:
+	@SYN_WORK=$(abspath $(BUILD))/syn syn/synth.sh $(FULL_F)
