@@ -34,14 +34,16 @@ First review
      - hang
      - Read phases of read-modify-write entries and check-column fills issue in either direction. Only
        issuable writes count toward the watermark, and write mode ends when no write can issue.
-     - Top-level test ``dr2_partial_writes_one_bank``.
+     - Top-level test ``dr2_partial_writes_one_bank`` passes. The scheduler testbench also runs 32
+       partial writes to one bank under read traffic.
    * - 3
      - A partial write waits in read mode below the watermark while other ports stream reads. A younger
        read of its line waits indefinitely.
      - hang
      - An urgent write (age cap) or a write that a read, fill or retry waits on forces a turn to writes.
        The completion bound is in the interface specification.
-     - Top-level test ``dr3_partial_write_under_stream``.
+     - Top-level test ``dr3_partial_write_under_stream`` passes at both builds. The scheduler testbench
+       still finds a write that a read waits on served late under read pressure (known issue).
    * - 4
      - A full write, a partial write and a read of one line queue in that order. The read both forwards
        from the first and waits for the second, and returns stale bytes. A fill that hits a pending
@@ -49,8 +51,8 @@ First review
      - data corruption, hang
      - Each new entry is resolved against the youngest older entry of its line only. Only a full-line
        host write forwards. A cache lookup that hits a line awaiting writeback reclaims it.
-     - Message model of ``make model``; top-level test ``dr4_write_partial_read``. The writeback half
-       needs the check-column cache.
+     - Message model of ``make model`` and top-level test ``dr4_write_partial_read`` pass. The writeback
+       half needs the check-column cache.
    * - 5
      - At the reference bit-error rates nearly every region needs inline rows, and fixed slot counts run
        out. Check lines in defective carve-out cells fail on an erasure plus one soft error.
@@ -64,7 +66,7 @@ First review
        uncorrectable, and scrub or partial writes then write the line poisoned.
      - data corruption
      - A residual weight within the profile's guaranteed correction is a corrected check-bit error.
-     - Codec testbench ``test-codec`` against the independent C++ codec.
+     - Codec testbench ``test-codec`` against the independent C++ codec passes.
    * - 7
      - A stuck bit that the current profile already tolerates is declared persistent, folded and
        re-solved to the same mask, repeatedly, until the region is forced to profile 7.
@@ -78,13 +80,15 @@ First review
      - data corruption
      - Refreshes are pulled in to cover the longest update window before the acknowledge, and the credit
        is kept in units of the fastest interval.
-     - Top-level tests ``dr8_update_at_credit_end`` and ``dr8_temperature_rise``, with the refresh
-       checker.
+     - Top-level tests ``dr8_update_at_credit_end`` and ``dr8_temperature_rise`` pass with the refresh
+       checker silent. The controller keeps the debt near 6, so the update is taken at a debt of 5
+       rather than at a full credit.
    * - 9
      - A scrub that finds nothing never issues its write, and a younger read of the line waits for it.
      - hang
      - An entry completes when its last column command issues or when it decides not to write.
-     - Message model of ``make model``; top-level test ``dr9_clean_scrub_then_read``.
+     - Message model of ``make model`` passes. Top-level test ``dr9_clean_scrub_then_read`` fails,
+       because programmed patrol scrubs do not reach the PHY (known issue).
    * - 10
      - Degraded regions need check-column reads beside data reads and miss the bandwidth targets.
      - target miss
@@ -134,7 +138,7 @@ Second review
      - data corruption
      - The read phase is repeated once from the same entry, and the line is written poisoned only if the
        second read also fails.
-     - Top-level test ``transient_error_on_partial_write``.
+     - Top-level test ``transient_error_on_partial_write`` passes.
    * - 16
      - A check column held poisoned keeps every line it covers unreadable after full rewrites.
      - data corruption
@@ -154,14 +158,14 @@ Second review
      - hang
      - Only new AR and AW are held. W data for accepted AWs is still accepted, and a port counts as idle
        when no accepted address is outstanding.
-     - Top-level test ``map_change_with_early_w``.
+     - Top-level test ``map_change_with_early_w`` passes.
    * - 19
      - A retried read enters behind a younger full write and returns newer data than a later same-ID
        read of the same line, so the location goes backwards.
      - data corruption
      - A demand read keeps its queue entry and its place in the hazard order until its data has decoded,
        and the retry issues from that entry.
-     - Message model of ``make model``; top-level test ``retry_keeps_order``.
+     - Message model of ``make model`` and top-level test ``retry_keeps_order`` pass.
    * - 20
      - The switch with 4-deep virtual output queues and one iSLIP iteration moves 71 percent of a
        descriptor per cycle per PC under uniform random saturation from eight ports (88 percent of
@@ -169,5 +173,6 @@ Second review
      - target miss
      - The queues are 8 deep and the switch runs two iSLIP iterations per cycle, which measures 90.8
        percent for requests and 94.3 percent for responses.
-     - Switch testbench ``test-front-xbar``; timing of the two iterations in ``make synth``.
+     - Switch testbench ``test-front-xbar`` passes. The timing of the two iterations comes from
+       ``make synth``.
 
