@@ -25,15 +25,18 @@ lint:
 	@slang -q --top lk_hbmc -f $(REDUCED_F)
 	@echo "lint: clean"
 
-# Unit tests and the top-level testbench builds run side by side. The top-level tests then run together
-# inside tb-run, and each test target afterwards only reports its stored result.
+# Unit tests run four at a time, then the top-level testbenches are built, because the full build alone
+# needs several GB. The top-level tests then run together inside tb-run, and each test target afterwards
+# only reports its stored result.
+TEST_JOBS ?= 4
 UNIT_TARGETS := $(filter-out tb-%,$(TEST_TARGETS))
 TB_REPORTS := $(filter-out tb-build tb-selftest tb-run,$(filter tb-%,$(TEST_TARGETS)))
 
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
 	@echo "test: $(words $(TEST_TARGETS)) targets"
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(UNIT_TARGETS) $(filter tb-build,$(TEST_TARGETS))) || true
+	@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(addprefix run-,$(UNIT_TARGETS)) || true
+	@$(MAKE) --no-print-directory -k $(addprefix run-,$(filter tb-build,$(TEST_TARGETS))) || true
 	@$(MAKE) --no-print-directory -k $(addprefix run-,$(filter tb-selftest tb-run,$(TEST_TARGETS))) || true
 	@$(MAKE) --no-print-directory -k $(addprefix run-,$(TB_REPORTS)) || true
 	@dv/summarize.sh $(BUILD)/results $(TEST_TARGETS)

@@ -136,9 +136,7 @@ module tb_pc;
 
   `include "tb_dram.svh"
 
-lk_pc #(
-      .PC_ID(0)
-  ) u_dut (
+  lk_pc u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .timing_shadow_i   (timing_shadow),

@@ -6,7 +6,8 @@ TB_MODEL_SRC := $(addprefix dv/tb/,selftest.cpp timing_check.cpp stack.cpp ref_m
 TB_DEPS := $(wildcard dv/tb/*.h dv/tb/*.cpp dv/model/*.h dv/model/*.cpp rtl/*.f rtl/*/*.sv rtl/*/*.svh) \
   sw/lk_hbmc_regs.h
 TB_CFLAGS := -O1 -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/sw
-TB_VFLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+TB_BUILD_JOBS ?= 4
+TB_VFLAGS := --cc --exe --build -j $(TB_BUILD_JOBS) --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style --top-module lk_hbmc -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 TB_RUN_LIMIT := 1800
 

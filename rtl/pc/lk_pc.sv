@@ -1,12 +1,7 @@
 // Pseudo-channel
 module lk_pc
   import lk_pkg::*;
-#(
-    /* verilator lint_off UNUSEDPARAM */
-    // Names the instance in waveforms and logs; the logic is the same for every PC
-    parameter int unsigned PC_ID = 0
-    /* verilator lint_on UNUSEDPARAM */
-) (
+(
     input  logic                           clk_i,
     /* verilator lint_off SYNCASYNCNET */
     // The assertions' disable iff samples the reset that clears every flop asynchronously

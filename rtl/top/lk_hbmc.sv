@@ -288,9 +288,8 @@ module lk_hbmc
     row_cmd_t phy_row;
     col_cmd_t phy_col;
 
-    lk_pc #(
-        .PC_ID(c)
-    ) u_pc (
+    // Every PC is the same module, so simulators and synthesis build it once
+    lk_pc u_pc (
         .clk_i             (clk_i),
         .rst_ni            (rst_n),
         .timing_shadow_i   (timing_shadow),
