@@ -28,9 +28,9 @@ for target in "$@"; do
   status=PASS
   [[ "$fail" -ne 0 ]] && status=FAIL
 
-  # Accept exactly the failure count that the known-issues list gives for this target
+  # Accept the failure count that the known-issues list gives for this target (* for any count)
   known=$(awk -v t="$target" '$1 == t {print $2}' "$known_file" 2>/dev/null)
-  if [[ "$fail" -ne 0 && -n "$known" && "$fail" -eq "$known" ]]; then
+  if [[ "$fail" -ne 0 && -n "$known" && ( "$known" == "*" || "$fail" -eq "$known" ) ]]; then
     status=KNOWN
     total_known=$((total_known + fail))
     total_pass=$((total_pass + pass))
