@@ -78,7 +78,7 @@ migration, which are not built.
 | `tb-reduced-dr9-clean-scrub-then-read-s1` fails | Patrol scrub requests programmed through the RAS registers never reach the PHY, so design review row 9 is covered only by the ordering model. |
 | `lk_timing` spaces a WR after a RD by tRTW only, not by RL + 1 + tRTW - WL as the timing rules require | A WR 6 cycles after a RD puts both data bursts on the bus in one cycle. The top-level checker counts these cycles and prints them but does not fail on them yet. |
 | The scheduler testbench (`test-sched`) reports failures | A write that a read waits on is not always turned to promptly under read pressure, and some rows are opened and closed without a column command under same-line hazards. The bench also still expects maintenance writes to wait for `buf_ready` and a forward when the write was picked in the read's enqueue cycle, which the specification now settles the other way. |
-| CI takes well over its ten-minute aim | Verilator spends about 14 CPU-minutes converting the full build for lint, and the full-build testbench takes 25 minutes or more to compile. |
+| CI takes well over its ten-minute aim | Verilator spends about 14 CPU-minutes converting the full build for lint, the full-build testbench takes 25 minutes or more to compile, and the full-build elaboration needs about 8 GB, so the CI steps run one after another. |
 | Outputs are random in simulation before the first clock edge when `rst_ni` starts low | The asynchronous reset of the synchronizer needs an edge in simulation. The interface chapter states when outputs become defined. |
 | `lk_sched` is about 206,000 generic cells per PC and the codec about 80,000 | Area for the full build is large. Timing and area of the full build come from `make synth`. |
 | Not built: the check-column cache and carve-out translation, so every region uses profile 0 | Review rows 1, 5, 10 and 16 and six of the seven ordering-model counterexamples need it. |
@@ -86,4 +86,5 @@ migration, which are not built.
 | Not built: persistent-error detection, targeted scrubs and online migration in `lk_ras` | Review row 7 and the re-profiling target. |
 | Not built: the zero fill of data and check columns before the AXI map opens | Review row 14. Tests use unwritten columns that read as valid profile-0 codewords. |
 | Not run: coverage and formal targets | They join CI once every unit runs at the top level. |
+| The pseudo-channel and scheduler mutant rows (M17 to M30) are drawn but not yet run | The PC bench passes, but its seven rows have not been run once, so they join CI after a first run. The scheduler rows wait for `test-sched` to pass. |
 | A word with three or more errors can be miscorrected at a bit-error rate of 10^-3 | This is a property of profile 0 (t = 1). The reference model treats such a line as unknown until rewritten. |
