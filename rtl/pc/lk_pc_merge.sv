@@ -90,10 +90,12 @@ module lk_pc_merge
   assign accept = maint_req_valid_i && maint_req_ready_o;
   assign data_write = accept && has_data;
 
-  // Bind the index, and fall back to profile 0 for profiles that need inline slots
+  // Bind the index, and fall back to profile 0 for profiles that need inline slots. A request
+  // without a buffer names one past the merge buffer, because the scheduler releases the named
+  // buffer when any maintenance entry completes.
   always_comb begin
     sched_req_o = maint_req_i;
-    sched_req_o.buf_idx = needs_idx ? alloc_buf : '0;
+    sched_req_o.buf_idx = needs_idx ? alloc_buf : MERGE_W'(MERGE_DEPTH);
     if (inline_any_i[maint_req_i.profile]) sched_req_o.profile = '0;
     if (inline_any_i[maint_req_i.new_profile]) sched_req_o.new_profile = '0;
   end
