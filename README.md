@@ -77,6 +77,7 @@ migration, which are not built.
 | Idle row-conflict read takes 31 cycles on the full build (30 on the reduced build), target 30 | The scheduler's timing status looks one cycle ahead, so ACT and RD each issue one cycle after tRP and tRCD allow. Best figure 31 on the full build. |
 | `tb-reduced-dr9-clean-scrub-then-read-s1` fails | Patrol scrub requests programmed through the RAS registers never reach the PHY, so design review row 9 is covered only by the ordering model. |
 | `lk_timing` spaces a WR after a RD by tRTW only, not by RL + 1 + tRTW - WL as the timing rules require | A WR 6 cycles after a RD puts both data bursts on the bus in one cycle. The top-level checker counts these cycles and prints them but does not fail on them yet. |
+| A scrub whose read is uncorrectable twice is written back poisoned | The microarchitecture chapter says such a scrub completes without writing. The scheduler does not follow it yet. |
 | The scheduler testbench (`test-sched`) reports failures | A write that a read waits on is not always turned to promptly under read pressure, and some rows are opened and closed without a column command under same-line hazards. The bench also still expects maintenance writes to wait for `buf_ready` and a forward when the write was picked in the read's enqueue cycle, which the specification now settles the other way. |
 | CI takes well over its ten-minute aim | Verilator spends about 14 CPU-minutes converting the full build for lint, the full-build testbench takes 25 minutes or more to compile, and the full-build elaboration needs about 8 GB, so the CI steps run one after another. |
 | Outputs are random in simulation before the first clock edge when `rst_ni` starts low | The asynchronous reset of the synchronizer needs an edge in simulation. The interface chapter states when outputs become defined. |
