@@ -1,6 +1,7 @@
 +incdir+rtl/common
 rtl/pkg/lk_pkg.sv
 rtl/ecc/lk_ols_h_pkg.sv
+rtl/ecc/lk_cbcache_pkg.sv
 rtl/front/lk_axi_pkg.sv
 rtl/pc/lk_sched_pkg.sv
 rtl/ras/lk_ras_pkg.sv
@@ -8,6 +9,7 @@ rtl/common/lk_icg.sv
 rtl/common/lk_ram_1r1w.sv
 rtl/common/lk_sync_reset.sv
 rtl/ecc/lk_cbcache.sv
+rtl/ecc/lk_cbcache_array.sv
 rtl/ecc/lk_ols_codec.sv
 rtl/ecc/lk_ols_dec.sv
 rtl/ecc/lk_ols_enc.sv
