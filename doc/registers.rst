@@ -596,8 +596,8 @@ assign a region of a PC to a profile and a carve-out slot through ``ASSIGN``.
      - BUSY [0]
      - RO
      - 1
-     - Set while an assignment is in progress, and for 1,024 cycles after reset while the unit clears
-       its copy of the region table.
+     - Set while an assignment or a selection is in progress, and for 1,024 cycles after reset while
+       the unit clears its copy of the region table.
 
 After reset every region of every PC is on profile 0, so ``PROFILE_REFCOUNT(0)`` is 1024 x NUM_PCS and
 the other counts are zero. Profiles 1 to 6 reset to the mask of profile 0 (word 0 all ones, words 1 to 3
@@ -608,9 +608,156 @@ which is how the codecs can take a new mask without a safe point.
 Reassign only a region that holds no data you need, because online migration, which would rewrite the
 region under its new profile, is not built in this release.
 
+Erasure list and row selection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit holds the erasure list of one region and selects its rows. You load the list one record at a
+time: write the positions to ``LIST_POS01`` and ``LIST_POS23``, then write the word and the count to
+``LIST_PUSH``, which appends the record. Positions past the count are stored as zero. A record follows the
+format of the ECC chapter (Row selection, Erasure records): positions 0 to 255 are data bits, 256 + r is
+the sideband bit of row r, and the recorded positions are the lowest min(COUNT, 4) in ascending order.
+
+You then write ``SELECT`` with the region and PC. The unit reads the region's entry, runs the selection
+on the list with e from ``ECC_CFG.E``, chooses the profile, installs the selected mask if the choice needs
+it, and assigns the region as ``ASSIGN`` does, with the slot in ``ASSIGN_SLOT``. When
+``SELECT_STATUS.BUSY`` clears, the outcome, the mask and the new assignment are all in place.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 14 8 10 40
+
+   * - Offset
+     - Register
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x2200
+     - ``LIST_LIMIT``
+     - LIMIT [8:0]
+     - RW
+     - 256
+     - Records the list can hold, 1 to 256. A write of another value, a write while the list holds a
+       record or while ``SELECT_STATUS.BUSY`` is set returns PSLVERR.
+   * - 0x2204
+     - ``LIST_CLEAR``
+     - GO [0]
+     - CMD
+     - 0
+     - Writing 1 empties the list and clears ``LIST_STATUS.OVERFLOW``. A write while
+       ``SELECT_STATUS.BUSY`` is set returns PSLVERR.
+   * - 0x2208
+     - ``LIST_POS01``
+     - POS0 [8:0], POS1 [24:16]
+     - RW
+     - 0
+     - First and second position of the next record.
+   * - 0x220C
+     - ``LIST_POS23``
+     - POS2 [8:0], POS3 [24:16]
+     - RW
+     - 0
+     - Third and fourth position of the next record.
+   * - 0x2210
+     - ``LIST_PUSH``
+     - WORD [14:0], COUNT [18:16]
+     - RW
+     - 0
+     - A write appends the record {WORD, COUNT, positions}. A record that arrives when the list holds
+       LIMIT records is dropped and sets ``LIST_STATUS.OVERFLOW``. A COUNT of 0, a used position above
+       287, used positions that do not ascend, or a write while ``SELECT_STATUS.BUSY`` is set returns
+       PSLVERR.
+   * - 0x2214
+     - ``LIST_STATUS``
+     - COUNT [8:0], OVERFLOW [16]
+     - RO
+     - 0
+     - Records held, and whether a record was dropped since the last clear.
+   * - 0x2220
+     - ``SELECT``
+     - REGION [9:0], PC [18:16], FROM_CURRENT [24]
+     - RW
+     - 0
+     - A write starts a selection for region REGION of PC PC. The solve starts from profile 0, or with
+       FROM_CURRENT set from the mask of the region's current profile. A write while
+       ``ASSIGN_STATUS.BUSY`` is set, or with a PC that the build does not have, returns PSLVERR.
+   * - 0x2224
+     - ``SELECT_STATUS``
+     - BUSY [0], OUTCOME [6:4], PROFILE [10:8], INSTALLED [12], FOLDED [20:16]
+     - RO
+     - 0
+     - BUSY is set from the write to ``SELECT`` until the region is assigned. The other fields describe
+       the last selection: the outcome (below), the profile the region took, whether the selected mask
+       was installed in it, and the number of folded words.
+   * - 0x2228
+     - ``SELECT_EVENT``
+     - UNPROTECTABLE [0], OVERFLOWED [1], SOLVE_FAILED [2]
+     - W1C
+     - 0
+     - Set when a selection ends with that outcome.
+   * - 0x222C
+     - ``SELECT_CYCLES``
+     - [31:0]
+     - RO
+     - 0
+     - Cycles that the last selection took, from its start to its outcome.
+   * - 0x2230 + 4 w
+     - ``SELECT_MASK(w)``
+     - [31:0]
+     - RO
+     - see below
+     - Rows 32 w to 32 w + 31 of the mask of the last selection. After reset this is the mask of
+       profile 0.
+
+.. list-table:: Selection outcomes
+   :header-rows: 1
+
+   * - OUTCOME
+     - Name
+     - Region takes
+     - ``SELECT_MASK``
+   * - 0
+     - none
+     - (no selection since reset)
+     - profile 0 mask
+   * - 1
+     - empty
+     - profile 0
+     - start mask
+   * - 2
+     - solved
+     - the chosen profile
+     - the selected mask
+   * - 3
+     - unprotectable
+     - profile 7
+     - start mask
+   * - 4
+     - overflowed
+     - profile 7
+     - the mask that the 16 folded words pass
+   * - 5
+     - solve failed
+     - profile 7
+     - the mask reached when the solve stopped
+
+A list that has overflowed makes the region unprotectable. Outcomes 3 to 5 also set their
+``SELECT_EVENT`` bit and pulse the unit's event output toward the RAS unit, which does not log it yet.
+
+For the profile choice, profiles 0 and 7 are always installed, and profiles 1 to 6 count as installed
+while a region uses them (``PROFILE_BUSY``). A profile that no region uses is free, so the unit can
+install a selected mask in it. Profile 7 takes no part in the choice, so a solved region takes profile 7
+only when no installed profile passes its list and no profile is free.
+
+While a selection runs, writes to ``PROFILE_MASK``, ``ASSIGN``, ``LIST_LIMIT``, ``LIST_CLEAR`` and
+``LIST_PUSH`` return PSLVERR, so the masks and the list stay unchanged under the engine. A region that
+takes a newly installed profile must carry no traffic for 9 cycles after ``SELECT_STATUS.BUSY`` clears,
+while the codecs derive the new switch settings. A selection takes at most about 10,000 cycles with a full
+list (see the architecture chapter).
+
 Not built in this release
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The march engine, the erasure lists, the row-selection engine, the carve-out slot pools, persistent-error
-detection, targeted scrubs and online migration have no registers yet. Their outputs stay idle, so
-SLOT_EXHAUSTED is never raised.
+The march engine, the carve-out slot pools, persistent-error detection, targeted scrubs, online re-solves
+and online migration have no registers yet. Their outputs stay idle, so SLOT_EXHAUSTED is never raised.
+You fill the erasure list through ``LIST_PUSH``.

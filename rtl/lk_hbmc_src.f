@@ -5,6 +5,8 @@ rtl/ecc/lk_cbcache_pkg.sv
 rtl/front/lk_axi_pkg.sv
 rtl/pc/lk_sched_pkg.sv
 rtl/ras/lk_ras_pkg.sv
+rtl/ras/lk_defect_pkg.sv
+rtl/ras/lk_march_pkg.sv
 rtl/common/lk_icg.sv
 rtl/common/lk_ram_1r1w.sv
 rtl/common/lk_sync_reset.sv
@@ -52,6 +54,13 @@ rtl/pc/lk_sched_pick.sv
 rtl/pc/lk_sched_select.sv
 rtl/pc/lk_timing.sv
 rtl/ras/lk_defect.sv
+rtl/ras/lk_defect_check.sv
+rtl/ras/lk_defect_list.sv
+rtl/ras/lk_defect_score.sv
+rtl/ras/lk_defect_select.sv
+rtl/ras/lk_defect_march.sv
+rtl/ras/lk_defect_march_encode.sv
+rtl/ras/lk_defect_march_store.sv
 rtl/ras/lk_ras.sv
 rtl/ras/lk_ras_log.sv
 rtl/ras/lk_ras_scrub.sv

@@ -247,7 +247,8 @@ module tb_csr_top
       .solve_done_o     (solve_done),
       .solve_migrate_o  (solve_migrate),
       .solve_profile_o  (solve_profile),
-      .slot_exhausted_o (slot_exhausted)
+      .slot_exhausted_o (slot_exhausted),
+      .select_event_o   ()
   );
 
   assign region_wr_profile_o = region_wr.profile;

@@ -2,8 +2,10 @@
 module lk_defect
   import lk_pkg::*;
   import lk_ras_pkg::*;
+  import lk_defect_pkg::*;
 #(
-    parameter int unsigned NUM_PCS = 8
+    parameter int unsigned NUM_PCS = 8,
+    parameter int unsigned FOLD_LIMIT = FOLD_DEPTH
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -29,7 +31,8 @@ module lk_defect
     output logic                                           solve_done_o,
     output logic                                           solve_migrate_o,
     output profile_id_t                                    solve_profile_o,
-    output logic                                           slot_exhausted_o
+    output logic                                           slot_exhausted_o,
+    output logic                                           select_event_o
 );
   `include "lk_assert.svh"
 
@@ -51,50 +54,123 @@ module lk_defect
   localparam offset_t OFS_ASSIGN_SLOT = 12'h0B0;
   localparam offset_t OFS_ASSIGN = 12'h0B4;
   localparam offset_t OFS_ASSIGN_STATUS = 12'h0B8;
+  localparam offset_t OFS_LIST_LIMIT = 12'h200;
+  localparam offset_t OFS_LIST_CLEAR = 12'h204;
+  localparam offset_t OFS_LIST_POS01 = 12'h208;
+  localparam offset_t OFS_LIST_POS23 = 12'h20C;
+  localparam offset_t OFS_LIST_PUSH = 12'h210;
+  localparam offset_t OFS_LIST_STATUS = 12'h214;
+  localparam offset_t OFS_SELECT = 12'h220;
+  localparam offset_t OFS_SELECT_STATUS = 12'h224;
+  localparam offset_t OFS_SELECT_EVENT = 12'h228;
+  localparam offset_t OFS_SELECT_CYCLES = 12'h22C;
+  localparam offset_t OFS_SELECT_MASK = 12'h230;
+  localparam offset_t OFS_SELECT_MASK_LAST = 12'h23C;
 
   // ASSIGN fields
   localparam int unsigned ASSIGN_PC_LSB = 16;
   localparam int unsigned ASSIGN_PROFILE_LSB = 24;
 
+  // List and selection fields
+  localparam int unsigned POS_HIGH_LSB = 16;
+  localparam int unsigned PUSH_COUNT_LSB = 16;
+  localparam int unsigned LIST_OVERFLOW_BIT = 16;
+  localparam int unsigned SELECT_PC_LSB = 16;
+  localparam int unsigned SELECT_CURRENT_BIT = 24;
+  localparam int unsigned STATUS_OUTCOME_LSB = 4;
+  localparam int unsigned STATUS_PROFILE_LSB = 8;
+  localparam int unsigned STATUS_INSTALLED_BIT = 12;
+  localparam int unsigned STATUS_FOLDED_LSB = 16;
+  localparam int unsigned NUM_EVENTS = 3;
+  localparam int unsigned EVENT_UNPROTECTABLE = 0;
+  localparam int unsigned EVENT_OVERFLOWED = 1;
+  localparam int unsigned EVENT_SOLVE_FAILED = 2;
+
   // Installable masks, the shadow region table and reference counts
-  profile_mask_t [    NUM_FREE-1:0]                 mask_q;
-  logic          [NUM_PROFILES-1:0][REFCOUNT_W-1:0] refcount_q;
-  logic          [   SLOT_ID_W-1:0]                 assign_slot_q;
-  word_t                                            assign_q;
-  logic                                             clearing_q;
-  region_t                                          clear_idx_q;
-  logic                                             pending_q;
-  logic          [        PC_W-1:0]                 pending_pc_q;
-  region_t                                          pending_region_q;
-  profile_id_t                                      pending_profile_q;
-  logic          [   SLOT_ID_W-1:0]                 pending_slot_q;
-  logic          [NUM_PROFILES-1:0][REFCOUNT_W-1:0] refcount_d;
-  logic                                             region_wr_valid_q;
-  logic          [        PC_W-1:0]                 region_wr_pc_q;
-  region_t                                          region_wr_idx_q;
-  region_entry_t                                    region_wr_q;
-  reg_rsp_t                                         rsp_q;
+  profile_mask_t   [     NUM_FREE-1:0]                 mask_q;
+  logic            [ NUM_PROFILES-1:0][REFCOUNT_W-1:0] refcount_q;
+  logic            [    SLOT_ID_W-1:0]                 assign_slot_q;
+  word_t                                               assign_q;
+  logic                                                clearing_q;
+  region_t                                             clear_idx_q;
+  logic                                                pending_q;
+  logic                                                pending_select_q;
+  logic            [         PC_W-1:0]                 pending_pc_q;
+  region_t                                             pending_region_q;
+  profile_id_t                                         pending_profile_q;
+  logic            [    SLOT_ID_W-1:0]                 pending_slot_q;
+  logic            [ NUM_PROFILES-1:0][REFCOUNT_W-1:0] refcount_d;
+  logic                                                region_wr_valid_q;
+  logic            [         PC_W-1:0]                 region_wr_pc_q;
+  region_t                                             region_wr_idx_q;
+  region_entry_t                                       region_wr_q;
+  reg_rsp_t                                            rsp_q;
+
+  // Erasure list and selection registers
+  list_count_t                                         list_limit_q;
+  position_t       [      REC_POS-1:0]                 list_pos_q;
+  word_t                                               list_push_q;
+  word_t                                               select_q;
+  logic                                                launch_q;
+  logic            [   NUM_EVENTS-1:0]                 events_q;
+  logic                                                select_event_q;
 
   // Decode
-  offset_t                                          offset;
-  logic                                             reg_write;
-  logic                                             busy;
-  logic                                             hit;
-  logic                                             writable;
-  logic                                             write_ok;
-  word_t                                            rdata;
-  logic                                             wr_mask;
-  logic                                             wr_slot;
-  logic                                             wr_assign;
-  profile_id_t                                      mask_profile;
-  logic          [             1:0]                 mask_word;
-  logic          [        PC_W-1:0]                 assign_pc;
-  profile_id_t                                      assign_profile;
-  logic                                             table_we;
-  region_t                                          table_waddr;
-  table_row_t                                       table_wdata;
-  table_row_t                                       table_rdata;
-  profile_id_t                                      old_profile;
+  offset_t                                             offset;
+  logic                                                reg_write;
+  logic                                                busy;
+  logic                                                select_busy;
+  logic                                                hit;
+  logic                                                writable;
+  logic                                                write_ok;
+  word_t                                               rdata;
+  logic                                                wr_mask;
+  logic                                                wr_slot;
+  logic                                                wr_assign;
+  logic                                                wr_limit;
+  logic                                                wr_clear;
+  logic                                                wr_pos01;
+  logic                                                wr_pos23;
+  logic                                                wr_push;
+  logic                                                wr_select;
+  logic                                                wr_event;
+  profile_id_t                                         mask_profile;
+  logic            [              1:0]                 mask_word;
+  logic            [         PC_W-1:0]                 assign_pc;
+  profile_id_t                                         assign_profile;
+  logic                                                table_we;
+  logic                                                table_re;
+  region_t                                             table_waddr;
+  region_t                                             table_raddr;
+  table_row_t                                          table_wdata;
+  table_row_t                                          table_rdata;
+  profile_id_t                                         old_profile;
+  profile_id_t                                         current_profile;
+  logic                                                assign_start;
+  logic            [         PC_W-1:0]                 assign_start_pc;
+  region_t                                             assign_start_region;
+  profile_id_t                                         assign_start_profile;
+
+  // List store and engine
+  erasure_rec_t                                        push_rec;
+  logic                                                push;
+  list_count_t                                         list_count;
+  logic                                                list_overflow;
+  logic                                                list_re;
+  list_idx_t                                           list_raddr;
+  erasure_rec_t                                        list_rdata;
+  profile_mask_t                                       start_mask;
+  logic            [ NUM_PROFILES-1:0]                 profile_installed;
+  logic            [ NUM_PROFILES-1:0]                 profile_free;
+  logic                                                engine_busy;
+  logic                                                engine_done;
+  select_outcome_e                                     engine_outcome;
+  profile_mask_t                                       engine_mask;
+  fold_count_t                                         engine_folded;
+  profile_id_t                                         engine_profile;
+  logic                                                engine_install;
+  logic            [CYCLE_COUNT_W-1:0]                 engine_cycles;
+  logic            [   NUM_EVENTS-1:0]                 engine_events;
 
   function automatic logic [REFCOUNT_W-1:0] refcount_total(
       input logic [NUM_PROFILES-1:0][REFCOUNT_W-1:0] counts);
@@ -106,11 +182,21 @@ module lk_defect
 
   assign offset = reg_req_i.addr;
   assign reg_write = reg_req_i.valid && reg_req_i.write;
-  assign busy = clearing_q || pending_q;
+  assign select_busy = launch_q || engine_busy || (pending_q && pending_select_q);
+  assign busy = clearing_q || pending_q || select_busy;
   assign mask_profile = profile_id_t'(offset[6:4]);
   assign mask_word = offset[3:2];
   assign assign_pc = reg_req_i.wdata[ASSIGN_PC_LSB+:PC_W];
   assign assign_profile = reg_req_i.wdata[ASSIGN_PROFILE_LSB+:$bits(profile_id_t)];
+
+  // Form the pushed record, with positions past the count cleared
+  always_comb begin
+    push_rec.word  = reg_req_i.wdata[WORD_OFS_W-1:0];
+    push_rec.count = reg_req_i.wdata[PUSH_COUNT_LSB+:ERASURE_COUNT_W];
+    for (int unsigned k = 0; k < REC_POS; k++) begin
+      push_rec.pos[k] = (32'(push_rec.count) > k) ? list_pos_q[k] : '0;
+    end
+  end
 
   // Drive the installed masks and busy flags
   always_comb begin
@@ -118,6 +204,14 @@ module lk_defect
     profile_mask_o[NUM_PROFILES-1] = PROFILE7_MASK;
     for (int unsigned p = FIRST_FREE; p <= LAST_FREE; p++) profile_mask_o[p] = mask_q[p-FIRST_FREE];
     for (int unsigned p = 0; p < NUM_PROFILES; p++) profile_busy_o[p] = (refcount_q[p] != '0);
+  end
+
+  // Treat profiles 0 and 7 as always installed, and 1 to 6 while a region uses them
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PROFILES; p++) begin
+      profile_free[p] = (p >= FIRST_FREE) && (p <= LAST_FREE) && !profile_busy_o[p];
+      profile_installed[p] = !profile_free[p];
+    end
   end
 
   // Decode the window and check the write rules
@@ -129,6 +223,13 @@ module lk_defect
     wr_mask = 1'b0;
     wr_slot = 1'b0;
     wr_assign = 1'b0;
+    wr_limit = 1'b0;
+    wr_clear = 1'b0;
+    wr_pos01 = 1'b0;
+    wr_pos23 = 1'b0;
+    wr_push = 1'b0;
+    wr_select = 1'b0;
+    wr_event = 1'b0;
 
     if (offset <= OFS_PROFILE_LAST) begin
       rdata = profile_mask_o[mask_profile][REG_W*mask_word+:REG_W];
@@ -137,6 +238,8 @@ module lk_defect
       wr_mask = 1'b1;
     end else if (offset >= OFS_REFCOUNT && offset <= OFS_REFCOUNT_LAST) begin
       rdata = REG_W'(refcount_q[offset[4:2]]);
+    end else if (offset >= OFS_SELECT_MASK && offset <= OFS_SELECT_MASK_LAST) begin
+      rdata = engine_mask[REG_W*offset[3:2]+:REG_W];
     end else begin
       case (offset)
         OFS_BUSY: rdata = REG_W'(profile_busy_o);
@@ -152,6 +255,57 @@ module lk_defect
           wr_assign = 1'b1;
         end
         OFS_ASSIGN_STATUS: rdata = REG_W'(busy);
+        OFS_LIST_LIMIT: begin
+          rdata = REG_W'(list_limit_q);
+          writable = 1'b1;
+          write_ok = !select_busy && list_count == '0 && reg_req_i.wdata != '0 &&
+              reg_req_i.wdata <= LIST_DEPTH;
+          wr_limit = 1'b1;
+        end
+        OFS_LIST_CLEAR: begin
+          writable = 1'b1;
+          write_ok = !select_busy;
+          wr_clear = reg_req_i.wdata[0];
+        end
+        OFS_LIST_POS01: begin
+          rdata = {7'd0, list_pos_q[1], 7'd0, list_pos_q[0]};
+          writable = 1'b1;
+          wr_pos01 = 1'b1;
+        end
+        OFS_LIST_POS23: begin
+          rdata = {7'd0, list_pos_q[3], 7'd0, list_pos_q[2]};
+          writable = 1'b1;
+          wr_pos23 = 1'b1;
+        end
+        OFS_LIST_PUSH: begin
+          rdata = list_push_q;
+          writable = 1'b1;
+          write_ok = !select_busy && record_well_formed(push_rec.count, push_rec.pos);
+          wr_push = 1'b1;
+        end
+        OFS_LIST_STATUS: begin
+          rdata = REG_W'(list_count);
+          rdata[LIST_OVERFLOW_BIT] = list_overflow;
+        end
+        OFS_SELECT: begin
+          rdata = select_q;
+          writable = 1'b1;
+          write_ok = !busy && (32'(reg_req_i.wdata[SELECT_PC_LSB+:PC_W]) < NUM_PCS);
+          wr_select = 1'b1;
+        end
+        OFS_SELECT_STATUS: begin
+          rdata[0] = select_busy;
+          rdata[STATUS_OUTCOME_LSB+:$bits(select_outcome_e)] = engine_outcome;
+          rdata[STATUS_PROFILE_LSB+:$bits(profile_id_t)] = engine_profile;
+          rdata[STATUS_INSTALLED_BIT] = engine_install;
+          rdata[STATUS_FOLDED_LSB+:FOLD_COUNT_W] = engine_folded;
+        end
+        OFS_SELECT_EVENT: begin
+          rdata = REG_W'(events_q);
+          writable = 1'b1;
+          wr_event = 1'b1;
+        end
+        OFS_SELECT_CYCLES: rdata = engine_cycles;
         default: hit = 1'b0;
       endcase
     end
@@ -159,15 +313,34 @@ module lk_defect
 
   logic accept;
   assign accept = reg_write && hit && writable && write_ok;
+  assign push   = accept && wr_push;
+
+  // Start an assignment from ASSIGN or from the end of a selection
+  always_comb begin
+    assign_start = (accept && wr_assign) || engine_done;
+    assign_start_pc = assign_pc;
+    assign_start_region = reg_req_i.wdata[REGION_W-1:0];
+    assign_start_profile = assign_profile;
+    if (engine_done) begin
+      assign_start_pc = select_q[SELECT_PC_LSB+:PC_W];
+      assign_start_region = select_q[REGION_W-1:0];
+      assign_start_profile = engine_profile;
+    end
+  end
 
   // Keep a shadow of every PC's region table, one row per region index
   always_comb begin
     old_profile = '0;
+    current_profile = '0;
     for (int unsigned c = 0; c < NUM_PCS; c++) begin
       if (pending_pc_q == PC_W'(c))
         old_profile = table_rdata[c*$bits(profile_id_t)+:$bits(profile_id_t)];
+      if (select_q[SELECT_PC_LSB+:PC_W] == PC_W'(c))
+        current_profile = table_rdata[c*$bits(profile_id_t)+:$bits(profile_id_t)];
     end
 
+    table_re = assign_start || (accept && wr_select);
+    table_raddr = assign_start_region;
     table_we = clearing_q || pending_q;
     table_waddr = clearing_q ? clear_idx_q : pending_region_q;
     table_wdata = '0;
@@ -199,10 +372,62 @@ module lk_defect
       .we_i   (table_we),
       .waddr_i(table_waddr),
       .wdata_i(table_wdata),
-      .re_i   (accept && wr_assign),
-      .raddr_i(reg_req_i.wdata[REGION_W-1:0]),
+      .re_i   (table_re),
+      .raddr_i(table_raddr),
       .rdata_o(table_rdata)
   );
+
+  lk_defect_list u_list (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (accept && wr_clear),
+      .limit_i   (list_limit_q),
+      .push_i    (push),
+      .push_rec_i(push_rec),
+      .re_i      (list_re),
+      .raddr_i   (list_raddr),
+      .rdata_o   (list_rdata),
+      .count_o   (list_count),
+      .overflow_o(list_overflow)
+  );
+
+  // Start from profile 0, or from the mask of the region's current profile
+  assign start_mask = select_q[SELECT_CURRENT_BIT] ? profile_mask_o[current_profile]
+                                                   : PROFILE0_MASK;
+
+  lk_defect_select #(
+      .FOLD_LIMIT(FOLD_LIMIT)
+  ) u_select (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_i            (launch_q),
+      .start_mask_i       (start_mask),
+      .e_i                (e_i),
+      .list_count_i       (list_count),
+      .list_overflow_i    (list_overflow),
+      .list_re_o          (list_re),
+      .list_raddr_o       (list_raddr),
+      .list_rdata_i       (list_rdata),
+      .profile_mask_i     (profile_mask_o),
+      .profile_installed_i(profile_installed),
+      .profile_free_i     (profile_free),
+      .busy_o             (engine_busy),
+      .done_o             (engine_done),
+      .outcome_o          (engine_outcome),
+      .mask_o             (engine_mask),
+      .folded_o           (engine_folded),
+      .profile_o          (engine_profile),
+      .install_o          (engine_install),
+      .cycles_o           (engine_cycles)
+  );
+
+  // Flag the failed outcomes
+  always_comb begin
+    engine_events = '0;
+    engine_events[EVENT_UNPROTECTABLE] = engine_outcome == SELECT_UNPROTECTABLE;
+    engine_events[EVENT_OVERFLOWED] = engine_outcome == SELECT_OVERFLOWED;
+    engine_events[EVENT_SOLVE_FAILED] = engine_outcome == SELECT_SOLVE_FAILED;
+  end
 
   // Update registers, clear the table after reset and run assignments
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -215,6 +440,7 @@ module lk_defect
       clearing_q <= 1'b1;
       clear_idx_q <= '0;
       pending_q <= 1'b0;
+      pending_select_q <= 1'b0;
       pending_pc_q <= '0;
       pending_region_q <= '0;
       pending_profile_q <= '0;
@@ -223,6 +449,13 @@ module lk_defect
       region_wr_pc_q <= '0;
       region_wr_idx_q <= '0;
       region_wr_q <= '0;
+      list_limit_q <= list_count_t'(LIST_DEPTH);
+      list_pos_q <= '0;
+      list_push_q <= '0;
+      select_q <= '0;
+      launch_q <= 1'b0;
+      events_q <= '0;
+      select_event_q <= 1'b0;
     end else begin
       refcount_q <= refcount_d;
       if (accept && wr_mask) begin
@@ -238,20 +471,46 @@ module lk_defect
 
       // Read the old entry, then move the reference and write the PC's table
       region_wr_valid_q <= 1'b0;
-      if (accept && wr_assign) begin
-        assign_q <= reg_req_i.wdata;
+      if (assign_start) begin
+        if (!engine_done) assign_q <= reg_req_i.wdata;
         pending_q <= 1'b1;
-        pending_pc_q <= assign_pc;
-        pending_region_q <= reg_req_i.wdata[REGION_W-1:0];
-        pending_profile_q <= assign_profile;
+        pending_select_q <= engine_done;
+        pending_pc_q <= assign_start_pc;
+        pending_region_q <= assign_start_region;
+        pending_profile_q <= assign_start_profile;
         pending_slot_q <= assign_slot_q;
       end else if (pending_q) begin
         pending_q <= 1'b0;
+        pending_select_q <= 1'b0;
         region_wr_valid_q <= 1'b1;
         region_wr_pc_q <= pending_pc_q;
         region_wr_idx_q <= pending_region_q;
         region_wr_q <= '{profile: pending_profile_q, slot: pending_slot_q};
       end
+
+      // Stage list records
+      if (accept && wr_pos01) begin
+        list_pos_q[0] <= reg_req_i.wdata[POS_W-1:0];
+        list_pos_q[1] <= reg_req_i.wdata[POS_HIGH_LSB+:POS_W];
+      end
+      if (accept && wr_pos23) begin
+        list_pos_q[2] <= reg_req_i.wdata[POS_W-1:0];
+        list_pos_q[3] <= reg_req_i.wdata[POS_HIGH_LSB+:POS_W];
+      end
+      if (accept && wr_push) list_push_q <= reg_req_i.wdata;
+      if (accept && wr_limit) list_limit_q <= list_count_t'(reg_req_i.wdata);
+
+      // Launch a selection once the region's table row is read
+      launch_q <= accept && wr_select;
+      if (accept && wr_select) select_q <= reg_req_i.wdata;
+
+      // Install the selected mask in a free profile and log failed selections
+      if (engine_done && engine_install) begin
+        mask_q[32'(engine_profile)-FIRST_FREE] <= engine_mask;
+      end
+      select_event_q <= engine_done && (engine_events != '0);
+      if (accept && wr_event) events_q <= events_q & ~reg_req_i.wdata[NUM_EVENTS-1:0];
+      if (engine_done) events_q <= events_q | engine_events;
     end
   end
 
@@ -273,8 +532,9 @@ module lk_defect
   assign region_wr_pc_o = region_wr_pc_q;
   assign region_wr_idx_o = region_wr_idx_q;
   assign region_wr_o = region_wr_q;
+  assign select_event_o = select_event_q;
 
-  // Hold the march engine, selection and slot pool outputs idle, because they are not built
+  // Hold the march engine, online re-solve and slot pool outputs idle, because they are not built
   assign maint_req_valid_o = 1'b0;
   assign maint_req_pc_o = '0;
   assign maint_req_o = '0;
@@ -285,16 +545,22 @@ module lk_defect
   assign slot_exhausted_o = 1'b0;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // These inputs serve the march engine and the row selection, which are not built
+  // These inputs serve the march engine and the online re-solve, which are not built
   logic unused_inputs;
-  assign unused_inputs = ^{e_i, maint_req_ready_i, maint_rsp_valid_i, maint_rsp_i, solve_req_i,
+  assign unused_inputs = ^{maint_req_ready_i, maint_rsp_valid_i, maint_rsp_i, solve_req_i,
                            solve_pc_i, solve_region_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
   `LK_ASSERT(NoWriteToUsedProfile, accept && wr_mask |-> !profile_busy_o[mask_profile])
   `LK_ASSERT(FixedProfilesNeverWritten,
              accept && wr_mask |-> mask_profile != '0 && mask_profile != '1)
+  `LK_ASSERT(InstallOnlyUnused, engine_done && engine_install |-> profile_free[engine_profile])
+  `LK_ASSERT(InstalledMaskHoldsBaseRows,
+             engine_done && engine_install |-> engine_mask[BASE_ROWS-1:0] == '1)
   `LK_ASSERT(EveryRegionCounted, refcount_total(refcount_q) == ALL_REGIONS)
   `LK_ASSERT(RegionWritePcInRange, region_wr_valid_o |-> (32'(region_wr_pc_o) < NUM_PCS))
+  `LK_ASSERT(SelectionStartsIdle, launch_q |-> !pending_q && !clearing_q)
+  `LK_ASSERT(NoPushDuringSelection, push |-> !select_busy)
+  `LK_ASSERT(AssignmentsDoNotOverlap, engine_done |-> !(accept && wr_assign) && !pending_q)
   `LK_ASSERT(ResponseKnown, $past(reg_req_i.valid) |-> !$isunknown(reg_rsp_o))
 endmodule

@@ -157,6 +157,10 @@ module lk_hbmc
   logic                        solve_migrate;
   profile_id_t                 solve_profile;
   logic                        slot_exhausted;
+  // Selection events reach software through the defect window only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        select_event;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Register port
   lk_csr #(
@@ -407,7 +411,8 @@ module lk_hbmc
       .solve_done_o     (solve_done),
       .solve_migrate_o  (solve_migrate),
       .solve_profile_o  (solve_profile),
-      .slot_exhausted_o (slot_exhausted)
+      .slot_exhausted_o (slot_exhausted),
+      .select_event_o   (select_event)
   );
 
   `LK_ASSERT_KNOWN(IrqKnown, irq_o)
