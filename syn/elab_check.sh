@@ -3,8 +3,14 @@
 set -euo pipefail
 filelist=$1
 out=$2
-flatten=${3:-flatten}
+shift 2
 mkdir -p "$(dirname "$out")"
+
+# Take the named modules as black boxes, each of which must be checked in another run
+blackbox=
+for module in "$@"; do
+  blackbox="$blackbox --blackboxed-module $module"
+done
 export TMPDIR=/tmp
 
 # Declare the register-file macro as a black box
@@ -18,12 +24,12 @@ endmodule
 V
 
 # Read, elaborate and flatten, then fail on latches, loops and bad drivers
-echo "elab: $filelist"
+echo "elab: $filelist, black boxes: ${*:-none}"
 yosys -q -l "$out.log" -p "
-  read_slang -D SYNTHESIS -f $filelist $out.macro.v --top lk_hbmc
+  read_slang -D SYNTHESIS -f $filelist $out.macro.v --top lk_hbmc $blackbox
   hierarchy -check -top lk_hbmc
   proc
-  $( [[ "$flatten" == flatten ]] && echo flatten )
+  flatten
   opt_clean
   select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
   check -assert

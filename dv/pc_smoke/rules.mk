@@ -1,7 +1,7 @@
 # Pseudo-channel benches: refresh, power, PHY interface, and the whole PC
 PC_SMOKE_BUILD := $(BUILD)/pc_smoke
 PC_SMOKE_VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal --x-assign unique --x-initial unique \
-  +incdir+rtl/common +incdir+dv/pc_smoke -CFLAGS -O1
+  $(VERILATOR_OPT) +incdir+rtl/common +incdir+dv/pc_smoke -CFLAGS -O1
 PC_SMOKE_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7
 PC_SMOKE_BENCHES := refresh power phy_if pc
 
@@ -16,23 +16,25 @@ PC_SMOKE_SRC_pc := rtl/pkg/lk_pkg.sv rtl/pc/lk_sched_pkg.sv $(wildcard rtl/ecc/l
   dv/pc_smoke/tb_pc.sv
 
 TEST_TARGETS += test-pc-smoke
+PC_SMOKE_BINS := $(foreach b,$(PC_SMOKE_BENCHES),$(PC_SMOKE_BUILD)/$(b)/tb_$(b))
 
-.PHONY: test-pc-smoke
-test-pc-smoke:
+.PHONY: test-pc-smoke test-pc-smoke-build
+test-pc-smoke-build: $(PC_SMOKE_BINS)
+
+# Build one bench; a failed build stops the target, so a mutant that does not build is never a kill
+define pc_smoke_bench
+$(PC_SMOKE_BUILD)/$(1)/tb_$(1): $(PC_SMOKE_SRC_$(1)) dv/pc_smoke/tb_dram.svh rtl/common/lk_assert.svh
+	@mkdir -p $$(@D)
+	@echo "pc_smoke: building tb_$(1) in $$(@D)"
+	@$(VERILATOR) $(PC_SMOKE_VFLAGS) --top-module tb_$(1) -Mdir $$(@D) -o tb_$(1) $(PC_SMOKE_SRC_$(1)) \
+	  > $$(@D)/build.log 2>&1 || { tail -n 30 $$(@D)/build.log; echo "pc_smoke: tb_$(1) failed to build"; exit 1; }
+endef
+$(foreach b,$(PC_SMOKE_BENCHES),$(eval $(call pc_smoke_bench,$(b))))
+
+test-pc-smoke: test-pc-smoke-build
 	@pass=0; fail=0; \
 	for b in $(PC_SMOKE_BENCHES); do \
-	  dir=$(PC_SMOKE_BUILD)/$$b; mkdir -p $$dir; \
-	  echo "pc_smoke: building tb_$$b in $$dir"; \
-	  case $$b in \
-	    refresh) src="$(PC_SMOKE_SRC_refresh)";; \
-	    power) src="$(PC_SMOKE_SRC_power)";; \
-	    phy_if) src="$(PC_SMOKE_SRC_phy_if)";; \
-	    pc) src="$(PC_SMOKE_SRC_pc)";; \
-	  esac; \
-	  if ! $(VERILATOR) $(PC_SMOKE_VFLAGS) --top-module tb_$$b -Mdir $$dir -o tb_$$b $$src \
-	      > $$dir/build.log 2>&1; then \
-	    tail -n 30 $$dir/build.log; echo "pc_smoke: tb_$$b failed to build"; fail=$$((fail+1)); continue; \
-	  fi; \
+	  dir=$(PC_SMOKE_BUILD)/$$b; \
 	  echo "pc_smoke: running tb_$$b"; \
 	  if $$dir/tb_$$b $(PC_SMOKE_RUN_ARGS) 2>&1 | tee $$dir/run.log && \
 	      grep -qE '^[0-9]+ passed, 0 failed$$' $$dir/run.log; then \

@@ -19,7 +19,7 @@ $(SCHED_SMOKE_DIR)/Vsched_smoke_tb: $(SCHED_SMOKE_SRC) dv/sched_smoke/sched_smok
 	@echo "sched_smoke: building"
 	@$(VERILATOR) --cc --exe --build -j $(SCHED_SMOKE_JOBS) --output-groups 0 --output-split 20000 \
 	  --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/common --top-module sched_smoke_tb \
+	  -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_OPT) +incdir+rtl/common --top-module sched_smoke_tb \
 	  -Mdir $(SCHED_SMOKE_DIR) -o Vsched_smoke_tb $(SCHED_SMOKE_SRC) \
 	  $(CURDIR)/dv/sched_smoke/sched_smoke.cpp >$(SCHED_SMOKE_DIR)/build.log 2>&1 \
 	  || { tail -40 $(SCHED_SMOKE_DIR)/build.log; exit 1; }

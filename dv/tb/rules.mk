@@ -5,10 +5,14 @@ TB_MODEL_SRC := $(addprefix dv/tb/,selftest.cpp timing_check.cpp stack.cpp ref_m
   dv/model/ols_codec.cpp
 TB_DEPS := $(wildcard dv/tb/*.h dv/tb/*.cpp dv/model/*.h dv/model/*.cpp rtl/*.f rtl/*/*.sv rtl/*/*.svh) \
   sw/lk_hbmc_regs.h
-TB_CFLAGS := -O1 -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/sw
+TB_CFLAGS := -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/sw
 TB_BUILD_JOBS ?= 4
-TB_VFLAGS := --cc --exe --build -j $(TB_BUILD_JOBS) --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
-  -Wno-style --top-module lk_hbmc -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+TB_VFLAGS := --cc --exe --hierarchical --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+  -Wno-style --top-module lk_hbmc $(VERILATOR_OPT)
+
+# Compile the model's setup code unoptimized. Its largest files take about 20 times longer at -O1, and
+# the code runs once per test.
+TB_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TB_RUN_LIMIT := 1800
 
 TB_REDUCED := $(BUILD)/tb_reduced/tb
@@ -21,10 +25,11 @@ TB_REDUCED_TESTS := random:1 random:2 early_traffic:3 bursts:1 id_order:1 w_befo
   dr3_partial_write_under_stream:1 dr4_write_partial_read:1 dr8_update_at_credit_end:1 dr8_temperature_rise:1 \
   dr9_clean_scrub_then_read:1 refresh_streak:1 \
   transient:1 transient_error_on_partial_write:1 map_change_with_early_w:1 retry_keeps_order:1 timing_change:1 \
-  reset_mid_traffic:1 defects_1e5:1 defects_1e4:1 defects_1e3:1 latency:1
-TB_FULL_TESTS := random:1 early_traffic:3 decerr:1 slverr_burst:1 dr3_partial_write_under_stream:1 \
-  dr8_update_at_credit_end:1 \
-  reset_mid_traffic:1 latency:1 perf_stream:1 perf_random:1
+  reset_mid_traffic:1 defects_1e5:1 defects_1e4:1 defects_1e3:1 latency:1 \
+  register_walk:1 interrupts:1 reset_scrub_partial:1 power_states:1 scrub_uncorrectable:1 scrub_corrected:1 \
+  timing_profile_change:1 \
+  early_traffic:4 decerr:2 dr3_partial_write_under_stream:2 dr8_update_at_credit_end:2
+TB_FULL_TESTS := random:1 slverr_burst:1 reset_mid_traffic:1 latency:1 perf_stream:1 perf_random:1
 
 tb_name = $(word 1,$(subst :, ,$(1)))
 tb_seed = $(word 2,$(subst :, ,$(1)))
@@ -38,8 +43,7 @@ TB_RESULTS := $(foreach t,$(TB_REDUCED_TESTS),$(call tb_result,reduced,$(t)).sta
 TEST_TARGETS += tb-build tb-selftest tb-run $(TB_REDUCED_TARGETS) $(TB_FULL_TARGETS)
 .PHONY: tb-build tb-selftest tb-run tb-reduced tb-full $(TB_REDUCED_TARGETS) $(TB_FULL_TARGETS)
 
-# Build the testbenches one after the other, because each build already uses every core and the full one
-# needs several GB
+# Build the testbenches one after the other, because each compile already uses TB_BUILD_JOBS cores
 tb-build:
 	@$(MAKE) --no-print-directory -k $(TB_SELFTEST) $(TB_REDUCED) $(TB_FULL)
 
@@ -52,7 +56,11 @@ tb-run:
 tb-reduced: $(TB_REDUCED_TARGETS)
 tb-full: $(TB_FULL_TARGETS)
 
-# A failed build is not retried by every test until a source changes
+# A failed build is not retried by every test until a source changes. Every lk_pc is one hierarchical
+# block, converted and compiled once for all PCs. Verilator's generated makefile names the block's stub
+# and makefile as two targets of one rule, so a parallel make converts the block twice at once. The
+# conversion therefore runs without --build, which converts serially, and the compile follows as its
+# own parallel make.
 define tb_verilate
 	@mkdir -p $(@D)
 	@if [ -f $(@D)/failed ] && [ -z "$$(find $(TB_DEPS) -newer $(@D)/failed 2>/dev/null | head -1)" ]; then \
@@ -61,7 +69,11 @@ define tb_verilate
 	@rm -f $(@D)/failed
 	@$(VERILATOR) $(TB_VFLAGS) -f $(2) --Mdir $(@D) -o tb -CFLAGS "$(TB_CFLAGS) $(3)" \
 	  $(abspath $(TB_CXX_SRC)) > $(@D)/build.log 2>&1 || \
-	  { touch $(@D)/failed; tail -40 $(@D)/build.log; echo "FAIL: $(1) testbench build"; exit 1; }
+	  { touch $(@D)/failed; tail -40 $(@D)/build.log; echo "FAIL: $(1) testbench conversion"; exit 1; }
+	@echo "tb: $(1) model converted, compiling"
+	@$(MAKE) --no-print-directory -C $(@D) -f Vlk_hbmc_hier.mk -j$(TB_BUILD_JOBS) $(TB_OPT) hier_build \
+	  >> $(@D)/build.log 2>&1 || \
+	  { touch $(@D)/failed; tail -40 $(@D)/build.log; echo "FAIL: $(1) testbench compile"; exit 1; }
 	@echo "tb: $(1) testbench built"
 endef
 
@@ -73,7 +85,7 @@ $(TB_FULL): $(TB_DEPS)
 
 $(TB_SELFTEST): $(TB_DEPS)
 	@mkdir -p $(@D)
-	@$(CXX) $(TB_CFLAGS) -o $@ $(TB_MODEL_SRC)
+	@$(CXX) -O1 $(TB_CFLAGS) -o $@ $(TB_MODEL_SRC)
 
 tb-selftest: $(TB_SELFTEST)
 	@$(TB_SELFTEST)

@@ -1,0 +1,10 @@
+// Lint waivers for hierarchical runs
+`verilator_config
+
+// Each pseudo-channel is linted on its own, where the constants of the other units' packages go unused.
+// The flat lint of the reduced build still reports a package constant that nothing uses.
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
+
+// The stub that stands in for a pseudo-channel in the top-level run ties its outputs to all of its inputs,
+// so paths through the PC look circular there. The flat lint of the reduced build checks the real paths.
+lint_off -rule UNOPTFLAT -file "*/Vlk_pc/lk_pc.sv"

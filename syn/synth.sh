@@ -1,0 +1,262 @@
+#!/usr/bin/env bash
+# Synthesis and early timing
+set -euo pipefail
+
+: "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
+repo=$(cd "$(dirname "$0")/.." && pwd)
+work=$(mkdir -p "${SYN_WORK:-$repo/build/syn}" && cd "${SYN_WORK:-$repo/build/syn}" && pwd)
+stop=${SYN_STOP:-floorplan}
+target=${1:?usage: syn/synth.sh <file list .f | unit name> [PARAM=VALUE ...]}
+shift
+
+# Collect parameters, nested file lists and include folders from a file list
+params=()
+incdirs=()
+read_list() {
+  local word
+  for word in $(sed -e 's://.*$::' "$1"); do
+    case $word in
+      -G*) params+=("${word#-G}") ;;
+      +incdir+*) incdirs+=("${word#+incdir+}") ;;
+    esac
+  done
+  while read -r word; do
+    read_list "$word"
+  done < <(sed -n 's/^-f[[:space:]]*//p' "$1")
+}
+
+# Name the run
+if [[ $target == *.f ]]; then
+  target=$(realpath --relative-to="$repo" "$target")
+  name=$(basename "$target" .f)
+else
+  name=$target
+fi
+for param in "$@"; do
+  name+="_${param//[^A-Za-z0-9]/}"
+done
+suffix=
+if [[ ${SYNTH_HIERARCHICAL:-0} == 1 ]]; then
+  suffix+=_hier
+fi
+if [[ ${ABC_AREA:-0} == 1 ]]; then
+  suffix+=_area
+fi
+name+=$suffix
+run=$work/$name
+mkdir -p "$run"
+
+# Copy the RTL into the run, so that edits made during a run neither change nor restart it
+rm -rf "$run/rtl"
+cp -rp "$repo/rtl" "$run/"
+cd "$run"
+
+# Pick the top and its sources
+if [[ $target == *.f ]]; then
+  top=${SYN_TOP:-lk_hbmc}
+  read_list "$target"
+  slang_input=(-f "$target")
+else
+  top=$target
+  unit_file=$(find rtl -name "$top.sv" | head -1)
+  [[ -n $unit_file ]] || { echo "synth: no rtl file for unit $top"; exit 1; }
+  incdirs=(rtl/common)
+  libdirs=$(find rtl -mindepth 1 -type d | paste -sd,)
+  slang_input=(rtl/*/*_pkg.sv "$unit_file" -y "$libdirs" -Y .sv)
+fi
+params+=("$@")
+
+# Blocks are synthesized once as units, and their netlists serve every instance
+read -ra blocks <<<"${SYN_BLOCKS:-}"
+if [[ ${#blocks[@]} -gt 0 && $target != *.f ]]; then
+  echo "synth: SYN_BLOCKS needs a file list"
+  exit 1
+fi
+echo "synth: $name, top $top, stop after $stop, work $run"
+
+# Check elaboration and write the flat source list
+top_params=()
+slang_args=(-q --top "$top" -D SYNTHESIS "$repo/syn/fakeregfile_64x64.v")
+for dir in "${incdirs[@]}"; do slang_args+=(+incdir+"$dir"); done
+for param in "${params[@]}"; do
+  slang_args+=(-G "$param")
+  top_params+=("${param%%=*}" "${param#*=}")
+done
+echo "synth: elaborating with slang"
+slang "${slang_args[@]}" "${slang_input[@]}" --Mmodule deps.txt --depfile-trim >slang.log 2>&1 || {
+  echo "synth: $name does not elaborate"
+  head -20 slang.log
+  exit 1
+}
+grep -v 'fakeregfile_64x64.v$' deps.txt | sed "s|^\([^/]\)|$run/\1|" >sources.txt
+echo "synth: $(wc -l <sources.txt) source files"
+
+# Write the timing script, which reports both corners of data pins only
+cat >timing.tcl <<'EOF'
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design $::env(LK_TIMING_DB).odb $::env(LK_TIMING_DB).sdc
+
+# Skip recovery and removal checks, because the reset tree is buffered only at placement
+set sta_recovery_removal_checks_enabled 0
+
+set reports $::env(REPORTS_DIR)
+set summary [open $reports/lk_timing.txt w]
+puts $summary "stage $::env(LK_TIMING_DB)"
+puts $summary "instances [llength [get_cells *]]"
+
+# Count the macros by master, and the cells in the first two levels of a kept hierarchy
+set macros [dict create]
+set parts [dict create]
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    dict incr macros [$master getName]
+  }
+  set path [split [$inst getName] /]
+  if {[llength $path] > 1} {
+    dict incr parts [lindex $path 0]
+  }
+  if {[llength $path] > 2} {
+    dict incr parts [join [lrange $path 0 1] /]
+  }
+}
+dict for {master count} $macros {
+  puts $summary "macro $master $count"
+}
+dict for {part count} $parts {
+  puts $summary "part $part $count"
+}
+
+# Count the registers and latches
+puts $summary "registers [llength [all_registers -edge_triggered]]"
+puts $summary "latches [llength [all_registers -level_sensitive]]"
+
+# Report slack and the worst paths at each corner
+foreach corner $::env(CORNERS) {
+  foreach {check flag} {setup -max hold -min} {
+    set wns [worst_slack $flag -corner $corner]
+    set tns [total_negative_slack $flag -corner $corner]
+    puts $summary "corner $corner $check wns $wns tns $tns"
+  }
+  report_checks -path_delay max -scenes $corner -group_path_count $::env(LK_PATHS) -format json \
+    > $reports/lk_paths_${corner}.json
+  report_checks -path_delay min -scenes $corner -group_path_count $::env(LK_PATHS) -format json \
+    > $reports/lk_hold_${corner}.json
+}
+report_checks -path_delay max -scenes WC -from [all_registers] -to [all_registers] \
+  -group_path_count $::env(LK_PATHS) -format json > $reports/lk_internal_WC.json
+
+# Report the worst paths into and out of each focus instance, and the worst one between registers
+foreach focus $::env(LK_FOCUS) {
+  set cells [get_cells -quiet *${focus}*]
+  if {[llength $cells] == 0} {
+    puts $summary "focus $focus none"
+    continue
+  }
+  report_checks -path_delay max -scenes WC -to $cells -format json \
+    > $reports/lk_focus_${focus}_to.json
+  report_checks -path_delay max -scenes WC -from $cells -format json \
+    > $reports/lk_focus_${focus}_from.json
+  report_checks -path_delay max -scenes WC -from [all_registers] -to $cells -format json \
+    > $reports/lk_focus_${focus}_reg.json
+  puts $summary "focus $focus [llength $cells]"
+}
+close $summary
+EOF
+
+# Run the stock flow
+flow=(make -f "$FLOW_HOME/Makefile" --no-print-directory
+  DESIGN_CONFIG="$repo/syn/config.mk"
+  WORK_HOME="$run"
+  DESIGN_NAME="$top"
+  DESIGN_NICKNAME="$name"
+  LK_SOURCE_LIST="$run/sources.txt"
+  LK_INCLUDE_DIRS="${incdirs[*]/#/$run/}"
+  VERILOG_TOP_PARAMS="${top_params[*]}")
+reports=$run/reports/asap7/$name/base
+results=$run/results/asap7/$name/base
+
+if [[ ${#blocks[@]} -eq 0 ]]; then
+  echo "synth: yosys, log in $run/logs"
+  "${flow[@]}" synth >flow_synth.log 2>&1 || {
+    echo "synth: synthesis FAILED"
+    tail -20 flow_synth.log
+    exit 1
+  }
+else
+  # Synthesize each block as its own unit, or reuse a block run made from the same RTL
+  netlists=()
+  for block in "${blocks[@]}"; do
+    block_run=$block$suffix
+    block_netlist=$work/$block_run/results/asap7/$block_run/base/1_2_yosys.v
+    if [[ -s $block_netlist ]] && diff -rq "$work/$block_run/rtl" "$run/rtl" >/dev/null; then
+      echo "synth: block $block reused from $work/$block_run"
+    else
+      echo "synth: block $block"
+      SYN_BLOCKS= "$repo/syn/synth.sh" "$block" || {
+        echo "synth: block $block FAILED"
+        exit 1
+      }
+    fi
+    netlists+=("$block_netlist")
+  done
+
+  # Synthesize the top with the blocks as black boxes
+  top_netlist=$run/results/asap7/${name}_top/base/1_2_yosys.v
+  echo "synth: yosys on the top without ${blocks[*]}, log in $run/logs"
+  "${flow[@]}" DESIGN_NICKNAME="${name}_top" SYNTH_BLACKBOXES="${blocks[*]}" "$top_netlist" \
+    >flow_synth_top.log 2>&1 || {
+    echo "synth: synthesis of the top FAILED"
+    tail -20 flow_synth_top.log
+    exit 1
+  }
+
+  # Join the netlists with the blocks first, because the first definition of a module is kept
+  echo "synth: joining ${#netlists[@]} block netlists and the top"
+  "${flow[@]}" SYNTH_NETLIST_FILES="${netlists[*]} $top_netlist" synth >flow_synth.log 2>&1 || {
+    echo "synth: joining the netlists FAILED"
+    tail -20 flow_synth.log
+    exit 1
+  }
+
+  # Record the cells of each part after synthesis
+  mkdir -p "$reports"
+  for netlist in "${netlists[@]}" "$top_netlist"; do
+    part=$(basename "$(dirname "$(dirname "$netlist")")")
+    stat=$(dirname "${netlist/\/results\//\/reports\/}")/synth_stat.txt
+    echo "$part $(awk '$3 == "cells" { count = $1 } END { print count }' "$stat")"
+  done >"$reports/synth_parts.txt"
+fi
+
+if [[ $stop == floorplan ]]; then
+  echo "synth: floorplan"
+  "${flow[@]}" SKIP_REPORT_METRICS=1 2_1_floorplan >flow_floorplan.log 2>&1 || {
+    echo "synth: floorplan FAILED"
+    tail -20 flow_floorplan.log
+    exit 1
+  }
+  stage=2_1_floorplan
+else
+  stage=1_synth
+fi
+
+echo "synth: timing of $stage at both corners"
+LK_TIMING_DB=$stage LK_FOCUS="${SYN_FOCUS:-}" LK_PATHS="${SYN_PATHS:-3}" \
+  "${flow[@]}" run RUN_SCRIPT="$run/timing.tcl" RUN_LOG_NAME_STEM=lk_timing >flow_timing.log 2>&1 || {
+  echo "synth: timing FAILED"
+  tail -20 flow_timing.log
+  exit 1
+}
+
+# Every report must be there
+stat_report=$reports/synth_stat.txt
+if [[ ${#blocks[@]} -gt 0 ]]; then
+  stat_report=$reports/synth_parts.txt
+fi
+for report in "$stat_report" "$reports/lk_timing.txt" \
+  "$reports/lk_paths_WC.json" "$reports/lk_paths_BC.json" "$results/$stage.odb"; do
+  [[ -s $report ]] || { echo "synth: missing $report"; exit 1; }
+done
+
+"$repo/syn/report.py" "$reports"
+echo "synth: $name done"
