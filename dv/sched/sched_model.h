@@ -58,8 +58,10 @@ inline bool read_then_write(int k) { return k == kHostRmw || k == kScrub || k ==
 inline bool plain_write(int k) { return k == kHostWr || k == kCbWb || k == kMaintWr || k == kRawWr; }
 inline bool read_only(int k) { return k == kHostRd || k == kCbFill || k == kMaintRd || k == kRawRd; }
 inline bool writes_new_data(int k) { return k == kHostWr || k == kHostRmw || k == kCbWb || k == kMaintWr || k == kRawWr; }
-// Writes whose data arrives through buf_ready
-inline bool needs_buffer(int k) { return k == kHostWr || k == kHostRmw || k == kMaintWr || k == kRawWr; }
+// Writes that wait for buf_ready, since maintenance data is in the merge buffer from acceptance
+inline bool needs_buffer(int k) { return k == kHostWr || k == kHostRmw; }
+// Writes whose data the datapath still reports through buf_ready
+inline bool reports_buffer(int k) { return needs_buffer(k) || k == kMaintWr || k == kRawWr; }
 // Reads that may issue in either direction
 inline bool either_direction_read(int k) { return k == kHostRmw || k == kScrub || k == kMigrate || k == kCbFill; }
 inline bool writes_at_all(int k) { return plain_write(k) || read_then_write(k); }

@@ -48,7 +48,7 @@ const char* const kGroupNames[kGroups] = {"timing",     "bank state",       "lin
 constexpr int64_t kOldestBound = 512;
 // Each older entry may take the oldest bound plus a per-bank refresh (block, REFPB and tRFCpb).
 constexpr int64_t kEntryBound = kOldestBound + 256;
-constexpr int64_t kTurnReads = 32;
+constexpr int64_t kTurnReads = 4;
 constexpr int64_t kDr2Bound = 4096;
 constexpr int64_t kDr3Bound = 1024;
 constexpr int kReadyLowLimit = 16;
@@ -153,7 +153,7 @@ struct CycleRecord {
 
 struct Figures {
   int64_t entries[kKinds] = {};
-  int64_t columns = 0, forwards = 0, host_retries = 0, repeats = 0, poisons = 0, clean_scrubs = 0;
+  int64_t columns = 0, forwards = 0, host_retries = 0, repeats = 0, poisons = 0, clean_scrubs = 0, failed_scrubs = 0;
   int64_t aux[kRowSrx + 1] = {};
   int64_t max_wait = 0, max_oldest = 0, max_turn = 0, max_maint_wait = 0, max_aux_wait = 0;
   int64_t window_cycles = 0, window_columns = 0;
@@ -228,6 +228,7 @@ class Bench {
   // Model
   bool deps_done(const Entry& e, int64_t t, bool strict) const;
   bool eligible(const Entry& e, Need n, int64_t t, bool strict = true) const;
+  bool row_eligible(const Entry& e, int64_t t) const;
   int64_t pending_write_target(const Entry& e) const;
   void compute_runs(int64_t t, const Outputs& o);
   bool waited_on(const Entry& w) const;
@@ -532,7 +533,7 @@ bool Bench::make_maint(int64_t t, Request& r) {
   r.buf = slot;
   r.profile = int(rng_.range(0, 7));
   r.new_profile = int(rng_.range(0, 7));
-  if (needs_buffer(r.kind)) buf_queue_.push({t + rng_.range(0, cfg_.data_delay_max), slot});
+  if (reports_buffer(r.kind)) buf_queue_.push({t + rng_.range(0, cfg_.data_delay_max), slot});
   return true;
 }
 
@@ -928,6 +929,16 @@ bool Bench::eligible(const Entry& e, Need n, int64_t t, bool strict) const {
   }
 }
 
+// Tell whether an entry could take a column command at cycle t, pool credit and direction aside
+bool Bench::row_eligible(const Entry& e, int64_t t) const {
+  const Need n = e.need();
+  if (n != Need::kRead && n != Need::kWrite) return false;
+  if (!deps_done(e, t, false)) return false;
+  if (n == Need::kRead) return e.reads_issued == 0 || e.last_read_done <= t - 1;
+  if (needs_buffer(e.req.kind) && e.data_ready > t - 1) return false;
+  return !read_then_write(e.req.kind) || e.last_read_done <= t - 1;
+}
+
 // Tell whether a read, fill or read phase waits on this entry
 bool Bench::waited_on(const Entry& w) const {
   for (int64_t s : live_) {
@@ -1087,7 +1098,7 @@ void Bench::process_outputs(int64_t t, const Outputs& o) {
       const Entry& e = entries_[s];
       if (e.ready_run_prev < 1) continue;
       const Need n = e.need();
-      const bool plain_ok = prev.loose_writes == 0 && !prev.urgent_write;
+      const bool plain_ok = prev.loose_writes == 0 && !prev.urgent_write && !prev.turn_possible;
       const bool usable = n == Need::kRead && (either_direction_read(e.req.kind) || plain_ok) &&
                           !older_urgent_in_bank(e, t - 1);
       if (usable) {
@@ -1140,17 +1151,21 @@ void Bench::process_row(int64_t t, const Outputs& o, bool aux) {
   }
   const int b = o.row_bank;
   if (o.row_cmd == kRowAct) {
+    // A row is opened only for an entry that could take the column, or for a request that found the queue empty
     bool wanted = false;
     for (int64_t s : live_) {
       const Entry& e = entries_[s];
-      wanted = wanted || (e.bank() == b && e.row() == o.row_row && e.forward != Forward::kMust);
+      if (e.bank() != b || e.row() != o.row_row || e.forward == Forward::kMust) continue;
+      wanted = wanted || e.enq >= t - 1 || row_eligible(e, t - 1) || row_eligible(e, t - 2) || row_eligible(e, t - 3);
     }
     for (int64_t s : recent_done_) {
       const Entry& e = entries_[s];
       wanted = wanted || (e.bank() == b && e.row() == o.row_row && e.complete_cycle >= t - 3);
     }
-    expect(kBankState, wanted, t,
-           [&] { return text("expected ACT b%d only for a row that a queued entry needs, seen ACT r%d", b, o.row_row); });
+    expect(kBankState, wanted, t, [&] {
+      return text("expected ACT b%d only for a row that a queued entry able to issue needs, seen ACT r%d", b,
+                  o.row_row);
+    });
   } else if (o.row_cmd == kRowPre) {
     const int open_row = timing_.bank_row(b);
     bool wanted = false;
@@ -1288,11 +1303,12 @@ void Bench::process_column(int64_t t, const Outputs& o) {
                 (long long)e.seq, kind_name(k), e.ue_count, o.poison);
   });
   if (poison) fig_.poisons++;
-  // Excuse a WR picked in the read's enqueue cycle, which cannot have seen the read. The read then goes to DRAM.
+  // Excuse a WR picked in the read's handshake cycle or the cycle after, in which the read is compared. The
+  // read then goes to DRAM.
   for (int64_t s : live_) {
     Entry& r = entries_[s];
     if (r.req.kind != kHostRd || r.forward == Forward::kNo || pending_write_target(r) != e.seq) continue;
-    if (r.forward == Forward::kMust && r.enq < t - 1) {
+    if (r.forward == Forward::kMust && r.enq < t - 2) {
       fail(kOrder, t,
            text("expected the forward to host read seq %lld (enqueued %lld) before the WR of seq %lld, seen the WR "
                 "first",
@@ -1567,6 +1583,9 @@ void Bench::apply_inputs(int64_t t) {
       } else if (k == kScrub && !r.ue && !r.ce) {
         fig_.clean_scrubs++;
         complete(e, t);
+      } else if (k == kScrub && r.ue) {
+        fig_.failed_scrubs++;
+        complete(e, t);
       } else {
         e.write_needed = true;
       }
@@ -1708,13 +1727,17 @@ void Bench::cycle_checks(int64_t t, const Outputs& o) {
     }
   }
 
-  // List the writes that a read waits on and that can issue
+  // List the writes that a read waits on and that can issue, and restart the count of a write that dropped out
+  const std::vector<int64_t> previous = turn_writers_;
   turn_writers_.clear();
   for (int64_t s : live_) {
     const Entry& w = entries_[s];
     if (w.need() == Need::kWrite && eligible(w, Need::kWrite, t) && !stall_bank(t, w.bank()) &&
         !older_urgent_in_bank(w, t) && waited_on(w))
       turn_writers_.push_back(s);
+  }
+  for (int64_t w : previous) {
+    if (std::find(turn_writers_.begin(), turn_writers_.end(), w) == turn_writers_.end()) entries_[w].turn_count = 0;
   }
 
   // Check the directed bounds
@@ -2071,21 +2094,20 @@ void Bench::report() {
   for (int64_t n : fig_.entries) entries += n;
   std::printf("  %s: %lld cycles, %lld entries (rd %lld wr %lld rmw %lld fill %lld wb %lld scrub %lld migrate %lld "
               "maint %lld raw %lld), %lld columns, %lld forwards, %lld host retries, %lld repeated read phases, %lld "
-              "poisoned writes, %lld clean scrubs\n",
+              "poisoned writes, %lld clean scrubs, %lld scrubs ended uncorrectable\n",
               cfg_.name.c_str(), (long long)now_, (long long)entries, (long long)fig_.entries[kHostRd],
               (long long)fig_.entries[kHostWr], (long long)fig_.entries[kHostRmw], (long long)fig_.entries[kCbFill],
               (long long)fig_.entries[kCbWb], (long long)fig_.entries[kScrub], (long long)fig_.entries[kMigrate],
               (long long)(fig_.entries[kMaintRd] + fig_.entries[kMaintWr]),
               (long long)(fig_.entries[kRawRd] + fig_.entries[kRawWr]), (long long)fig_.columns,
               (long long)fig_.forwards, (long long)fig_.host_retries, (long long)fig_.repeats, (long long)fig_.poisons,
-              (long long)fig_.clean_scrubs);
+              (long long)fig_.clean_scrubs, (long long)fig_.failed_scrubs);
   std::printf("  %s: %lld entries behind a forwarding read (%lld of them forwarded), %lld cycles with a write drain "
               "due, %lld activations closed without a column command, %d 32-write episodes, %d write-and-read pairs\n",
               cfg_.name.c_str(), (long long)fig_.chained, (long long)fig_.chained_forwards,
               (long long)fig_.drain_cycles, (long long)fig_.unused_acts, dr2_episodes_, dr3_pairs_);
-  std::printf("  %s: %lld RD and WR pairs put their data bursts in one cycle (no row of the timing table forbids "
-              "it)\n",
-              cfg_.name.c_str(), (long long)timing_.burst_overlaps());
+  std::printf("  %s: %lld RD and WR pairs put their data bursts in one cycle\n", cfg_.name.c_str(),
+              (long long)timing_.burst_overlaps());
   std::printf("  %s: aux PRE %lld REFPB %lld PREA %lld REFAB %lld PDE %lld SRE %lld\n", cfg_.name.c_str(),
               (long long)fig_.aux[kRowPre], (long long)fig_.aux[kRowRefpb], (long long)fig_.aux[kRowPrea],
               (long long)fig_.aux[kRowRefab], (long long)fig_.aux[kRowPde], (long long)fig_.aux[kRowSre]);

@@ -96,6 +96,7 @@ module tb_sched_top
   col_cmd_t    col_cmd;
   col_info_t   col_info;
   tim_status_t status;
+  lk_sched_pkg::bank_ready_t early;
 
   // Pack the flat inputs
   assign cfg = '{age_cap: age_cap_i, wr_high: wr_high_i, wr_low: wr_low_i};
@@ -153,6 +154,7 @@ module tb_sched_top
       .rd_done_i        (rd_done),
       .pool_free_i      (pool_free_i),
       .tim_i            (status),
+      .tim_early_i      (early),
       .aux_valid_i      (aux_valid_i),
       .aux_i            (aux),
       .aux_ready_o      (aux_ready_o),
@@ -173,7 +175,8 @@ module tb_sched_top
       .timing_i (TIMING_DEFAULT),
       .row_cmd_i(row_cmd),
       .col_cmd_i(col_cmd),
-      .status_o (status)
+      .status_o (status),
+      .early_o  (early)
   );
 
   // Unpack the outputs

@@ -640,7 +640,7 @@ class Bench {
       }
     } else if (IsRmwKind(r.kind)) {
       if (ue && first) return;
-      if (r.kind == SCRUB && !ue && !ce) {
+      if (r.kind == SCRUB && (ue || !ce)) {
         Complete(id);
         return;
       }
@@ -786,11 +786,14 @@ class Bench {
       Error("host_free_o counted %lld, %lld host entries completed", static_cast<long long>(host_freed_),
             static_cast<long long>(host_completed_));
     }
-    // Expect one cycle to the first row command and the spacing plus one for each later step
+    // Expect one cycle to the first row command and each later step in the first cycle its spacing allows
     if (s_.directed != 0) {
       int64_t first = s_.directed == 2 ? probe_pre_ : probe_act_;
-      bool ok = first >= 0 && first <= 1 && probe_rd_ == probe_act_ + kRcd + 1;
-      if (s_.directed == 2) ok = ok && probe_act_ == probe_pre_ + kRp + 1;
+      bool ok = first >= 0 && first <= 1 && probe_rd_ == probe_act_ + kRcd;
+      if (s_.directed == 2) ok = ok && probe_act_ == probe_pre_ + kRp;
+      std::printf("  %s: idle read PRE at %lld, ACT at %lld, RD at %lld cycles after valid\n", s_.name.c_str(),
+                  static_cast<long long>(probe_pre_), static_cast<long long>(probe_act_),
+                  static_cast<long long>(probe_rd_));
       if (!ok) Error("idle read latency outside its budget");
     }
     double slots = now_ > 0 ? 100.0 * double(col_used_) / double(now_) : 0.0;

@@ -47,6 +47,7 @@ module sched_smoke_tb
     output logic [          6:0] tim_flags_o
 );
   tim_status_t tim;
+  lk_sched_pkg::bank_ready_t early;
   row_cmd_t    row_cmd;
   col_cmd_t    col_cmd;
   col_info_t   col_info;
@@ -89,6 +90,7 @@ module sched_smoke_tb
       .rd_done_i        ('{entry: rd_done_entry_i, ue: rd_done_ue_i, ce: rd_done_ce_i}),
       .pool_free_i      (pool_free_i),
       .tim_i            (tim),
+      .tim_early_i      (early),
       .aux_valid_i      (aux_valid_i),
       .aux_i            (aux),
       .aux_ready_o      (aux_ready_o),
@@ -109,7 +111,8 @@ module sched_smoke_tb
       .timing_i (TIMING_DEFAULT),
       .row_cmd_i(row_cmd),
       .col_cmd_i(col_cmd),
-      .status_o (tim)
+      .status_o (tim),
+      .early_o  (early)
   );
 
   assign row_cmd_o = row_cmd.cmd;

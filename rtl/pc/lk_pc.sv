@@ -57,146 +57,150 @@ module lk_pc
     input  logic                           phy_upd_req_i,
     output logic                           phy_upd_ack_o
 );
+  /*verilator hier_block*/
   `include "lk_assert.svh"
 
   // Scheduler
-  logic                                            sched_host_valid;
-  sched_req_t                                      sched_host_req;
-  logic                                            sched_host_ready;
-  logic                                            sched_maint_valid;
-  sched_req_t                                      sched_maint_req;
-  logic                                            sched_maint_ready;
+  logic                                                         sched_host_valid;
+  sched_req_t                                                   sched_host_req;
+  logic                                                         sched_host_ready;
+  logic                                                         sched_maint_valid;
+  sched_req_t                                                   sched_maint_req;
+  logic                                                         sched_maint_ready;
   /* verilator lint_off UNUSEDSIGNAL */
   // Check-column requests start with the check-column cache
-  logic                                            sched_cb_ready;
+  logic                                                         sched_cb_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                            buf_ready_valid;
-  logic         [       MERGE_W-1:0]               buf_ready_idx;
-  logic                                            rd_done_valid;
-  rd_done_t                                        rd_done;
-  logic                                            pool_free;
-  logic                                            aux_valid;
-  aux_row_t                                        aux;
-  logic                                            aux_ready;
-  logic         [     NUM_BANKS-1:0]               block_bank;
-  logic                                            hold;
-  row_cmd_t                                        row_cmd;
-  col_cmd_t                                        col_cmd;
-  col_info_t                                       col_info;
-  logic         [               1:0]               host_free;
-  logic         [     NUM_BANKS-1:0]               bank_pending;
-  logic                                            sched_empty;
-  logic                                            sched_inflight;
-  tim_status_t                                     tim;
-  timing_t                                         timing;
+  logic                                                         buf_ready_valid;
+  logic                      [       MERGE_W-1:0]               buf_ready_idx;
+  logic                                                         rd_done_valid;
+  rd_done_t                                                     rd_done;
+  logic                                                         pool_free;
+  logic                                                         aux_valid;
+  aux_row_t                                                     aux;
+  logic                                                         aux_ready;
+  logic                      [     NUM_BANKS-1:0]               block_bank;
+  logic                                                         hold;
+  row_cmd_t                                                     row_cmd;
+  col_cmd_t                                                     col_cmd;
+  col_info_t                                                    col_info;
+  logic                      [               1:0]               host_free;
+  logic                      [     NUM_BANKS-1:0]               bank_pending;
+  logic                                                         sched_empty;
+  logic                                                         sched_inflight;
+  tim_status_t                                                  tim;
+  lk_sched_pkg::bank_ready_t                                    tim_early;
+  timing_t                                                      timing;
 
   // Refresh, power, PHY interface and timing apply
-  logic                                            ref_enable;
-  logic         [     NUM_BANKS-1:0]               ref_pending;
-  logic                                            ref_credit_ok;
-  logic                                            ref_req_valid;
-  aux_row_t                                        ref_req;
-  logic                                            ref_req_ready;
-  logic         [     NUM_BANKS-1:0]               ref_block;
-  logic                                            ref_urgent;
-  logic                                            ref_need;
-  logic                                            pwr_enable;
-  logic                                            pwr_wake;
-  logic                                            pwr_queue_empty;
-  logic                                            pwr_req_valid;
-  aux_row_t                                        pwr_req;
-  logic                                            pwr_req_ready;
-  logic                                            pwr_block;
-  power_state_e                                    pwr_state;
-  logic                                            phy_init_done;
-  logic                                            phy_hold;
-  logic                                            phy_pull_in;
-  logic                                            quiesce_req;
-  logic                                            quiesce_ack;
-  logic                                            rd_valid;
-  logic         [    AXI_DATA_W-1:0]               rd_data;
-  logic         [    SIDEBAND_W-1:0]               rd_sb;
-  logic                                            init_started_q;
-  logic                                            app_block_all;
-  logic                                            app_req_valid;
-  aux_row_t                                        app_req;
-  logic                                            app_req_ready;
-  logic                                            app_busy;
-  logic                                            sel_pwr;
-  logic                                            sel_ref;
-  logic                                            sel_app;
-  logic                                            aux_take;
+  logic                                                         ref_enable;
+  logic                      [     NUM_BANKS-1:0]               ref_pending;
+  logic                                                         ref_credit_ok;
+  logic                                                         ref_req_valid;
+  aux_row_t                                                     ref_req;
+  logic                                                         ref_req_ready;
+  logic                      [     NUM_BANKS-1:0]               ref_block;
+  logic                                                         ref_urgent;
+  logic                                                         ref_need;
+  logic                                                         pwr_enable;
+  logic                                                         pwr_wake;
+  logic                                                         pwr_queue_empty;
+  logic                                                         pwr_req_valid;
+  aux_row_t                                                     pwr_req;
+  logic                                                         pwr_req_ready;
+  logic                                                         pwr_block;
+  power_state_e                                                 pwr_state;
+  logic                                                         phy_init_done;
+  logic                                                         phy_rvalid;
+  logic                                                         phy_hold;
+  logic                                                         phy_pull_in;
+  logic                                                         quiesce_req;
+  logic                                                         quiesce_ack;
+  logic                                                         rd_valid;
+  logic                      [    AXI_DATA_W-1:0]               rd_data;
+  logic                      [    SIDEBAND_W-1:0]               rd_sb;
+  logic                                                         init_started_q;
+  logic                                                         app_block_all;
+  logic                                                         app_req_valid;
+  aux_row_t                                                     app_req;
+  logic                                                         app_req_ready;
+  logic                                                         app_busy;
+  logic                                                         sel_pwr;
+  logic                                                         sel_ref;
+  logic                                                         sel_app;
+  logic                                                         aux_take;
 
   // Datapath
-  logic         [  NUM_PROFILES-1:0]               inline_any_q;
-  logic                                            slot_alloc;
-  logic         [         WDS_W-1:0]               slot;
-  logic                                            slot_ok;
-  logic                                            wds_wr_valid;
-  logic         [         WDS_W-1:0]               wds_wr_slot;
-  wdata_t                                          wds_rdata;
-  logic                                            host_empty;
-  logic                                            host_pending;
-  logic                                            sweep_done;
-  logic                                            fwd_valid;
-  logic         [        PORT_W-1:0]               fwd_port;
-  logic         [         TAG_W-1:0]               fwd_tag;
-  logic         [    AXI_DATA_W-1:0]               fwd_data;
-  logic                                            wds_empty;
-  logic         [    AXI_DATA_W-1:0]               merge_rdata;
-  logic                                            merge_poison;
-  logic         [    SIDEBAND_W-1:0]               raw_sb;
-  logic                                            merge_ready_valid;
-  logic         [       MERGE_W-1:0]               merge_ready_idx;
-  logic                                            pool_wr_valid;
-  logic         [        PORT_W-1:0]               pool_wr_port;
-  logic         [         TAG_W-1:0]               pool_wr_tag;
-  axi_resp_e                                       pool_wr_resp;
-  logic         [    AXI_DATA_W-1:0]               pool_wr_data;
-  logic                                            dec_pool_valid;
-  logic         [        PORT_W-1:0]               dec_pool_port;
-  logic         [         TAG_W-1:0]               dec_pool_tag;
-  axi_resp_e                                       dec_pool_resp;
-  logic         [    AXI_DATA_W-1:0]               dec_pool_data;
-  logic                                            pool_busy_next;
-  logic                                            pool_empty;
-  logic                                            dec_wr_valid;
-  req_kind_e                                       dec_wr_kind;
-  logic         [       MERGE_W-1:0]               dec_wr_idx;
-  logic         [    AXI_DATA_W-1:0]               dec_wr_data;
-  logic                                            dec_wr_ue;
-  logic                                            dec_wr_ce;
-  logic                                            rd_empty;
-  logic                                            idle_q;
+  logic                      [  NUM_PROFILES-1:0]               inline_any_q;
+  logic                                                         slot_alloc;
+  logic                      [         WDS_W-1:0]               slot;
+  logic                                                         slot_ok;
+  logic                                                         wds_wr_valid;
+  logic                      [         WDS_W-1:0]               wds_wr_slot;
+  wdata_t                                                       wds_rdata;
+  logic                                                         host_empty;
+  logic                                                         host_pending;
+  logic                                                         sweep_done;
+  logic                                                         fwd_valid;
+  logic                      [        PORT_W-1:0]               fwd_port;
+  logic                      [         TAG_W-1:0]               fwd_tag;
+  logic                      [    AXI_DATA_W-1:0]               fwd_data;
+  logic                                                         wds_empty;
+  logic                      [    AXI_DATA_W-1:0]               merge_rdata;
+  logic                                                         merge_poison;
+  logic                      [    SIDEBAND_W-1:0]               raw_sb;
+  logic                                                         merge_ready_valid;
+  logic                      [       MERGE_W-1:0]               merge_ready_idx;
+  logic                                                         pool_wr_valid;
+  logic                      [        PORT_W-1:0]               pool_wr_port;
+  logic                      [         TAG_W-1:0]               pool_wr_tag;
+  axi_resp_e                                                    pool_wr_resp;
+  logic                      [    AXI_DATA_W-1:0]               pool_wr_data;
+  logic                                                         dec_pool_valid;
+  logic                      [        PORT_W-1:0]               dec_pool_port;
+  logic                      [         TAG_W-1:0]               dec_pool_tag;
+  axi_resp_e                                                    dec_pool_resp;
+  logic                      [    AXI_DATA_W-1:0]               dec_pool_data;
+  logic                                                         pool_busy_next;
+  logic                                                         pool_empty;
+  logic                                                         dec_wr_valid;
+  req_kind_e                                                    dec_wr_kind;
+  logic                      [       MERGE_W-1:0]               dec_wr_idx;
+  logic                      [    AXI_DATA_W-1:0]               dec_wr_data;
+  logic                                                         dec_wr_ue;
+  logic                                                         dec_wr_ce;
+  logic                                                         dec_wr_final;
+  logic                                                         rd_empty;
+  logic                                                         idle_q;
 
   // Codec
-  logic                                            enc_valid_in;
-  codec_mode_e                                     enc_mode;
-  profile_id_t                                     enc_profile;
-  logic         [WORDS_PER_LINE-1:0]               enc_poison;
-  logic         [    AXI_DATA_W-1:0]               enc_data_in;
-  logic         [    SIDEBAND_W-1:0]               enc_sideband_in;
-  col_info_t                                       enc_user_in;
-  logic                                            enc_valid_out;
-  logic         [    AXI_DATA_W-1:0]               enc_data_out;
-  logic         [    SIDEBAND_W-1:0]               enc_sideband_out;
+  logic                                                         enc_valid_in;
+  codec_mode_e                                                  enc_mode;
+  profile_id_t                                                  enc_profile;
+  logic                      [WORDS_PER_LINE-1:0]               enc_poison;
+  logic                      [    AXI_DATA_W-1:0]               enc_data_in;
+  logic                      [    SIDEBAND_W-1:0]               enc_sideband_in;
+  col_info_t                                                    enc_user_in;
+  logic                                                         enc_valid_out;
+  logic                      [    AXI_DATA_W-1:0]               enc_data_out;
+  logic                      [    SIDEBAND_W-1:0]               enc_sideband_out;
   /* verilator lint_off UNUSEDSIGNAL */
   // Inline slots go to the check-column cache once it exists
-  logic         [WORDS_PER_LINE-1:0][INLINE_W-1:0] enc_slot_out;
+  logic                      [WORDS_PER_LINE-1:0][INLINE_W-1:0] enc_slot_out;
   // The encoder returns the column information, of which only the address is checked
-  col_info_t                                       enc_user_out;
+  col_info_t                                                    enc_user_out;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                            dec_valid_in;
-  codec_mode_e                                     dec_mode;
-  profile_id_t                                     dec_profile;
-  logic         [    AXI_DATA_W-1:0]               dec_data_in;
-  logic         [    SIDEBAND_W-1:0]               dec_sideband_in;
-  col_info_t                                       dec_user_in;
-  logic                                            dec_valid_out;
-  logic         [    AXI_DATA_W-1:0]               dec_data_out;
-  logic         [    SIDEBAND_W-1:0]               dec_sideband_out;
-  dec_status_t  [WORDS_PER_LINE-1:0]               dec_status_out;
-  col_info_t                                       dec_user_out;
+  logic                                                         dec_valid_in;
+  codec_mode_e                                                  dec_mode;
+  profile_id_t                                                  dec_profile;
+  logic                      [    AXI_DATA_W-1:0]               dec_data_in;
+  logic                      [    SIDEBAND_W-1:0]               dec_sideband_in;
+  col_info_t                                                    dec_user_in;
+  logic                                                         dec_valid_out;
+  logic                      [    AXI_DATA_W-1:0]               dec_data_out;
+  logic                      [    SIDEBAND_W-1:0]               dec_sideband_out;
+  dec_status_t               [WORDS_PER_LINE-1:0]               dec_status_out;
+  col_info_t                                                    dec_user_out;
 
   // Mark the profiles that need inline slots, which the check-column cache would serve
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -280,6 +284,7 @@ module lk_pc
       .dec_wr_data_i    (dec_wr_data),
       .dec_wr_ue_i      (dec_wr_ue),
       .dec_wr_ce_i      (dec_wr_ce),
+      .dec_wr_final_i   (dec_wr_final),
       .col_cmd_i        (col_cmd),
       .col_info_i       (col_info),
       .rdata_o          (merge_rdata),
@@ -315,6 +320,7 @@ module lk_pc
       .rd_done_i        (rd_done),
       .pool_free_i      (pool_free),
       .tim_i            (tim),
+      .tim_early_i      (tim_early),
       .aux_valid_i      (aux_valid),
       .aux_i            (aux),
       .aux_ready_o      (aux_ready),
@@ -335,7 +341,8 @@ module lk_pc
       .timing_i (timing),
       .row_cmd_i(row_cmd),
       .col_cmd_i(col_cmd),
-      .status_o (tim)
+      .status_o (tim),
+      .early_o  (tim_early)
   );
 
   // Hold the queue while the stack is powered down, except for the cycles that lk_power requests
@@ -423,6 +430,10 @@ module lk_pc
       .busy_o        (app_busy)
   );
 
+  // Drop read returns that arrive before the init sequence ends. They belong to reads issued before
+  // a reset, whose owners the reset cleared.
+  assign phy_rvalid = phy_rvalid_i && phy_init_done;
+
   // PHY slots, init and PHY update
   lk_phy_if u_phy_if (
       .clk_i          (clk_i),
@@ -438,7 +449,7 @@ module lk_pc
       .phy_col_o      (phy_col_o),
       .phy_wdata_o    (phy_wdata_o),
       .phy_wsb_o      (phy_wsb_o),
-      .phy_rvalid_i   (phy_rvalid_i),
+      .phy_rvalid_i   (phy_rvalid),
       .phy_rdata_i    (phy_rdata_i),
       .phy_rsb_i      (phy_rsb_i),
       .phy_init_req_o (phy_init_req_o),
@@ -481,7 +492,7 @@ module lk_pc
       .profile_mask_i   (ecc_cfg_i.masks),
       .col_cmd_i        (col_cmd),
       .col_info_i       (col_info),
-      .phy_rvalid_i     (phy_rvalid_i),
+      .phy_rvalid_i     (phy_rvalid),
       .rd_valid_i       (rd_valid),
       .rd_data_i        (rd_data),
       .rd_sb_i          (rd_sb),
@@ -510,6 +521,7 @@ module lk_pc
       .merge_wr_data_o  (dec_wr_data),
       .merge_wr_ue_o    (dec_wr_ue),
       .merge_wr_ce_o    (dec_wr_ce),
+      .merge_wr_final_o (dec_wr_final),
       .maint_rsp_valid_o(maint_rsp_valid_o),
       .maint_rsp_o      (maint_rsp_o),
       .ecc_event_valid_o(ecc_event_valid_o),

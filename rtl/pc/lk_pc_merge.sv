@@ -21,6 +21,7 @@ module lk_pc_merge
     input  logic         [  AXI_DATA_W-1:0] dec_wr_data_i,
     input  logic                            dec_wr_ue_i,
     input  logic                            dec_wr_ce_i,
+    input  logic                            dec_wr_final_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the command code of the column slot and the buffer index of its information
     input  col_cmd_t                        col_cmd_i,
@@ -55,7 +56,7 @@ module lk_pc_merge
   logic                                         data_write;
   logic                                         write_issue;
   logic                                         maint_write_issue;
-  logic                                         scrub_clean;
+  logic                                         scrub_unwritten;
   maint_idx_t                                   issue_idx;
   maint_idx_t                                   dec_idx;
 
@@ -100,19 +101,20 @@ module lk_pc_merge
     if (inline_any_i[maint_req_i.new_profile]) sched_req_o.new_profile = '0;
   end
 
-  // Release an index when its write issues, or when a scrub reads a clean line and completes
+  // Release an index when its write issues, and when a scrub completes without writing after a
+  // clean read or a second uncorrectable one
   assign write_issue = col_cmd_i.cmd inside {COL_WR, COL_WRA};
   assign maint_write_issue = write_issue && (col_info_i.buf_idx >= MERGE_W'(WDS_DEPTH));
   assign issue_idx = maint_idx_t'(col_info_i.buf_idx - MERGE_W'(WDS_DEPTH));
   assign dec_idx = maint_idx_t'(dec_wr_idx_i - MERGE_W'(WDS_DEPTH));
-  assign scrub_clean = dec_wr_valid_i && (dec_wr_kind_i == REQ_SCRUB) && !dec_wr_ce_i &&
-      !dec_wr_ue_i;
+  assign scrub_unwritten = dec_wr_valid_i && (dec_wr_kind_i == REQ_SCRUB) &&
+      (dec_wr_ue_i ? dec_wr_final_i : !dec_wr_ce_i);
 
   always_comb begin
     idx_free_d = idx_free_q;
     if (accept && needs_idx) idx_free_d[alloc_idx] = 1'b0;
     if (maint_write_issue) idx_free_d[issue_idx] = 1'b1;
-    if (scrub_clean) idx_free_d[dec_idx] = 1'b1;
+    if (scrub_unwritten) idx_free_d[dec_idx] = 1'b1;
   end
 
   always_comb begin

@@ -46,6 +46,7 @@ module lk_pc_rd
     output logic        [    AXI_DATA_W-1:0]               merge_wr_data_o,
     output logic                                           merge_wr_ue_o,
     output logic                                           merge_wr_ce_o,
+    output logic                                           merge_wr_final_o,
     output logic                                           maint_rsp_valid_o,
     output maint_rsp_t                                     maint_rsp_o,
     output logic                                           ecc_event_valid_o,
@@ -69,6 +70,7 @@ module lk_pc_rd
   logic                      line_ue;
   logic                      line_ce;
   logic                      host_read;
+  logic                      scrub_final;
   logic                      word_sel;
   logic                      word_err;
   logic                      poison_sig;
@@ -132,8 +134,12 @@ module lk_pc_rd
   assign merge_wr_data_o = dec_data_i;
   assign merge_wr_ue_o = line_ue;
   assign merge_wr_ce_o = line_ce;
+  assign merge_wr_final_o = !line_ue || dec_user_i.retry;
 
-  assign maint_rsp_valid_o = dec_valid_i && (dec_user_i.kind inside {REQ_MAINT_RD, REQ_RAW_RD});
+  // Answer a scrub once it will not read again, so that lk_ras can count it and send the next
+  assign scrub_final = (dec_user_i.kind == REQ_SCRUB) && merge_wr_final_o;
+  assign maint_rsp_valid_o = dec_valid_i &&
+      (dec_user_i.kind inside {REQ_MAINT_RD, REQ_RAW_RD} || scrub_final);
   assign maint_rsp_o = '{
           kind: dec_user_i.kind,
           tag: dec_user_i.tag,

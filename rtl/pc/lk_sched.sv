@@ -25,6 +25,7 @@ module lk_sched
     input  rd_done_t                    rd_done_i,
     input  logic                        pool_free_i,
     input  tim_status_t                 tim_i,
+    input  bank_ready_t                 tim_early_i,
     input  logic                        aux_valid_i,
     input  aux_row_t                    aux_i,
     output logic                        aux_ready_o,
@@ -225,15 +226,16 @@ module lk_sched
       .write_mode_o (write_mode)
   );
 
+  // Register the candidates on the early readiness, since they are picked a cycle later
   lk_sched_select u_select (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .entry_i      (entry),
       .older_i      (older),
-      .act_ok_i     (tim_i.act_ok),
-      .pre_ok_i     (tim_i.pre_ok),
-      .rd_ok_i      (tim_i.rd_ok),
-      .wr_ok_i      (tim_i.wr_ok),
+      .act_ok_i     (tim_early_i.act_ok),
+      .pre_ok_i     (tim_early_i.pre_ok),
+      .rd_ok_i      (tim_early_i.rd_ok),
+      .wr_ok_i      (tim_early_i.wr_ok),
       .block_bank_i (block_bank_i),
       .open_i       (bank_open),
       .write_mode_i (write_mode),

@@ -58,35 +58,37 @@ module lk_sched_dir
     end
   end
 
-  // Count writes that could issue now
+  // Count writes that could issue now, leaving out those that an urgent head holds back from forcing
   always_comb begin
     host_writes_d = '0;
     blocking_d    = 1'b0;
     for (int i = 0; i < SCHED_DEPTH; i++) begin
+      logic held;
+      held = head_q.urgent && head_q.bank == bank_of(entry_i[i].addr) && head_q.idx != ENTRY_W'(i);
       host_writes_d = host_writes_d + CNT_W'(write_ready_i[i] && kind_host(entry_i[i].kind));
-      blocking_d    = blocking_d | (write_ready_i[i] && entry_i[i].blocking);
+      blocking_d = blocking_d | (write_ready_i[i] && entry_i[i].blocking && !held);
     end
     writes_d = |write_ready_i;
     reads_d  = |read_ready_i;
   end
 
-  // An urgent head sets the direction; below it a write that others wait for forces a turn,
-  // and the watermarks decide otherwise. The head comes first because urgency holds back the
-  // other hits to its bank, which may include the forcing write.
+  // An urgent write or a write that a read waits on turns to writes, an urgent read turns back, and
+  // the watermarks decide otherwise. The forced turn goes ahead of an urgent read, because the forcing
+  // write lies outside the urgent bank and the urgent read is served once it has issued.
   assign urgent_write = head_q.urgent && head_q.write_ready;
   assign urgent_read  = head_q.urgent && head_q.read_ready;
-  assign force_write  = blocking_q && !urgent_read;
+  assign force_write  = urgent_write || blocking_q;
 
   always_comb begin
     mode_d = mode_q;
     if (!mode_q) begin
-      if (writes_q && !urgent_read && (urgent_write || force_write || !reads_q
-          || host_writes_q >= CNT_W'(wr_high_i))) begin
+      if (writes_q && (force_write || (!urgent_read && (!reads_q
+          || host_writes_q >= CNT_W'(wr_high_i))))) begin
         mode_d = 1'b1;
       end
     end else begin
-      if (!writes_q || urgent_read
-          || (!urgent_write && !force_write && reads_q && host_writes_q <= CNT_W'(wr_low_i))) begin
+      if (!writes_q || (!force_write && (urgent_read
+          || (reads_q && host_writes_q <= CNT_W'(wr_low_i))))) begin
         mode_d = 1'b0;
       end
     end

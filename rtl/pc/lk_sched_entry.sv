@@ -113,10 +113,10 @@ module lk_sched_entry
       end
     end
 
-    // Hand the line tail to a younger entry
+    // Hand the line tail to a younger entry and note a read that waits on this one
     if (target_i) begin
       if (!resolve_info_i.forward) tail_d = 1'b0;
-      if (resolve_info_i.waits) blocking_d = 1'b1;
+      if (resolve_info_i.read_waits) blocking_d = 1'b1;
     end
 
     // Advance on column issue
@@ -125,12 +125,13 @@ module lk_sched_entry
       else complete = 1'b1;
     end
 
-    // Advance on decoded read data
+    // Advance on decoded read data. A scrub writes back only a line that it corrected, and a scrub that
+    // fails twice ends without a write, so that a transient fault never becomes a stored poison.
     if (rd_done_i) begin
       if (rd_ue_i && !retried_q && (kind_q == REQ_HOST_RD || kind_rmw(kind_q))) begin
         phase_d   = PH_READ;
         retried_d = 1'b1;
-      end else if (kind_rmw(kind_q) && !(kind_q == REQ_SCRUB && !rd_ue_i && !rd_ce_i)) begin
+      end else if (kind_rmw(kind_q) && !(kind_q == REQ_SCRUB && (rd_ue_i || !rd_ce_i))) begin
         phase_d  = PH_WRITE;
         poison_d = rd_ue_i;
       end else begin

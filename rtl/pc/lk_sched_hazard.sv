@@ -106,6 +106,7 @@ module lk_sched_hazard
   assign resolve_info_o = '{
           forward: forward,
           waits: dep_any && !dep_done && !forward,
+          read_waits: dep_any && !dep_done && !forward && !kind_write_only(kind_q),
           dep: dep_idx,
           buf_idx: dep_buf,
           data_ready: dep_data || (buf_valid_i && buf_idx_i == dep_buf)

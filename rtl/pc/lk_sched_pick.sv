@@ -91,17 +91,18 @@ module lk_sched_pick
 
   // Spacings that still matter one or two cycles after a command
   always_comb begin
-    logic [SPAN_W-1:0] wtr_s, wtr_l;
+    logic [SPAN_W-1:0] wtr_s, wtr_l, rtw_gap;
     wtr_s   = SPAN_W'(timing_i.wl) + SPAN_W'(timing_i.wtr_s) + 1'b1;
     wtr_l   = SPAN_W'(timing_i.wl) + SPAN_W'(timing_i.wtr_l) + 1'b1;
+    rtw_gap = SPAN_W'(timing_i.rl) + SPAN_W'(timing_i.rtw) + 1'b1;
     ccd_s_1 = timing_i.ccd_s > T_W'(1);
     ccd_s_2 = timing_i.ccd_s > T_W'(2);
     ccd_l_2 = timing_i.ccd_l > T_W'(2);
     wtr_s_1 = wtr_s > SPAN_W'(1);
     wtr_s_2 = wtr_s > SPAN_W'(2);
     wtr_l_2 = wtr_l > SPAN_W'(2);
-    rtw_1   = timing_i.rtw > T_W'(1);
-    rtw_2   = timing_i.rtw > T_W'(2);
+    rtw_1   = rtw_gap > SPAN_W'(timing_i.wl) + SPAN_W'(1);
+    rtw_2   = rtw_gap > SPAN_W'(timing_i.wl) + SPAN_W'(2);
   end
 
   assign col_now = col_q.cmd != COL_NOP;

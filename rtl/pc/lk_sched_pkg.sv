@@ -38,6 +38,7 @@ package lk_sched_pkg;
   typedef struct packed {
     logic               forward;
     logic               waits;
+    logic               read_waits;
     logic [ENTRY_W-1:0] dep;
     logic [MERGE_W-1:0] buf_idx;
     logic               data_ready;
@@ -66,6 +67,14 @@ package lk_sched_pkg;
     logic             close_col;
     bank_t            close_col_bank;
   } bank_event_t;
+
+  // Bank readiness for a command two cycles ahead, which the registered first pick level needs
+  typedef struct packed {
+    logic [NUM_BANKS-1:0] act_ok;
+    logic [NUM_BANKS-1:0] pre_ok;
+    logic [NUM_BANKS-1:0] rd_ok;
+    logic [NUM_BANKS-1:0] wr_ok;
+  } bank_ready_t;
 
   // Oldest entry and its urgency
   typedef struct packed {

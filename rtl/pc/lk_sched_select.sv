@@ -73,10 +73,10 @@ module lk_sched_select
       write_ready_o[i] = write_ready;
       read_ready_o[i] = read_pend && !kind_any_dir(entry_i[i].kind);
 
-      // Row command needed, and the bank's row timing
-      row_need[i] = entry_i[i].valid && !entry_i[i].hit
-          && ((entry_i[i].phase == PH_READ && read_mode)
-          || (entry_i[i].phase == PH_WRITE && write_mode_i && data_ok && !entry_i[i].fwd_pending));
+      // Row command needed, and the bank's row timing. Only an entry that could take the column
+      // asks for its row, so that a row is never opened for an entry that still waits.
+      row_need[i] = !entry_i[i].hit && !urgent_block
+          && ((read_pend && read_mode) || (write_ready && write_mode_i));
       bank_act[i] = act_ready[bank];
       bank_pre[i] = pre_ready[bank];
     end

@@ -1,19 +1,21 @@
 // Bank state and timing counters
 module lk_timing
   import lk_pkg::*;
+  import lk_sched_pkg::bank_ready_t;
 (
     input  logic        clk_i,
     // The assertion macros sample the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
     input  logic        rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // tREFI and RL, the row address and the column carry no spacing rule
+    // tREFI, the row address and the column carry no spacing rule
     /* verilator lint_off UNUSEDSIGNAL */
     input  timing_t     timing_i,
     input  row_cmd_t    row_cmd_i,
     input  col_cmd_t    col_cmd_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output tim_status_t status_o
+    output tim_status_t status_o,
+    output bank_ready_t early_o
 );
   `include "lk_assert.svh"
 
@@ -41,7 +43,7 @@ module lk_timing
   logic [NUM_SIDS-1:0][FAW_SLOTS-1:0][T_W-1:0] faw_d, faw_q;
   logic [T_W-1:0] ccd_s_d, ccd_s_q;
   logic [WTR_W-1:0] wtr_s_d, wtr_s_q;
-  logic [T_W-1:0] rtw_d, rtw_q;
+  logic [WTR_W-1:0] rtw_d, rtw_q;
   logic [ALL_W-1:0] all_d, all_q;
   logic [T_W-1:0] prechg_d, prechg_q;
   logic [T_W-1:0] pdx_d, pdx_q;
@@ -49,10 +51,11 @@ module lk_timing
   logic pd_d, pd_q;
   logic sr_d, sr_q;
   tim_status_t status_d, status_q;
+  bank_ready_t early_d, early_q;
 
   logic [T_W-1:0] t_rcd, t_rp, t_ras, t_rc, t_rrd_s, t_rrd_l, t_faw, t_ccd_s, t_ccd_l;
-  logic [T_W-1:0] t_rtw, t_rtp, t_rrefd, t_xp;
-  logic [WTR_W-1:0] t_wtr_s, t_wtr_l, t_wr;
+  logic [T_W-1:0] t_rtp, t_rrefd, t_xp;
+  logic [WTR_W-1:0] t_wtr_s, t_wtr_l, t_wr, t_rtw;
   logic [T_LONG_W-1:0] t_rfcab, t_rfcpb, t_xs;
 
   // Count down towards zero
@@ -77,7 +80,6 @@ module lk_timing
   assign t_ccd_l = T_W'(load(wait_t'(timing_i.ccd_l)));
   assign t_wtr_s = WTR_W'(timing_i.wl) + WTR_W'(timing_i.wtr_s);
   assign t_wtr_l = WTR_W'(timing_i.wl) + WTR_W'(timing_i.wtr_l);
-  assign t_rtw   = T_W'(load(wait_t'(timing_i.rtw)));
   assign t_wr    = WTR_W'(timing_i.wl) + WTR_W'(timing_i.wr);
   assign t_rtp   = T_W'(load(wait_t'(timing_i.rtp)));
   assign t_rfcab = T_LONG_W'(load(wait_t'(timing_i.rfcab)));
@@ -85,6 +87,14 @@ module lk_timing
   assign t_rrefd = T_W'(load(wait_t'(timing_i.rrefd)));
   assign t_xp    = T_W'(load(wait_t'(timing_i.xp)));
   assign t_xs    = T_LONG_W'(load(wait_t'(timing_i.xs)));
+
+  // Load the RD to WR spacing RL + 1 + tRTW - WL, which keeps the two bursts tRTW apart on the
+  // data bus, and clamp it at zero for a WL above RL + tRTW
+  always_comb begin
+    logic [WTR_W-1:0] read_end;
+    read_end = WTR_W'(timing_i.rl) + WTR_W'(timing_i.rtw);
+    t_rtw = (read_end > WTR_W'(timing_i.wl)) ? read_end - WTR_W'(timing_i.wl) : '0;
+  end
 
   // A legal command finds its own counters at zero, and a later command of one kind always ends
   // its window last, so most counters are loaded rather than compared. Only a precharge against
@@ -156,14 +166,14 @@ module lk_timing
     // Across the pseudo-channel
     ccd_s_d  = T_W'(count_down(wait_t'(ccd_s_q)));
     wtr_s_d  = WTR_W'(count_down(wait_t'(wtr_s_q)));
-    rtw_d    = T_W'(count_down(wait_t'(rtw_q)));
+    rtw_d    = WTR_W'(count_down(wait_t'(rtw_q)));
     prechg_d = T_W'(count_down(wait_t'(prechg_q)));
     all_d    = ALL_W'(count_down(wait_t'(all_q)));
     pdx_d    = T_W'(count_down(wait_t'(pdx_q)));
     srx_d    = T_W'(count_down(wait_t'(srx_q)));
     if (col_read || col_write) ccd_s_d = T_W'(t_ccd_s);
     if (col_write) wtr_s_d = WTR_W'(t_wtr_s);
-    if (col_read) rtw_d = T_W'(t_rtw);
+    if (col_read) rtw_d = t_rtw;
     if (prechg_set) prechg_d = T_W'(t_rp);
     if (row_cmd_i.cmd == ROW_REFAB) all_d = ALL_W'(t_rfcab);
     if (row_cmd_i.cmd == ROW_PDX) all_d = ALL_W'(t_xp);
@@ -181,7 +191,7 @@ module lk_timing
     all_closed = !(|open_d);
     prea_ok = free;
     idle       = free && all_closed && prechg_d <= T_W'(1) && ccd_s_d <= T_W'(1)
-        && wtr_s_d <= WTR_W'(1) && rtw_d <= T_W'(1) && pdx_d <= T_W'(1) && srx_d <= T_W'(1);
+        && wtr_s_d <= WTR_W'(1) && rtw_d <= WTR_W'(1) && pdx_d <= T_W'(1) && srx_d <= T_W'(1);
 
     for (int b = 0; b < NUM_BANKS; b++) begin
       group_t group;
@@ -199,7 +209,7 @@ module lk_timing
       status_d.pre_ok[b] = free && open_d[b] && !ap_d[b] && pre_d[b] <= PRE_W'(1);
       status_d.rd_ok[b]    = free && open_d[b] && !ap_d[b] && !col_wait
           && wtr_l_d[group] <= WTR_W'(1) && wtr_s_d <= WTR_W'(1);
-      status_d.wr_ok[b] = free && open_d[b] && !ap_d[b] && !col_wait && rtw_d <= T_W'(1);
+      status_d.wr_ok[b] = free && open_d[b] && !ap_d[b] && !col_wait && rtw_d <= WTR_W'(1);
 
       prea_ok = prea_ok && !ap_d[b] && (!open_d[b] || pre_d[b] <= PRE_W'(1));
       idle = idle && act_d[b] <= ACT_W'(1) && pre_d[b] <= PRE_W'(1) && rcd_d[b] <= RCD_W'(1);
@@ -220,6 +230,29 @@ module lk_timing
     status_d.sre_ok   = free && all_closed && prechg_d <= T_W'(1);
     status_d.srx_ok   = sr_d && srx_d <= T_W'(1);
     status_d.idle     = idle;
+  end
+
+  // Readiness one cycle further ahead, for the registered first pick level. It leaves out the
+  // commands of the next two cycles, which the pick covers with its masks and a recheck of status_o.
+  always_comb begin
+    logic free;
+    free = !pd_d && !sr_d && all_d <= ALL_W'(2);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      group_t group;
+      logic [SID_W-1:0] sid;
+      logic act_wait, col_wait;
+      group = group_t'(b / BANKS_PER_BG);
+      sid = SID_W'(b / (BANKS_PER_BG * BG_PER_SID));
+      act_wait = act_d[b] > ACT_W'(2) || rrd_l_d[group] > T_W'(2) || rrd_s_d[sid] > T_W'(2)
+          || faw_d[sid][FAW_SLOTS-1] > T_W'(2) || rrefd_d[sid] > T_W'(2);
+      col_wait = rcd_d[b] > RCD_W'(2) || ccd_l_d[group] > T_W'(2) || ccd_s_d > T_W'(2);
+
+      early_d.act_ok[b] = free && !open_d[b] && !act_wait;
+      early_d.pre_ok[b] = free && open_d[b] && !ap_d[b] && pre_d[b] <= PRE_W'(2);
+      early_d.rd_ok[b] = free && open_d[b] && !ap_d[b] && !col_wait
+          && wtr_l_d[group] <= WTR_W'(2) && wtr_s_d <= WTR_W'(2);
+      early_d.wr_ok[b] = free && open_d[b] && !ap_d[b] && !col_wait && rtw_d <= WTR_W'(2);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -245,6 +278,7 @@ module lk_timing
       pd_q     <= 1'b0;
       sr_q     <= 1'b0;
       status_q <= '0;
+      early_q  <= '0;
     end else begin
       open_q   <= open_d;
       ap_q     <= ap_d;
@@ -267,10 +301,12 @@ module lk_timing
       pd_q     <= pd_d;
       sr_q     <= sr_d;
       status_q <= status_d;
+      early_q  <= early_d;
     end
   end
 
   assign status_o = status_q;
+  assign early_o  = early_q;
 
 `ifndef SYNTHESIS
   // Check every command against the exact state of its own cycle
@@ -308,9 +344,23 @@ module lk_timing
   `LK_ASSERT(SrxLegal, row_cmd_i.cmd == ROW_SRX |-> sr_q && srx_q == '0)
   `LK_ASSERT(ReadLegal, col_cmd_i.cmd inside {COL_RD, COL_RDA} |-> rd_legal[col_cmd_i.bank])
   `LK_ASSERT(WriteLegal, col_cmd_i.cmd inside {COL_WR, COL_WRA} |-> wr_legal[col_cmd_i.bank])
+
+  // Keep the early readiness for one cycle to check the status against it
+  bank_ready_t early_past_q;
+  logic [NUM_BANKS-1:0] early_missed;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) early_past_q <= '0;
+    else early_past_q <= early_q;
+  end
+  assign early_missed = (status_q.act_ok & ~early_past_q.act_ok) | (status_q.pre_ok & ~early_past_q.pre_ok)
+      | (status_q.rd_ok & ~early_past_q.rd_ok) | (status_q.wr_ok & ~early_past_q.wr_ok);
+
+  // Check the status against the early readiness, except the first status after reset
+  `LK_ASSERT(EarlyCovers, $past(rst_ni, 2) |-> early_missed == '0)
   `LK_ASSERT(
       PowerQuiet,
       (pd_q || sr_q) && row_cmd_i.cmd != ROW_PDX && row_cmd_i.cmd != ROW_SRX |-> row_cmd_i.cmd == ROW_NOP && col_cmd_i.cmd == COL_NOP)
 `endif
   `LK_ASSERT_KNOWN(StatusKnown, status_o)
+  `LK_ASSERT_KNOWN(EarlyKnown, early_o)
 endmodule
