@@ -76,6 +76,7 @@ void AxiMaster::reset() {
   write_ids_.clear();
   ar_txn_ = aw_txn_ = w_txn_ = r_txn_ = nullptr;
   wvalid_ = false;
+  ar_gap_ = aw_gap_ = 0;
   reads_out_ = writes_out_ = 0;
 }
 

@@ -112,6 +112,7 @@ Env::Env(const std::string& test, uint64_t seed, int64_t watchdog, int argc, cha
     masters_.back()->acks_of = [this](int pc) { return pc < kPcs ? stacks_[pc]->checker().upd_acks() : 0; };
   }
   axi_in_.resize(kPorts);
+  outs_.resize(kPorts);
   phy_drive_.resize(kPcs);
   phy_rvalid_last_.assign(kPcs, true);
   std::printf("env: %d ports x %d PCs, test %s, seed %llu, watchdog %lld cycles\n", kPorts, kPcs, test.c_str(),
@@ -212,6 +213,7 @@ void Env::sample_outputs() {
     out.rresp = int(get_bits(t.s_rresp_o, 2 * p, 2));
     out.rlast = get_bits(t.s_rlast_o, p, 1);
     if (out.rvalid) out.rdata = get_line(t.s_rdata_o, 512 * p);
+    outs_[p] = out;
     if (logic_reset_) {
       if (out.awready || out.wready || out.arready || out.bvalid || out.rvalid)
         TB_FAIL("port %d cycle %lld: READY or VALID high while the logic is in reset (aw %d w %d ar %d b %d r %d)", p,
@@ -266,6 +268,8 @@ void Env::sample_outputs() {
     stacks_[pc]->observe(cycle_, obs, temp & 3);
   }
 
+  irq_ = t.irq_o;
+
   // APB completes in an access cycle with PREADY
   if (logic_reset_ && t.apb_pready_o)
     TB_FAIL("cycle %lld: apb_pready_o high while the logic is in reset", (long long)cycle_);
@@ -301,6 +305,7 @@ void Env::step() {
   if (cycle_ == rebase_cycle_ && resets_ > 1) ref_->rebase(cycle_);
 
   ref_->collect(cycle_);
+  if (monitor) monitor();
   if ((cycle_ & 255) == 0)
     for (auto& m : masters_) m->check_bound(cycle_);
 

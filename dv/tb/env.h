@@ -61,6 +61,12 @@ class Env {
   void apb_write(uint32_t addr, uint32_t data, bool* slverr = nullptr, uint8_t strb = 0xf);
   void timing_write(const TimingParams& p);
 
+  // Outputs sampled in the last cycle, also while in reset
+  const AxiOut& port_out(int p) const { return outs_[p]; }
+  bool irq() const { return irq_; }
+  // Called at the end of every cycle
+  std::function<void()> monitor;
+
   int64_t cycle() const { return cycle_; }
   uint64_t seed() const { return seed_; }
   Rng& rng() { return rng_; }
@@ -109,6 +115,8 @@ class Env {
   std::unique_ptr<RefModel> ref_;
   std::vector<std::unique_ptr<AxiMaster>> masters_;
   std::vector<AxiIn> axi_in_;
+  std::vector<AxiOut> outs_;
+  bool irq_ = false;
   std::vector<PhyDrive> phy_drive_;
   std::vector<bool> phy_rvalid_last_;
   ApbOp apb_;

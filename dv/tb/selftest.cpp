@@ -184,12 +184,20 @@ void timing_rules() {
          run_checker(Script().row(T, kAct, 0, 1).row(T + 1, kAct, 4, 1).col(T + 8, kWr, 0).col(T + 14, kRd, 4),
                      T + 40),
          "WL+1+tWTR_S");
-  expect("tRTW",
+  expect("RL+1+tRTW-WL",
          run_checker(Script().row(T, kAct, 0, 1).row(T + 1, kAct, 4, 1).col(T + 8, kRd, 0).col(T + 10, kWr, 4),
                      T + 40),
-         "tRTW");
-  expect("RD and WR bursts in one cycle are no violation",
+         "RL+1+tRTW-WL");
+  expect("RD and WR bursts in one cycle",
          run_checker(Script().row(T, kAct, 0, 1).row(T + 1, kAct, 4, 1).col(T + 8, kRd, 0).col(T + 14, kWr, 4),
+                     T + 40),
+         "rule data bus");
+  expect("RL+1+tRTW-WL one short",
+         run_checker(Script().row(T, kAct, 0, 1).row(T + 1, kAct, 4, 1).col(T + 8, kRd, 0).col(T + 17, kWr, 4),
+                     T + 40),
+         "RL+1+tRTW-WL");
+  expect("WR at RL+1+tRTW-WL after RD",
+         run_checker(Script().row(T, kAct, 0, 1).row(T + 1, kAct, 4, 1).col(T + 8, kRd, 0).col(T + 18, kWr, 4),
                      T + 40),
          "");
   expect("tRFCab", run_checker(Script().row(T, kRefab).row(T + 100, kAct, 0, 1), T + 200), "tRFCab");

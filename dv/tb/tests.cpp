@@ -2,11 +2,17 @@
 #include "tests.h"
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
+#include <cstdlib>
+#include <map>
 #include <memory>
 #include <numeric>
+#include <set>
 
 #include "lk_hbmc_regs.h"
+#include "ols_codec.h"
+#include "reg_spec.h"
 
 namespace tb {
 
@@ -1238,6 +1244,1363 @@ TB_TEST(latency, kBothBuilds, 200000,
   };
   verdict("idle closed-bank", closed_worst);
   verdict("row-conflict", conflict_worst);
+}
+
+
+// Register access with the PSLVERR that the chapter asks for
+void apb_expect(const Env& env, bool error, bool expect_error, uint32_t addr, const char* op, const std::string& what) {
+  if (error != expect_error)
+    TB_FAIL("cycle %lld: APB %s of 0x%04x (%s): PSLVERR %s, expected %s", (long long)env.cycle(), op, addr,
+            what.c_str(), error ? "set" : "clear", expect_error ? "set" : "clear");
+  else Report::get().pass_check();
+}
+
+uint32_t reg_read(Env& env, uint32_t addr, bool expect_error, const std::string& what) {
+  bool error = false;
+  const uint32_t value = env.apb_read(addr, &error);
+  apb_expect(env, error, expect_error, addr, "read", what);
+  return value;
+}
+
+void reg_write(Env& env, uint32_t addr, uint32_t data, bool expect_error, const std::string& what,
+               uint8_t strb = 0xf) {
+  bool error = false;
+  env.apb_write(addr, data, &error, strb);
+  apb_expect(env, error, expect_error, addr, "write", what);
+}
+
+void expect_value(const Env& env, uint32_t seen, uint32_t expected, uint32_t addr, const std::string& what) {
+  if (seen != expected)
+    TB_FAIL("cycle %lld: register 0x%04x (%s): read 0x%08x, expected 0x%08x", (long long)env.cycle(), addr,
+            what.c_str(), seen, expected);
+  else Report::get().pass_check();
+}
+
+uint32_t expect_reg(Env& env, uint32_t addr, uint32_t expected, const std::string& what) {
+  const uint32_t seen = env.apb_read(addr);
+  expect_value(env, seen, expected, addr, what);
+  return seen;
+}
+
+std::string repo_file(const std::string& relative) {
+  const std::string self = __FILE__;
+  const std::string tail = "dv/tb/tests.cpp";
+  const size_t at = self.rfind(tail);
+  return (at == std::string::npos ? std::string("./") : self.substr(0, at)) + relative;
+}
+
+// One register of the chapter at one index
+struct RegInstance {
+  const RegSpec* reg;
+  std::map<std::string, uint32_t> index;
+  uint32_t addr;
+  bool present;  // a per-PC index that the build has
+  std::string label;
+};
+
+std::vector<RegInstance> instances_of(const RegSpec& reg) {
+  std::vector<RegInstance> list;
+  std::vector<std::map<std::string, uint32_t>> indices = {{}};
+  for (const std::string& var : reg.vars) {
+    const uint32_t count = var == "w" ? 4 : 8;
+    std::vector<std::map<std::string, uint32_t>> next;
+    for (const auto& partial : indices)
+      for (uint32_t k = 0; k < count; k++) {
+        auto index = partial;
+        index[var] = k;
+        next.push_back(index);
+      }
+    indices = next;
+  }
+  for (const auto& index : indices) {
+    RegInstance inst{&reg, index, reg.offset(index), true, reg.name};
+    if (!index.empty()) {
+      inst.label += "(";
+      bool first = true;
+      for (const std::string& var : reg.vars) {
+        inst.label += (first ? "" : ", ") + std::to_string(index.at(var));
+        first = false;
+      }
+      inst.label += ")";
+    }
+    if (index.count("n") && index.at("n") >= uint32_t(kPcs)) inst.present = false;
+    list.push_back(inst);
+  }
+  return list;
+}
+
+std::string access_of(const RegInstance& inst) {
+  const std::string& access = inst.reg->access;
+  if (access.rfind("RW (p = 1 to 6)", 0) == 0) {
+    const uint32_t p = inst.index.at("p");
+    return p >= 1 && p <= 6 ? "RW" : "RO";
+  }
+  return access;
+}
+
+uint32_t profile_mask_reset(uint32_t profile, uint32_t word) {
+  return profile == 7 || word == 0 ? 0xffffffffu : 0u;
+}
+
+// Reset value from the chapter, or false where it gives none
+bool reset_of(const RegInstance& inst, uint32_t& value) {
+  const RegSpec& reg = *inst.reg;
+  if (reg.name == "BUILD") {
+    value = uint32_t(kPorts) | uint32_t(kPcs) << 8;
+    return true;
+  }
+  if (reg.name == "PROFILE_MASK") {
+    value = profile_mask_reset(inst.index.at("p"), inst.index.at("w"));
+    return true;
+  }
+  if (reg.name == "PROFILE_REFCOUNT") {
+    value = inst.index.at("p") == 0 ? uint32_t(AddrMap::kRegions * kPcs) : 0;
+    return true;
+  }
+  if (reg.reset_known()) {
+    value = reg.reset();
+    return true;
+  }
+  return parse_number(reg.reset_text, value) && (reg.fields.empty() || reg.irq_fields);
+}
+
+void add_irq_fields(RegChapter& chapter) {
+  for (RegSpec& reg : chapter.regs) {
+    if (!reg.irq_fields) continue;
+    const auto& sources = reg.window == "RAS" ? chapter.ras_irqs : chapter.csr_irqs;
+    for (const IrqSource& s : sources) reg.fields.push_back(RegField{s.name, s.bit, 1, 0, true});
+    if (sources.empty()) chapter.problems.push_back("register " + reg.name + ": no interrupt source table");
+  }
+}
+
+// Header and chapter must describe the same registers, fields and resets
+void cross_check(const RegChapter& chapter, const HeaderMacros& header) {
+  std::set<std::string> used;
+  auto value_of = [&](const std::string& name, const std::vector<uint64_t>& args, uint64_t& out) {
+    used.insert(name);
+    if (!header.has(name)) return false;
+    if (!header.value(name, args, out)) {
+      TB_FAIL("header: cannot evaluate %s", name.c_str());
+      return false;
+    }
+    return true;
+  };
+  auto mismatch = [](const std::string& what, uint64_t header_value, uint64_t chapter_value) {
+    TB_FAIL("header and register chapter disagree on %s: header 0x%llx, chapter 0x%llx", what.c_str(),
+            (unsigned long long)header_value, (unsigned long long)chapter_value);
+  };
+
+  for (const RegSpec& reg : chapter.regs) {
+    const std::string name = reg.header_name();
+
+    // Compare offsets at every index
+    if (!header.has(name)) {
+      TB_FAIL("register %s (0x%04x) of the register chapter has no %s in the header", reg.name.c_str(), reg.base,
+              name.c_str());
+    } else {
+      for (const RegInstance& inst : instances_of(reg)) {
+        std::vector<uint64_t> args;
+        for (const std::string& var : reg.vars) args.push_back(inst.index.at(var));
+        uint64_t addr = 0;
+        if (!value_of(name, args, addr)) TB_FAIL("header: %s takes %zu arguments", name.c_str(), args.size());
+        else if (addr != inst.addr) mismatch("the offset of " + inst.label, addr, inst.addr);
+        else Report::get().pass_check();
+      }
+    }
+
+    // Compare fields
+    std::string field_prefix = name;
+    if (reg.irq_fields) field_prefix = "LK_" + reg.window + "_IRQ";
+    if (reg.per_pc_fields) {
+      for (int pc = 0; pc < 8; pc++) {
+        uint64_t shift = 0, mask = 0;
+        if (!value_of(name + "_PC_SHIFT", {uint64_t(pc)}, shift) || !value_of(name + "_PC_MASK", {uint64_t(pc)}, mask))
+          TB_FAIL("header: %s_PC_SHIFT or _PC_MASK missing", name.c_str());
+        else if (shift != uint64_t(2 * pc) || mask != (uint64_t{3} << (2 * pc)))
+          mismatch(reg.name + " field of PC " + std::to_string(pc), mask, uint64_t{3} << (2 * pc));
+        else Report::get().pass_check();
+      }
+    } else {
+      for (const RegField& f : reg.fields) {
+        if (f.name.empty()) continue;
+        uint64_t shift = 0, mask = 0;
+        const std::string base = field_prefix + "_" + f.name;
+        if (!value_of(base + "_SHIFT", {}, shift) || !value_of(base + "_MASK", {}, mask)) {
+          TB_FAIL("field %s.%s of the register chapter has no %s_SHIFT and _MASK in the header", reg.name.c_str(),
+                  f.name.c_str(), base.c_str());
+          continue;
+        }
+        if (shift != uint64_t(f.lsb)) mismatch("the shift of " + reg.name + "." + f.name, shift, f.lsb);
+        else if (mask != f.mask()) mismatch("the mask of " + reg.name + "." + f.name, mask, f.mask());
+        else Report::get().pass_check();
+      }
+    }
+
+    // Compare reset values
+    uint64_t header_reset = 0;
+    const RegInstance first = instances_of(reg).front();
+    uint32_t chapter_reset = 0;
+    const bool known = reset_of(first, chapter_reset);
+    if (reg.name == "PROFILE_MASK") {
+      for (const RegInstance& inst : instances_of(reg)) {
+        uint64_t v = 0;
+        if (!value_of("LK_PROFILE_MASK_RESET", {inst.index.at("p"), inst.index.at("w")}, v))
+          TB_FAIL("header: LK_PROFILE_MASK_RESET missing");
+        else if (v != profile_mask_reset(inst.index.at("p"), inst.index.at("w")))
+          mismatch("the reset of " + inst.label, v, profile_mask_reset(inst.index.at("p"), inst.index.at("w")));
+        else Report::get().pass_check();
+      }
+    } else if (value_of(name + "_RESET", {}, header_reset)) {
+      if (!known) TB_FAIL("header gives %s_RESET but the register chapter gives no reset", name.c_str());
+      else if (header_reset != chapter_reset) mismatch("the reset of " + reg.name, header_reset, chapter_reset);
+      else Report::get().pass_check();
+    } else if (known && reg.name != "BUILD" && reg.name != "PROFILE_REFCOUNT") {
+      std::printf("note: header has no %s_RESET; the register chapter gives 0x%08x\n", name.c_str(), chapter_reset);
+    }
+  }
+
+  // Check header constants that are not registers against the chapter
+  const std::map<std::string, uint64_t> constants = {
+      {"LK_CSR_BASE", 0x0000},          {"LK_RAS_BASE", 0x1000},         {"LK_DEFECT_BASE", 0x2000},
+      {"LK_WINDOW_SIZE", 0x1000},       {"LK_POWER_ACTIVE", 0},          {"LK_POWER_PDN", 1},
+      {"LK_POWER_SREF", 2},             {"LK_POWER_WAKE", 3},            {"LK_MAP_GRANULE_MAX", 6},
+      {"LK_MAP_CARVE_K_MAX", 1024},     {"LK_MAP_ORDER_GROUP_LOW", 0},   {"LK_MAP_ORDER_COLUMN_LOW", 1},
+      {"LK_SCHED_WR_HIGH_MAX", 32},     {"LK_ECC_E_MAX", 3},             {"LK_RAS_LOG_DEPTH", 16},
+      {"LK_RAS_LOG_TYPE_CE", 0},        {"LK_RAS_LOG_TYPE_UE", 1},       {"LK_RAS_LOG_TYPE_POISON", 2},
+      {"LK_PROFILES", 8},               {"LK_PROFILE_WORDS", 4},         {"LK_REGIONS_PER_PC", 1024},
+      {"LK_SELECT_NONE", 0},            {"LK_SELECT_EMPTY", 1},          {"LK_SELECT_SOLVED", 2},
+      {"LK_SELECT_UNPROTECTABLE", 3},   {"LK_SELECT_OVERFLOWED", 4},     {"LK_SELECT_SOLVE_FAILED", 5},
+      {"LK_MARCH_W0", 0},               {"LK_MARCH_W1", 1},              {"LK_MARCH_R0", 2},
+      {"LK_MARCH_R1", 3}};
+  for (const auto& [name, expected] : constants) {
+    uint64_t v = 0;
+    if (!value_of(name, {}, v)) TB_FAIL("header: constant %s missing", name.c_str());
+    else if (v != expected) mismatch(name, v, expected);
+    else Report::get().pass_check();
+  }
+
+  // Check the operation slots of a march element, bits 9 + 2 k to 8 + 2 k
+  if (header.has("LK_DEFECT_MARCH_ELEMENT_OP_SHIFT"))
+    for (uint64_t op = 0; op < 6; op++) {
+      uint64_t shift = 0;
+      if (!value_of("LK_DEFECT_MARCH_ELEMENT_OP_SHIFT", {op}, shift) || shift != 8 + 2 * op)
+        mismatch("the shift of march operation " + std::to_string(op), shift, 8 + 2 * op);
+      else Report::get().pass_check();
+    }
+
+  // Report header definitions that the chapter lacks, once per register
+  std::vector<std::string> unknown;
+  for (const std::string& name : header.names()) {
+    if (name.rfind("LK_", 0) != 0 || used.count(name) || name == "LK_HBMC_REGS_H") continue;
+    bool known_prefix = false;
+    for (const std::string& u : unknown) known_prefix |= name.rfind(u + "_", 0) == 0;
+    if (known_prefix) continue;
+    unknown.push_back(name);
+    TB_FAIL("header defines %s, which the register chapter does not describe", name.c_str());
+  }
+}
+
+// Legal values for registers whose writes have rules
+uint32_t legalize(const RegSpec& reg, uint32_t value) {
+  auto field = [&](const char* name) -> const RegField* {
+    for (const RegField& f : reg.fields)
+      if (f.name == name) return &f;
+    return nullptr;
+  };
+  auto get = [&](const RegField* f) { return (value & f->mask()) >> f->lsb; };
+  auto put = [&](const RegField* f, uint32_t v) { value = (value & ~f->mask()) | ((v << f->lsb) & f->mask()); };
+  if (reg.name == "MAP_CFG") {
+    if (get(field("GRANULE")) > LK_MAP_GRANULE_MAX) put(field("GRANULE"), LK_MAP_GRANULE_MAX);
+    if (get(field("CARVE_K")) > LK_MAP_CARVE_K_MAX) put(field("CARVE_K"), LK_MAP_CARVE_K_MAX);
+  } else if (reg.name.rfind("TIMING", 0) == 0 && reg.name.size() == 7) {
+    for (const RegField& f : reg.fields) {
+      if (get(&f) == 0) put(&f, 1);
+      if (f.name == "CCD_L" && get(&f) < 2) put(&f, 2);
+    }
+  } else if (reg.name == "SCHED_CFG") {
+    const RegField* high = field("WR_HIGH");
+    const RegField* low = field("WR_LOW");
+    if (get(field("AGE_CAP")) == 0) put(field("AGE_CAP"), 1);
+    if (get(high) > LK_SCHED_WR_HIGH_MAX) put(high, LK_SCHED_WR_HIGH_MAX);
+    if (get(high) == 0) put(high, 1);
+    if (get(low) >= get(high)) put(low, get(high) - 1);
+  } else if (reg.name == "ECC_CFG") {
+    if (get(field("E")) > LK_ECC_E_MAX) put(field("E"), LK_ECC_E_MAX);
+  } else if (reg.name == "ASSIGN") {
+    put(field("PC"), get(field("PC")) % kPcs);
+    put(field("PROFILE"), 0);
+  }
+  return value;
+}
+
+// Registers that hardware changes while the block is idle
+bool volatile_register(const std::string& name) { return name == "POWER_STATUS" || name == "IDLE_STATUS"; }
+
+// Registers whose write effects the walk knows; others are read but not written
+bool walk_may_write(const std::string& name) {
+  static const std::set<std::string> known = {
+      "INIT_CTRL",     "MAP_CFG",        "TIMING0",        "TIMING1",    "TIMING2",         "TIMING3",
+      "TIMING4",       "TIMING5",        "TIMING6",        "TIMING_APPLY", "SCHED_CFG",     "REFRESH_CFG",
+      "POWER_CFG",     "PD_IDLE",        "SR_IDLE",        "ECC_CFG",    "IRQ_STATUS",      "IRQ_ENABLE",
+      "RAS_IRQ_STATUS", "RAS_IRQ_ENABLE", "CE_THRESHOLD",  "SCRUB_INTERVAL", "CE_COUNT",    "UE_COUNT",
+      "SCRUB_ADDR",    "SCRUB_COUNT",    "LOG_DROPPED",    "LOG_POP",    "PROFILE_MASK",    "ASSIGN_SLOT",
+      "ASSIGN"};
+  return known.count(name) != 0;
+}
+
+// Register walk from the chapter and the header
+TB_TEST(register_walk, kBothBuilds, 200000,
+        "every register of the register chapter through APB: reset values, masks, read-only, W1C and command "
+        "registers, PSLVERR for unmapped and misaligned addresses and for each rule; the header must match the "
+        "chapter") {
+  env.wait_for_init = false;
+  RegChapter chapter = read_chapter(repo_file("doc/registers.rst"));
+  HeaderMacros header;
+  if (!header.load(repo_file("sw/lk_hbmc_regs.h"))) TB_FAIL("cannot read the register header");
+  add_irq_fields(chapter);
+  for (const std::string& problem : chapter.problems) TB_FAIL("register chapter: %s", problem.c_str());
+  std::printf("register_walk: %zu registers, %zu and %zu interrupt sources in the chapter, %zu header definitions\n",
+              chapter.regs.size(), chapter.csr_irqs.size(), chapter.ras_irqs.size(), header.names().size());
+  check(chapter.regs.size() > 40, "fewer than 40 registers read from the register chapter");
+  cross_check(chapter, header);
+  progress(env, "header and chapter compared");
+
+  std::vector<RegInstance> all;
+  for (const RegSpec& reg : chapter.regs)
+    for (const RegInstance& inst : instances_of(reg)) all.push_back(inst);
+
+  // Read status registers first, before init can finish
+  env.start();
+  const int64_t released = env.cycle();
+  std::stable_partition(all.begin(), all.end(), [](const RegInstance& inst) {
+    const std::string& n = inst.reg->name;
+    return n == "INIT_STATUS" || n == "POWER_STATUS" || n == "ASSIGN_STATUS" || n == "IRQ_RAW" || n == "IRQ_STATUS";
+  });
+
+  // Check reset values and reserved bits
+  progress(env, "reset values");
+  for (const RegInstance& inst : all) {
+    const uint32_t value = reg_read(env, inst.addr, !inst.present, inst.label);
+    if (!inst.present) continue;
+    uint32_t expected = 0;
+    if (reset_of(inst, expected)) expect_value(env, value, expected, inst.addr, inst.label + " after reset");
+    const uint32_t mask = inst.reg->fields.empty() ? 0xffffffffu : inst.reg->field_mask();
+    if (value & ~mask) TB_FAIL("register 0x%04x (%s): reserved bits read 0x%08x", inst.addr, inst.label.c_str(), value);
+  }
+  std::printf("progress: cycle %lld: reset values read within %lld cycles of reset release\n", (long long)env.cycle(),
+              (long long)(env.cycle() - released));
+
+  // Write the defect unit while it is busy after reset
+  progress(env, "writes while ASSIGN_STATUS.BUSY is set");
+  check(env.apb_read(LK_DEFECT_ASSIGN_STATUS) & LK_DEFECT_ASSIGN_STATUS_BUSY_MASK,
+        "ASSIGN_STATUS.BUSY clear before 1,024 cycles after reset");
+  reg_write(env, LK_DEFECT_PROFILE_MASK(1, 1), 0x5u, true, "PROFILE_MASK(1, 1) while BUSY");
+  reg_write(env, LK_DEFECT_ASSIGN, 0, true, "ASSIGN while BUSY");
+  expect_reg(env, LK_DEFECT_PROFILE_MASK(1, 1), 0, "PROFILE_MASK(1, 1) after a refused write");
+  env.wait([&] { return (env.apb_read(LK_DEFECT_ASSIGN_STATUS) & 1) == 0; }, 2000, "ASSIGN_STATUS.BUSY to clear");
+  const int64_t busy_for = env.cycle() - released;
+  std::printf("progress: cycle %lld: ASSIGN_STATUS.BUSY cleared about %lld cycles after reset\n",
+              (long long)env.cycle(), (long long)busy_for);
+  check(busy_for >= 1024 - 8 && busy_for <= 1024 + 16, "ASSIGN_STATUS.BUSY was not set for 1,024 cycles");
+
+  // Check init, idle, power and temperature status
+  env.wait([&] { return env.apb_read(LK_CSR_INIT_STATUS) == (1u << kPcs) - 1; }, 4000, "INIT_STATUS of every PC");
+  check(env.apb_read(LK_CSR_IRQ_RAW) & LK_CSR_IRQ_INIT_DONE_MASK, "IRQ_RAW.INIT_DONE not set after init");
+  expect_reg(env, LK_CSR_IDLE_STATUS, ((1u << kPcs) - 1) | ((1u << kPorts) - 1) << 8, "IDLE_STATUS with no traffic");
+  const uint32_t power = env.apb_read(LK_CSR_POWER_STATUS);
+  check(kPcs == 8 || (power >> (2 * kPcs)) == 0, "POWER_STATUS bits of PCs that the build does not have are set");
+  for (int code = 3; code >= 0; code--) {
+    env.temp = code;
+    env.run(4);
+    expect_reg(env, LK_CSR_TEMP, uint32_t(code), "TEMP");
+  }
+
+  // Check each access type
+  progress(env, "access types");
+  Rng& rng = env.rng();
+  for (const RegInstance& inst : all) {
+    if (!inst.present) {
+      reg_write(env, inst.addr, 0, true, inst.label + " of a PC that the build does not have");
+      continue;
+    }
+    const RegSpec& reg = *inst.reg;
+    const std::string access = access_of(inst);
+    const uint32_t mask = reg.fields.empty() ? 0xffffffffu : reg.field_mask();
+    const uint32_t before = env.apb_read(inst.addr);
+    if (access != "RO" && !walk_may_write(reg.name)) {
+      std::printf("note: %s (%s) not written, because the walk does not know the effect of its writes\n",
+                  inst.label.c_str(), access.c_str());
+      continue;
+    }
+    if (access == "RO") {
+      reg_write(env, inst.addr, ~before, true, inst.label + " (RO)");
+      if (!volatile_register(reg.name))
+        expect_reg(env, inst.addr, before, inst.label + " after a write to RO");
+    } else if (access == "RW" || access == "RWH" || access.rfind("RW/", 0) == 0) {
+      const uint32_t patterns[3] = {0xffffffffu, uint32_t(rng.next()), 0};
+      for (uint32_t pattern : patterns) {
+        const uint32_t value = legalize(reg, pattern);
+        reg_write(env, inst.addr, value, false, inst.label);
+        expect_reg(env, inst.addr, legalize(reg, value) & mask, inst.label + " read back");
+        if (reg.name == "PROFILE_MASK")
+          expect_reg(env, LK_CSR_PROFILE_MASK(inst.index.at("p"), inst.index.at("w")), value,
+                     inst.label + " installed");
+      }
+      reg_write(env, inst.addr, before, false, inst.label + " restored");
+      if (reg.name == "MAP_CFG")
+        env.wait([&] { return env.apb_read(LK_CSR_MAP_STATUS) == 0; }, 4000, "MAP_CFG apply after the walk");
+    } else if (access == "W1C") {
+      reg_write(env, inst.addr, 0, false, inst.label + " (W1C, zero)");
+      expect_reg(env, inst.addr, before, inst.label + " after writing zero");
+    } else if (access == "CMD") {
+      expect_value(env, before, 0, inst.addr, inst.label + " (CMD) reads as zero");
+      reg_write(env, inst.addr, 0, false, inst.label + " (CMD, zero)");
+      reg_write(env, inst.addr, 1, false, inst.label + " (CMD)");
+      expect_reg(env, inst.addr, 0, inst.label + " (CMD) reads as zero after a write");
+      if (reg.name == "TIMING_APPLY")
+        env.wait([&] { return env.apb_read(LK_CSR_TIMING_STATUS) == 0; }, 4096 + 64, "TIMING_APPLY of the walk");
+    } else {
+      TB_FAIL("register %s: access type '%s' is not one of the chapter's types", inst.label.c_str(), access.c_str());
+    }
+  }
+
+  // Check the effects of the command writes
+  check(env.apb_read(LK_CSR_IRQ_RAW) & LK_CSR_IRQ_TIMING_APPLIED_MASK, "IRQ_RAW.TIMING_APPLIED not set by the walk");
+  check(env.apb_read(LK_CSR_IRQ_RAW) & LK_CSR_IRQ_MAP_APPLIED_MASK, "IRQ_RAW.MAP_APPLIED not set by the walk");
+  expect_reg(env, LK_RAS_LOG_STATUS, 0, "LOG_STATUS after LOG_POP of an empty log");
+  expect_reg(env, LK_CSR_INIT_STATUS, (1u << kPcs) - 1, "INIT_STATUS after INIT_CTRL.START was cleared");
+
+  // Break the rule of each register
+  progress(env, "writes that break a rule");
+  struct Refused {
+    uint32_t addr;
+    uint32_t value;
+    std::string what;
+  };
+  std::vector<Refused> refused = {
+      {LK_CSR_MAP_CFG, 7u << LK_CSR_MAP_CFG_GRANULE_SHIFT, "MAP_CFG.GRANULE = 7"},
+      {LK_CSR_MAP_CFG, 1025u << LK_CSR_MAP_CFG_CARVE_K_SHIFT, "MAP_CFG.CARVE_K = 1025"},
+      {LK_CSR_TIMING2, (LK_CSR_TIMING2_RESET & ~LK_CSR_TIMING2_CCD_L_MASK) | 1u << LK_CSR_TIMING2_CCD_L_SHIFT,
+       "TIMING2.CCD_L = 1"},
+      {LK_CSR_SCHED_CFG, LK_CSR_SCHED_CFG_RESET & ~LK_CSR_SCHED_CFG_AGE_CAP_MASK, "SCHED_CFG.AGE_CAP = 0"},
+      {LK_CSR_SCHED_CFG,
+       (LK_CSR_SCHED_CFG_RESET & ~LK_CSR_SCHED_CFG_WR_HIGH_MASK) | 33u << LK_CSR_SCHED_CFG_WR_HIGH_SHIFT,
+       "SCHED_CFG.WR_HIGH = 33"},
+      {LK_CSR_SCHED_CFG,
+       (LK_CSR_SCHED_CFG_RESET & ~LK_CSR_SCHED_CFG_WR_LOW_MASK) | 24u << LK_CSR_SCHED_CFG_WR_LOW_SHIFT,
+       "SCHED_CFG.WR_LOW = WR_HIGH"},
+      {LK_CSR_ECC_CFG, 4, "ECC_CFG.E = 4"},
+  };
+  for (const RegSpec& reg : chapter.regs) {
+    if (!(reg.name.rfind("TIMING", 0) == 0 && reg.name.size() == 7)) continue;
+    for (const RegField& f : reg.fields)
+      refused.push_back({reg.base, reg.reset() & ~f.mask(), reg.name + "." + f.name + " = 0"});
+  }
+  if (kPcs < 8)
+    refused.push_back(
+        {LK_DEFECT_ASSIGN, uint32_t(kPcs) << LK_DEFECT_ASSIGN_PC_SHIFT, "ASSIGN of a PC not in the build"});
+  for (const Refused& r : refused) {
+    const uint32_t before = env.apb_read(r.addr);
+    reg_write(env, r.addr, r.value, true, r.what);
+    expect_reg(env, r.addr, before, r.what + " refused");
+  }
+  check(env.apb_read(LK_CSR_MAP_STATUS) == 0, "a refused MAP_CFG write left MAP_STATUS.PENDING set");
+
+  // Write with partial strobes
+  progress(env, "byte strobes");
+  reg_write(env, LK_CSR_PD_IDLE, 0x1234, false, "PD_IDLE");
+  reg_write(env, LK_CSR_PD_IDLE, 0xabcd, false, "PD_IDLE low byte", 0x1);
+  expect_reg(env, LK_CSR_PD_IDLE, 0x12cd, "PD_IDLE after a low-byte write");
+  reg_write(env, LK_CSR_PD_IDLE, 0xffff, false, "PD_IDLE without strobes", 0x0);
+  expect_reg(env, LK_CSR_PD_IDLE, 0x12cd, "PD_IDLE after a write without strobes");
+  reg_write(env, LK_CSR_PD_IDLE, LK_CSR_PD_IDLE_RESET, false, "PD_IDLE restored");
+  reg_write(env, LK_CSR_SCHED_CFG, 30u << 24, true, "SCHED_CFG.WR_LOW byte above WR_HIGH", 0x8);
+  reg_write(env, LK_CSR_SCHED_CFG, 20u << 24, false, "SCHED_CFG.WR_LOW byte below WR_HIGH", 0x8);
+  expect_reg(env, LK_CSR_SCHED_CFG, (LK_CSR_SCHED_CFG_RESET & 0x00ffffffu) | 20u << 24,
+             "SCHED_CFG after a WR_LOW byte write");
+  reg_write(env, LK_CSR_SCHED_CFG, LK_CSR_SCHED_CFG_RESET, false, "SCHED_CFG restored");
+  const uint32_t sub_bus[2] = {LK_RAS_CE_THRESHOLD, LK_DEFECT_ASSIGN_SLOT};
+  for (uint32_t addr : sub_bus)
+    for (uint8_t strb : {uint8_t(0x0), uint8_t(0x1), uint8_t(0x7), uint8_t(0xe)}) {
+      reg_write(env, addr, 0x5a5a5a5au, true, "sub-bus write with strobes low", strb);
+      expect_reg(env, addr, 0, "sub-bus register after a refused strobe write");
+    }
+
+  // Access unmapped and misaligned addresses
+  progress(env, "unmapped and misaligned addresses");
+  std::set<uint32_t> mapped;
+  for (const RegInstance& inst : all)
+    if (inst.present) mapped.insert(inst.addr);
+  int holes = 0;
+  for (uint32_t addr = 0; addr < 0x3000; addr += 4) {
+    const bool hole = !mapped.count(addr);
+    holes += hole;
+    bool error = false;
+    env.apb_read(addr, &error);
+    if (error != hole) TB_FAIL("APB read of 0x%04x: PSLVERR %d, expected %d", addr, error, hole);
+    else Report::get().pass_check();
+  }
+  for (uint32_t addr = 0x3000; addr < 0x10000; addr += 0x40 + 4 * uint32_t(rng.range(0, 3)))
+    reg_read(env, addr, true, "unmapped");
+  std::vector<uint32_t> hole_list;
+  for (uint32_t addr = 0; addr < 0x3000; addr += 4)
+    if (!mapped.count(addr)) hole_list.push_back(addr);
+  for (int k = 0; k < 48 && !hole_list.empty(); k++)
+    reg_write(env, hole_list[rng.range(0, int64_t(hole_list.size()) - 1)], uint32_t(rng.next()), true, "unmapped");
+  for (int k = 0; k < 12; k++) reg_write(env, 0x3000 + 4 * uint32_t(rng.range(0, 0x33ff)), 0, true, "unmapped");
+  for (uint32_t addr : {uint32_t(LK_CSR_ID), uint32_t(LK_CSR_PD_IDLE), uint32_t(LK_RAS_CE_THRESHOLD),
+                        uint32_t(LK_DEFECT_ASSIGN_SLOT)})
+    for (uint32_t low = 1; low < 4; low++) {
+      reg_read(env, addr + low, true, "misaligned");
+      reg_write(env, addr + low, 0x77u, true, "misaligned");
+    }
+  expect_reg(env, LK_CSR_PD_IDLE, LK_CSR_PD_IDLE_RESET, "PD_IDLE after misaligned writes");
+  expect_reg(env, LK_RAS_CE_THRESHOLD, 0, "CE_THRESHOLD after misaligned writes");
+  std::printf("register_walk: %d unmapped words below 0x3000 read with PSLVERR\n", holes);
+
+  // Run traffic after the walk
+  progress(env, "traffic after the walk");
+  const uint64_t line = line_at(env, kPcs - 1, 9, 77, 3);
+  write_line(env, 0, 1, line, Strobe::kPartial);
+  env.drain();
+  read_line(env, kPorts - 1, 2, line);
+  env.drain();
+}
+
+// Interrupt wire after a register change
+void expect_irq(Env& env, bool level, const char* what) {
+  env.run(2);
+  if (env.irq() != level)
+    TB_FAIL("cycle %lld: irq_o is %d %s, expected %d", (long long)env.cycle(), env.irq(), what, level);
+  else Report::get().pass_check();
+}
+
+// Single-bit error on the next read of a line, and the read
+TxnPtr corrected_read(Env& env, uint64_t line, int bit) {
+  const DramAddr d = dram_of(env, line);
+  env.pc(d.pc).add_transient(d.key(), {bit});
+  TxnPtr r = read_line(env, 0, 6, line);
+  r->expect_resp = {kOkay};
+  wait_done(env, r);
+  return r;
+}
+
+uint32_t local_line(const DramAddr& d) {
+  return uint32_t(d.row) << 10 | uint32_t(d.bank & 3) << 8 | uint32_t(d.col) << 4 | uint32_t(d.group());
+}
+
+// Check LOG_HEAD0 against an event. A wrong LINE is counted, and the caller reports it once.
+void check_head0(const Env& env, uint32_t head0, const DramAddr& d, uint32_t word, uint32_t type,
+                 const std::string& what, int& line_mismatches) {
+  const uint32_t others = LK_RAS_LOG_HEAD0_PC_MASK | LK_RAS_LOG_HEAD0_WORD_MASK | LK_RAS_LOG_HEAD0_TYPE_MASK;
+  const uint32_t expected = uint32_t(d.pc) << LK_RAS_LOG_HEAD0_PC_SHIFT | word << LK_RAS_LOG_HEAD0_WORD_SHIFT |
+                            type << LK_RAS_LOG_HEAD0_TYPE_SHIFT;
+  expect_value(env, head0 & others, expected, LK_RAS_LOG_HEAD0, what + " PC, WORD and TYPE");
+  const uint32_t line = head0 & LK_RAS_LOG_HEAD0_LINE_MASK;
+  if (line != local_line(d)) {
+    if (line_mismatches++ == 0)
+      std::printf("note: %s: LINE 0x%06x, expected the PC-local line address L 0x%06x (row %d, bank %d, column %d; "
+                  "row, bank and column packed would be 0x%06x)\n",
+                  what.c_str(), line, local_line(d), d.row, d.bank, d.col,
+                  uint32_t(d.row) << 10 | uint32_t(d.bank) << 4 | uint32_t(d.col));
+  } else {
+    Report::get().pass_check();
+  }
+}
+
+// Syndrome rows 0 to 15 of a single data-bit error
+uint32_t syndrome_low(int bit) {
+  uint32_t s = 0;
+  for (int r = 0; r < 16; r++) s |= uint32_t(ols::h_bit(r, bit % 256)) << r;
+  return s;
+}
+
+// Interrupt sources, masks and clears
+TB_TEST(interrupts, kBothBuilds, 300000,
+        "each interrupt source of both windows with its enable and its clear, irq_o following IRQ_STATUS, the "
+        "error log and its overflow, and the CE threshold") {
+  env.set_fill(Fill::kCodeword);
+  env.start();
+  env.run(50);
+
+  // Raise and clear INIT_DONE
+  progress(env, "INIT_DONE");
+  env.wait([&] { return env.apb_read(LK_CSR_INIT_STATUS) == (1u << kPcs) - 1; }, 4000, "INIT_STATUS of every PC");
+  check(env.apb_read(LK_CSR_IRQ_RAW) == LK_CSR_IRQ_INIT_DONE_MASK, "IRQ_RAW is not INIT_DONE alone after init");
+  expect_reg(env, LK_CSR_IRQ_STATUS, 0, "IRQ_STATUS with no source enabled");
+  expect_irq(env, false, "with no source enabled");
+  reg_write(env, LK_CSR_IRQ_ENABLE, LK_CSR_IRQ_INIT_DONE_MASK, false, "IRQ_ENABLE");
+  expect_reg(env, LK_CSR_IRQ_STATUS, LK_CSR_IRQ_INIT_DONE_MASK, "IRQ_STATUS");
+  expect_irq(env, true, "with INIT_DONE enabled");
+  reg_write(env, LK_CSR_IRQ_STATUS, 0, false, "IRQ_STATUS zero");
+  expect_irq(env, true, "after writing zero to IRQ_STATUS");
+  reg_write(env, LK_CSR_IRQ_STATUS, LK_CSR_IRQ_INIT_DONE_MASK, false, "IRQ_STATUS clear");
+  expect_reg(env, LK_CSR_IRQ_RAW, 0, "IRQ_RAW after the clear");
+  expect_irq(env, false, "after the clear");
+
+  // Clear MAP_APPLIED while it is disabled
+  progress(env, "MAP_APPLIED");
+  reg_write(env, LK_CSR_IRQ_ENABLE, 0, false, "IRQ_ENABLE");
+  env.apply_map(env.map_cfg);
+  expect_reg(env, LK_CSR_IRQ_RAW, LK_CSR_IRQ_MAP_APPLIED_MASK, "IRQ_RAW after a map apply");
+  expect_reg(env, LK_CSR_IRQ_STATUS, 0, "IRQ_STATUS with MAP_APPLIED disabled");
+  expect_irq(env, false, "with MAP_APPLIED disabled");
+  reg_write(env, LK_CSR_IRQ_STATUS, LK_CSR_IRQ_MAP_APPLIED_MASK, false, "IRQ_STATUS clear of a disabled source");
+  expect_reg(env, LK_CSR_IRQ_RAW, 0, "IRQ_RAW after clearing a disabled source");
+
+  // Enable TIMING_APPLIED before its event
+  progress(env, "TIMING_APPLIED");
+  reg_write(env, LK_CSR_IRQ_ENABLE, LK_CSR_IRQ_TIMING_APPLIED_MASK, false, "IRQ_ENABLE");
+  reg_write(env, LK_CSR_TIMING_APPLY, 1, false, "TIMING_APPLY");
+  env.wait([&] { return env.apb_read(LK_CSR_TIMING_STATUS) == 0; }, 4096 + 64, "timing apply");
+  expect_reg(env, LK_CSR_IRQ_STATUS, LK_CSR_IRQ_TIMING_APPLIED_MASK, "IRQ_STATUS");
+  expect_irq(env, true, "after TIMING_APPLIED");
+  reg_write(env, LK_CSR_IRQ_ENABLE, 0, false, "IRQ_ENABLE off");
+  expect_irq(env, false, "with the source disabled again");
+  reg_write(env, LK_CSR_IRQ_STATUS, LK_CSR_IRQ_TIMING_APPLIED_MASK, false, "IRQ_STATUS clear");
+  expect_reg(env, LK_CSR_IRQ_RAW, 0, "IRQ_RAW after the clear");
+
+  // Raise a UE through both windows
+  progress(env, "RAS UE");
+  const uint64_t bad = line_at(env, 0, 6, 333, 2);
+  TxnPtr w = write_line(env, 0, 1, bad, Strobe::kFull);
+  env.drain();
+  wait_written(env, w);
+  make_uncorrectable(env, w->beats[0]);
+  TxnPtr r = read_line(env, 0, 2, bad);
+  r->expect_resp = {kSlvErr};
+  wait_done(env, r);
+  env.run(40);
+  const uint32_t ue = env.apb_read(LK_RAS_UE_COUNT(0));
+  std::printf("interrupts: UE_COUNT(0) %u after one read that failed twice\n", ue);
+  check(ue >= 1 && ue <= 2, "UE_COUNT(0) is not 1 or 2 after one read whose two attempts failed");
+  expect_reg(env, LK_RAS_IRQ_RAW, LK_RAS_IRQ_UE_MASK, "RAS_IRQ_RAW after a UE");
+  expect_reg(env, LK_RAS_IRQ_STATUS, 0, "RAS_IRQ_STATUS with UE disabled");
+  expect_reg(env, LK_CSR_IRQ_RAW, 0, "IRQ_RAW.RAS with UE disabled in the RAS window");
+  reg_write(env, LK_CSR_IRQ_ENABLE, LK_CSR_IRQ_RAS_MASK, false, "IRQ_ENABLE.RAS");
+  reg_write(env, LK_RAS_IRQ_ENABLE, LK_RAS_IRQ_UE_MASK, false, "RAS_IRQ_ENABLE.UE");
+  env.run(2);
+  expect_reg(env, LK_RAS_IRQ_STATUS, LK_RAS_IRQ_UE_MASK, "RAS_IRQ_STATUS");
+  expect_reg(env, LK_CSR_IRQ_STATUS, LK_CSR_IRQ_RAS_MASK, "IRQ_STATUS.RAS");
+  expect_irq(env, true, "with a UE enabled in both windows");
+  reg_write(env, LK_CSR_IRQ_STATUS, LK_CSR_IRQ_RAS_MASK, false, "IRQ_STATUS.RAS write");
+  expect_reg(env, LK_CSR_IRQ_RAW, LK_CSR_IRQ_RAS_MASK, "IRQ_RAW.RAS after a write to it");
+  expect_irq(env, true, "after a write to IRQ_STATUS.RAS");
+  reg_write(env, LK_RAS_IRQ_STATUS, LK_RAS_IRQ_UE_MASK, false, "RAS_IRQ_STATUS clear");
+  env.run(2);
+  expect_reg(env, LK_RAS_IRQ_RAW, 0, "RAS_IRQ_RAW after the clear");
+  expect_reg(env, LK_CSR_IRQ_RAW, 0, "IRQ_RAW.RAS after the RAS clear");
+  expect_irq(env, false, "after the RAS clear");
+
+  // Find the UE in the log
+  const DramAddr d_bad = dram_of(env, bad);
+  int line_mismatches = 0;
+  uint32_t entries = env.apb_read(LK_RAS_LOG_STATUS);
+  check(entries >= 1, "the UE did not enter the error log");
+  for (uint32_t k = 0; k < entries; k++) {
+    const uint32_t head0 = env.apb_read(LK_RAS_LOG_HEAD0);
+    const uint32_t head1 = env.apb_read(LK_RAS_LOG_HEAD1);
+    std::printf("interrupts: log entry %u: HEAD0 0x%08x HEAD1 0x%08x\n", k, head0, head1);
+    check_head0(env, head0 & ~LK_RAS_LOG_HEAD0_WORD_MASK, d_bad, 0, LK_RAS_LOG_TYPE_UE, "LOG_HEAD0 of the UE",
+                line_mismatches);
+    check(((head1 & LK_RAS_LOG_HEAD1_PROFILE_MASK) >> LK_RAS_LOG_HEAD1_PROFILE_SHIFT) == 0,
+          "LOG_HEAD1.PROFILE of the UE is not 0");
+    reg_write(env, LK_RAS_LOG_POP, 1, false, "LOG_POP");
+  }
+  expect_reg(env, LK_RAS_LOG_STATUS, 0, "LOG_STATUS after popping every entry");
+  expect_reg(env, LK_RAS_LOG_HEAD0, 0, "LOG_HEAD0 of an empty log");
+
+  // Step CE_COUNT to the threshold
+  progress(env, "CE_THRESHOLD");
+  std::vector<uint64_t> lines;
+  std::vector<TxnPtr> writes;
+  for (int k = 0; k < 24; k++) {
+    lines.push_back(line_at(env, 0, 8 + k % 8, 700 + k, k % 16));
+    writes.push_back(write_line(env, 0, 1, lines.back(), Strobe::kFull));
+  }
+  env.drain();
+  for (const TxnPtr& t : writes) wait_written(env, t);
+  reg_write(env, LK_RAS_CE_COUNT(0), 0, false, "CE_COUNT(0)");
+  reg_write(env, LK_RAS_CE_THRESHOLD, 3, false, "CE_THRESHOLD");
+  reg_write(env, LK_RAS_IRQ_ENABLE, LK_RAS_IRQ_CE_THRESHOLD_MASK | LK_RAS_IRQ_LOG_OVERFLOW_MASK, false,
+            "RAS_IRQ_ENABLE");
+  std::vector<int> bits;
+  for (int k = 0; k < 24; k++) bits.push_back(int(env.rng().range(0, 255)) + (k % 2 ? 256 : 0));
+  for (int k = 0; k < 3; k++) {
+    corrected_read(env, lines[k], bits[k]);
+    env.run(20);
+    expect_reg(env, LK_RAS_CE_COUNT(0), uint32_t(k + 1), "CE_COUNT(0)");
+    const uint32_t raw = env.apb_read(LK_RAS_IRQ_RAW) & LK_RAS_IRQ_CE_THRESHOLD_MASK;
+    if (k < 2) check(raw == 0, "CE_THRESHOLD raised below the threshold");
+    else check(raw != 0, "CE_THRESHOLD not raised when CE_COUNT stepped to the threshold");
+  }
+  expect_irq(env, true, "with CE_THRESHOLD enabled");
+  reg_write(env, LK_RAS_IRQ_STATUS, LK_RAS_IRQ_CE_THRESHOLD_MASK, false, "RAS_IRQ_STATUS clear");
+  reg_write(env, LK_RAS_CE_COUNT(0), 100, false, "CE_COUNT(0) preset above the threshold");
+  corrected_read(env, lines[3], bits[3]);
+  env.run(20);
+  expect_reg(env, LK_RAS_CE_COUNT(0), 101, "CE_COUNT(0) after the preset");
+  check((env.apb_read(LK_RAS_IRQ_RAW) & LK_RAS_IRQ_CE_THRESHOLD_MASK) == 0,
+        "CE_THRESHOLD raised by a count preset above the threshold");
+  expect_irq(env, false, "after the CE_THRESHOLD clear");
+
+  // Fill the log past its depth
+  // The log takes 16 events and a 17th waits in the stage of PC 0, so the events after it are dropped.
+  progress(env, "error log overflow");
+  reg_write(env, LK_RAS_CE_THRESHOLD, 0, false, "CE_THRESHOLD off");
+  for (uint32_t k = env.apb_read(LK_RAS_LOG_STATUS); k > 0; k--) reg_write(env, LK_RAS_LOG_POP, 1, false, "LOG_POP");
+  reg_write(env, LK_RAS_CE_COUNT(0), 0, false, "CE_COUNT(0)");
+  reg_write(env, LK_RAS_LOG_DROPPED, 0, false, "LOG_DROPPED");
+  const int events = 20;
+  for (int k = 0; k < events; k++) corrected_read(env, lines[4 + k], bits[4 + k]);
+  env.run(20);
+  expect_reg(env, LK_RAS_CE_COUNT(0), events, "CE_COUNT(0) with dropped events");
+  expect_reg(env, LK_RAS_LOG_STATUS, LK_RAS_LOG_DEPTH, "LOG_STATUS when full");
+  expect_reg(env, LK_RAS_LOG_DROPPED, events - LK_RAS_LOG_DEPTH - 1, "LOG_DROPPED");
+  check(env.apb_read(LK_RAS_IRQ_RAW) & LK_RAS_IRQ_LOG_OVERFLOW_MASK, "LOG_OVERFLOW not raised");
+  expect_irq(env, true, "with LOG_OVERFLOW enabled");
+  for (int k = 0; k <= int(LK_RAS_LOG_DEPTH); k++) {
+    const DramAddr d = dram_of(env, lines[4 + k]);
+    const uint32_t head0 = env.apb_read(LK_RAS_LOG_HEAD0);
+    const uint32_t head1 = env.apb_read(LK_RAS_LOG_HEAD1);
+    const uint32_t word = uint32_t(bits[4 + k] >= 256);
+    const std::string what = "log entry " + std::to_string(k);
+    check_head0(env, head0, d, word, LK_RAS_LOG_TYPE_CE, what, line_mismatches);
+    const uint32_t low_rows = head1 & (LK_RAS_LOG_HEAD1_SYNDROME_MASK | LK_RAS_LOG_HEAD1_PROFILE_MASK);
+    expect_value(env, low_rows, syndrome_low(bits[4 + k]), LK_RAS_LOG_HEAD1, what + " HEAD1 syndrome and profile");
+    reg_write(env, LK_RAS_LOG_POP, 1, false, "LOG_POP");
+    env.run(2);
+    if (k == 0) expect_reg(env, LK_RAS_LOG_STATUS, LK_RAS_LOG_DEPTH, "LOG_STATUS after a pop with an event staged");
+  }
+  expect_reg(env, LK_RAS_LOG_STATUS, 0, "LOG_STATUS after popping every entry");
+  reg_write(env, LK_RAS_IRQ_STATUS, LK_RAS_IRQ_LOG_OVERFLOW_MASK, false, "RAS_IRQ_STATUS clear");
+  expect_irq(env, false, "after the LOG_OVERFLOW clear");
+  check((env.apb_read(LK_RAS_IRQ_RAW) & LK_RAS_IRQ_SLOT_EXHAUSTED_MASK) == 0, "SLOT_EXHAUSTED raised");
+  if (line_mismatches)
+    TB_FAIL("LOG_HEAD0.LINE is not the PC-local line address in %d of %d log entries", line_mismatches,
+            int(LK_RAS_LOG_DEPTH) + 1 + int(entries));
+}
+
+// First cycle with each AXI READY high on any port
+struct ReadyTrace {
+  int64_t first_aw = kNever, first_ar = kNever, first_w = kNever;
+};
+
+// Reset during traffic with partial writes and scrubs
+TB_TEST(reset_scrub_partial, kBothBuilds, 400000,
+        "reset asserted with writes, partial writes and patrol scrubs in flight; READY and PREADY stay low until "
+        "the cycle the interface allows, an AXI and an APB access in the first cycle after reset complete, "
+        "registers return to their reset values and data written after the reset reads back") {
+  env.set_fill(Fill::kCodeword);
+  env.start();
+  TrafficCfg cfg;
+  cfg.write_fraction = 0.6;
+  cfg.strobe = Strobe::kMixed;
+  cfg.hot_lines = make_hot(env, 16);
+  standard_ports(env, 0.9);
+  for (int round = 0; round < 2; round++) {
+    // Start traffic and a scrub, and reset after the scrub's PHY read
+    env.apb_write(LK_CSR_PD_IDLE, 500);
+    for (int p = 0; p < kPorts; p++) attach(env, p, cfg, 1000000);
+    env.run(2000 + 900 * round);
+    const int row = 3000 + round;
+    const DramAddr scrubbed{0, 0, row, 0};
+    const size_t reads_before = env.pc(0).read_log(scrubbed.key()) ? env.pc(0).read_log(scrubbed.key())->size() : 0;
+
+    // Flip one stored bit to make the scrub a read-modify-write
+    Column stored = env.pc(0).peek(scrubbed.key());
+    stored.data.flip(77 + round);
+    env.pc(0).poke(scrubbed.key(), stored);
+    for (int pc = 0; pc < kPcs; pc++) env.apb_write(LK_RAS_SCRUB_ADDR(pc), uint32_t(row) << 10);
+    env.apb_write(LK_RAS_SCRUB_INTERVAL, 16);
+    env.wait(
+        [&] {
+          const auto* log = env.pc(0).read_log(scrubbed.key());
+          return log && log->size() > reads_before;
+        },
+        3000, "the scrub read of PC 0 before reset");
+    env.run(env.rng().range(0, 6));
+    detach_all(env);
+    int64_t writes_out = 0, reads_out = 0;
+    for (int p = 0; p < kPorts; p++) {
+      writes_out += env.port(p).writes_outstanding();
+      reads_out += env.port(p).reads_outstanding();
+    }
+    std::printf("progress: cycle %lld: reset with %lld writes and %lld reads outstanding and a scrub in PC 0\n",
+                (long long)env.cycle(), (long long)writes_out, (long long)reads_out);
+    check(writes_out > 0, "no write was outstanding at the reset");
+    env.apply_reset(5 + round);
+    const int64_t rise = env.release_cycle();
+
+    // Record READY and access the block around the end of reset
+    ReadyTrace seen;
+    env.monitor = [&env, &seen] {
+      const int64_t c = env.cycle() - 1;
+      for (int p = 0; p < kPorts; p++) {
+        const AxiOut& out = env.port_out(p);
+        if (out.awready && seen.first_aw == kNever) seen.first_aw = c;
+        if (out.arready && seen.first_ar == kNever) seen.first_ar = c;
+        if (out.wready && seen.first_w == kNever) seen.first_w = c;
+      }
+    };
+    for (int p = 0; p < kPorts; p++) env.port(p).cfg = MasterCfg{};
+    const int64_t apb_at = round == 0 ? rise + 2 : rise + 1;
+    env.run(apb_at - env.cycle());
+    TxnPtr r, w;
+    if (round == 0) {
+      check(!env.logic_in_reset(), "logic still in reset in the first cycle after it should leave");
+      r = read_line(env, 0, 9, cfg.hot_lines[0]);
+      w = write_line(env, kPorts - 1, 9, cfg.hot_lines[1], Strobe::kPartial);
+    }
+    const int64_t setup = env.cycle();
+    const uint32_t id = env.apb_read(LK_CSR_ID);
+    const int64_t ready_cycle = env.cycle() - 1;
+    std::printf("progress: APB setup at rst_ni rise + %lld, PREADY at + %lld\n", (long long)(setup - rise),
+                (long long)(ready_cycle - rise));
+
+    // Expect zero wait states, plus one when the setup phase fell in reset
+    const int64_t expected = setup + 1 + (setup < rise + 2 ? 1 : 0);
+    if (ready_cycle != expected)
+      TB_FAIL("APB transfer with setup at rst_ni rise + %lld completed at + %lld, expected + %lld",
+              (long long)(setup - rise), (long long)(ready_cycle - rise), (long long)(expected - rise));
+    else Report::get().pass_check();
+    expect_value(env, id, LK_CSR_ID_RESET, LK_CSR_ID, "ID in the first transfer after reset");
+    if (round == 1) {
+      r = read_line(env, 0, 9, cfg.hot_lines[0]);
+      w = write_line(env, kPorts - 1, 9, cfg.hot_lines[1], Strobe::kPartial);
+    }
+    env.run(rise + 12 - env.cycle());
+    env.monitor = nullptr;
+    std::printf("progress: first AWREADY at rst_ni rise + %lld, ARREADY + %lld, WREADY + %lld\n",
+                (long long)(seen.first_aw - rise), (long long)(seen.first_ar - rise), (long long)(seen.first_w - rise));
+    // Expect READY in the second cycle after the logic leaves reset at rise + 2
+    check(seen.first_aw == rise + 3 && seen.first_ar == rise + 3,
+          "AWREADY or ARREADY did not rise in the second cycle after the logic left reset");
+    check(seen.first_w >= rise + 3, "WREADY rose before the second cycle after the logic left reset");
+    wait_done(env, r);
+    wait_done(env, w);
+    std::printf("progress: AR presented at rst_ni rise + %d taken at + %lld\n", round == 0 ? 2 : 4,
+                (long long)(r->addr_cycle - rise));
+    if (round == 0)
+      check(r->addr_cycle == rise + 3, "the AR presented in the first cycle after reset was not taken when READY rose");
+    standard_ports(env, 0.9);
+
+    // Check that registers are back at reset
+    expect_reg(env, LK_RAS_SCRUB_INTERVAL, 0, "SCRUB_INTERVAL after reset");
+    expect_reg(env, LK_CSR_PD_IDLE, LK_CSR_PD_IDLE_RESET, "PD_IDLE after reset");
+    for (int pc = 0; pc < kPcs; pc++) {
+      expect_reg(env, LK_RAS_SCRUB_ADDR(pc), 0, "SCRUB_ADDR after reset");
+      expect_reg(env, LK_RAS_SCRUB_COUNT(pc), 0, "SCRUB_COUNT after reset");
+    }
+
+    // Run traffic after the reset and read back
+    for (int p = 0; p < kPorts; p++) attach(env, p, cfg, kPorts == 2 ? 150 : 30);
+    run_traffic(env, 200000);
+    detach_all(env);
+    readback(env, cfg.hot_lines);
+    read_line(env, 0, 3, line_at(env, 0, 0, row, 0))->expect_resp = {kOkay};
+    env.drain();
+  }
+}
+
+// Power state changes of every PC from the command stream
+struct PowerLog {
+  struct Change {
+    int64_t cycle;
+    int pc;
+    int state;
+    double debt;
+  };
+  std::vector<Change> changes;
+  std::vector<int> state = std::vector<int>(kPcs, 0);
+
+  void attach(Env& env) {
+    env.monitor = [this, &env] {
+      for (int pc = 0; pc < kPcs; pc++) {
+        const int now = env.pc(pc).checker().power_state();
+        if (now != state[pc]) {
+          changes.push_back({env.cycle() - 1, pc, now, env.pc(pc).checker().current_debt()});
+          state[pc] = now;
+        }
+      }
+    };
+  }
+  int64_t last(int pc, int to) const {
+    for (auto it = changes.rbegin(); it != changes.rend(); ++it)
+      if (it->pc == pc && it->state == to) return it->cycle;
+    return kNever;
+  }
+  int count(int to) const {
+    int n = 0;
+    for (const Change& c : changes) n += c.state == to;
+    return n;
+  }
+};
+
+const char* const kPowerNames[] = {"active", "power-down", "self-refresh"};
+constexpr int kDefaultRfcpb = 96;
+constexpr int kPdIdle = 40;
+constexpr int kSrIdle = 600;
+
+// Read POWER_STATUS until every PC has entered power-down and self-refresh since a change index
+// A read counts only when no PC changed state from 8 cycles before it to 8 cycles after it, because the
+// register and the PHY command stream may differ by a few cycles.
+void expect_power_status(Env& env, PowerLog& log, size_t from) {
+  std::vector<std::array<int, 3>> matched(kPcs, std::array<int, 3>{});
+  auto entered = [&](int pc, int state) {
+    for (size_t k = from; k < log.changes.size(); k++)
+      if (log.changes[k].pc == pc && log.changes[k].state == state) return true;
+    return false;
+  };
+  auto done = [&] {
+    for (int pc = 0; pc < kPcs; pc++)
+      if (!entered(pc, 1) || !entered(pc, 2) || !matched[pc][1] || !matched[pc][2]) return false;
+    return true;
+  };
+  const int64_t start = env.cycle();
+  while (!done() && env.cycle() - start < 8L * kSrIdle + 8000) {
+    const size_t changes = log.changes.size();
+    const int64_t read_at = env.cycle();
+    const uint32_t status = env.apb_read(LK_CSR_POWER_STATUS);
+    env.run(8);
+    if (log.changes.size() != changes) continue;
+    if (changes > 0 && log.changes.back().cycle > read_at - 8) continue;
+    for (int pc = 0; pc < kPcs; pc++) {
+      const uint32_t seen = (status & LK_CSR_POWER_STATUS_PC_MASK(pc)) >> LK_CSR_POWER_STATUS_PC_SHIFT(pc);
+      const int state = log.state[pc];
+      const uint32_t code = state == 1 ? LK_POWER_PDN : state == 2 ? LK_POWER_SREF : LK_POWER_ACTIVE;
+      if (seen != code)
+        TB_FAIL("cycle %lld: POWER_STATUS of PC %d reads %u while the PC is in %s, expected %u", (long long)env.cycle(),
+                pc, seen, kPowerNames[state], code);
+      else matched[pc][state]++;
+    }
+  }
+  for (int pc = 0; pc < kPcs; pc++)
+    for (int state = 1; state <= 2; state++) {
+      if (!entered(pc, state)) TB_FAIL("PC %d did not enter %s on its idle timer", pc, kPowerNames[state]);
+      else if (!matched[pc][state])
+        TB_FAIL("POWER_STATUS of PC %d was never read while the PC stayed in %s", pc, kPowerNames[state]);
+      else Report::get().pass_check();
+    }
+}
+
+// Wake latency against the bound of the interface chapter
+struct WakeCheck {
+  int64_t active = -1;  // longest idle read of the line while PC 0 is active
+  int64_t worst[3] = {0, 0, 0};
+  int64_t worst_extra[3] = {0, 0, 0};
+  int reads[3] = {0, 0, 0};
+};
+
+// Read of PC 0, checked against the wake bound of the state it found or of the state given
+TxnPtr wake_read(Env& env, const PowerLog& log, WakeCheck& wake, uint64_t line, int state = -1) {
+  int found = state >= 0 ? state : log.state[0];
+  const int bank = dram_of(env, line).bank;
+  const int refreshes = env.pc(0).checker().refreshes();
+  const size_t changes = log.changes.size();
+  TxnPtr r = read_line(env, 0, 4, line);
+  r->expect_resp = {kOkay};
+  if (!env.wait([&] { return r->done_cycle != kNever; }, 20000, "read that wakes the PC")) return r;
+
+  // An entry decided before the request arrived reaches the PHY a few cycles later
+  for (size_t k = changes; k < log.changes.size(); k++)
+    if (log.changes[k].pc == 0) found = std::max(found, log.changes[k].state);
+  const int64_t latency = r->done_cycle - r->addr_cycle;
+  const TimingParams& t = env.pc(0).checker().params();
+  int64_t allowed = wake.active;
+  if (found == 1) allowed += 2 * t.xp + 2;
+  if (found == 2) allowed += kCkesrCycles + t.xs + 2;
+
+  // A request may find its bank refreshing or the PC pulling in refreshes, which three refreshes in one read show
+  const bool pulled_in = env.pc(0).checker().refreshes() - refreshes >= 3;
+  if (pulled_in || env.pc(0).checker().bank_refreshed(bank) >= r->addr_cycle - t.rfcpb) allowed += t.rfcpb;
+  wake.reads[found]++;
+  wake.worst[found] = std::max(wake.worst[found], latency);
+  wake.worst_extra[found] = std::max(wake.worst_extra[found], latency - wake.active);
+
+  // A read that found the PC active has only the completion bound, which the port checks
+  if (found == 0) return r;
+  if (latency > allowed)
+    TB_FAIL("cycle %lld: read of PC 0 in %s took %lld cycles, bound %lld (%lld for an active PC)",
+            (long long)env.cycle(), kPowerNames[found], (long long)latency, (long long)allowed,
+            (long long)wake.active);
+  else Report::get().pass_check();
+  return r;
+}
+
+// Power-down and self-refresh on their idle timers
+TB_TEST(power_states, kBothBuilds, 600000,
+        "power-down and self-refresh entered on short idle timers and left on requests, with the timing checker "
+        "on; requests around the self-refresh entry, a temperature change in self-refresh, a PHY update while "
+        "powered down, and power-down with refreshes owed") {
+  env.set_fill(Fill::kCodeword);
+  env.start();
+  PowerLog log;
+  log.attach(env);
+  reg_write(env, LK_CSR_PD_IDLE, kPdIdle, false, "PD_IDLE");
+  reg_write(env, LK_CSR_SR_IDLE, kSrIdle, false, "SR_IDLE");
+  reg_write(env, LK_CSR_POWER_CFG, LK_CSR_POWER_CFG_PD_EN_MASK | LK_CSR_POWER_CFG_SR_EN_MASK, false, "POWER_CFG");
+
+  // Enter both states on the idle timers
+  progress(env, "idle entry");
+  expect_power_status(env, log, 0);
+
+  const uint64_t line = line_at(env, 0, 17, 1234, 5);
+  TxnPtr first = write_line(env, 0, 1, line, Strobe::kFull);
+  env.wait([&] { return first->done_cycle != kNever; }, 20000, "first write");
+  wait_written(env, first);
+  WakeCheck wake;
+
+  // Measure the same read on an active PC, leaving out samples that met a refresh of its bank
+  const int bank = dram_of(env, line).bank;
+  for (int k = 0; k < 9; k++) {
+    env.run(5);
+    TxnPtr r = read_line(env, 0, 4, line);
+    env.wait([&] { return r->done_cycle != kNever; }, 20000, "read of an active PC");
+    check(log.state[0] == 0, "PC 0 left the active state during the reads that measure it");
+    const bool refreshed = env.pc(0).checker().bank_refreshed(bank) >= r->addr_cycle - kDefaultRfcpb;
+    const char* note = k == 0 ? " (behind the first write, not counted)"
+                       : refreshed ? " (refresh of its bank, not counted)"
+                                   : "";
+    std::printf("power_states: read of an active PC took %lld cycles%s\n", (long long)(r->done_cycle - r->addr_cycle),
+                note);
+    if (r->done_cycle != kNever && !refreshed && k > 0)
+      wake.active = std::max(wake.active, r->done_cycle - r->addr_cycle);
+  }
+  std::printf("power_states: read of an active PC takes %lld cycles\n", (long long)wake.active);
+  check(wake.active > 0, "no read of an active PC was measured without a refresh");
+
+  // Wake from self-refresh and from power-down
+  progress(env, "wake on request");
+  for (int k = 0; k < 3; k++) {
+    env.wait([&] { return log.state[0] == 2; }, 4L * kSrIdle + 4000, "self-refresh before a wake");
+    wake_read(env, log, wake, line);
+    env.wait([&] { return log.state[0] == 1; }, 4L * kPdIdle + 4000, "power-down before a wake");
+    wake_read(env, log, wake, line);
+  }
+
+  // Wake from power-down at each of the first 24 cycles after PDE
+  for (int k = 0; k < 24; k++) {
+    env.wait([&] { return log.state[0] == 1; }, 4L * kPdIdle + 4000, "power-down before a wake");
+    env.run(k);
+    wake_read(env, log, wake, line);
+  }
+
+  // Aim requests around the self-refresh entry, timed from the entry of the round before
+  progress(env, "requests around the self-refresh entry");
+  std::map<int64_t, int> offsets;
+  for (int k = 0; k < 40; k++) {
+    TxnPtr calibrate = wake_read(env, log, wake, line);
+    env.wait([&] { return log.state[0] == 2; }, 4L * kSrIdle + 4000, "self-refresh entry");
+    const int64_t entry = log.last(0, 2) - calibrate->done_cycle;
+    TxnPtr woken = wake_read(env, log, wake, line);
+    const int64_t aim = woken->done_cycle + entry - 12 + (k % 19);
+    if (aim > env.cycle()) env.run(aim - env.cycle());
+    TxnPtr race = wake_read(env, log, wake, line, 2);
+    const int64_t sre = log.last(0, 2);
+    if (race->addr_cycle != kNever && sre != kNever && std::llabs(race->addr_cycle - sre) <= 40)
+      offsets[race->addr_cycle - sre]++;
+  }
+  // Aim requests from the PDX that leads into self-refresh, which the open-loop rounds may miss when refresh
+  // pull-ins move the entry
+  for (int k = 0; k < 32; k++) {
+    TxnPtr woken = wake_read(env, log, wake, line);
+    const size_t mark = log.changes.size();
+    const int64_t earliest = woken->done_cycle + kSrIdle - 64;
+    bool seen = false;
+    for (int64_t n = 0; n < 4L * kSrIdle + 4000 && !seen; n++) {
+      env.step();
+      for (size_t c = mark; c < log.changes.size(); c++)
+        seen |= log.changes[c].pc == 0 && log.changes[c].state == 0 && log.changes[c].cycle >= earliest;
+    }
+    if (!seen) continue;
+    env.run(k % 16);
+    TxnPtr race = wake_read(env, log, wake, line, 2);
+    const int64_t sre = log.last(0, 2);
+    if (race->addr_cycle != kNever && sre != kNever && std::llabs(race->addr_cycle - sre) <= 40)
+      offsets[race->addr_cycle - sre]++;
+  }
+  std::printf("power_states: AR handshake relative to SRE on the PHY (cycles: rounds):");
+  for (const auto& [offset, n] : offsets) std::printf(" %lld:%d", (long long)offset, n);
+  std::printf("\n");
+  for (int64_t offset = -4; offset <= 4; offset++)
+    if (!offsets.count(offset))
+      TB_FAIL("no request had its AR handshake %lld cycles from a self-refresh entry", (long long)offset);
+    else Report::get().pass_check();
+
+  // Change the temperature in self-refresh
+  progress(env, "temperature change in self-refresh");
+  env.wait([&] { return log.state[0] == 2; }, 4L * kSrIdle + 4000, "self-refresh before the temperature step");
+  env.temp = 3;
+  env.run(3 * kRefi);
+  wake_read(env, log, wake, line);
+  env.run(kRefi);
+  env.temp = 0;
+  env.run(kRefi);
+
+  // Request PHY updates while powered down and in self-refresh
+  progress(env, "PHY update while powered down");
+  for (int state = 1; state <= 2; state++) {
+    wake_read(env, log, wake, line);
+    if (!env.wait([&] { return log.state[0] == state; }, 4L * kSrIdle + 4000, kPowerNames[state])) continue;
+    const int acks = env.pc(0).checker().upd_acks();
+    env.pc(0).request_update(env.cycle() + 1, 300);
+    env.wait([&] { return env.pc(0).checker().upd_acks() > acks && env.pc(0).update_idle(); },
+             kPhyUpdAckLimit + 400, "PHY update acknowledge and release");
+    std::printf("progress: cycle %lld: PHY update requested in %s acknowledged\n", (long long)env.cycle(),
+                kPowerNames[state]);
+    wake_read(env, log, wake, line);
+  }
+
+  // Power down with refreshes owed
+  progress(env, "power-down with refreshes owed");
+  const size_t changes_before = log.changes.size();
+  attach_streak(env);
+  const int64_t start = env.cycle();
+  env.wait([&] { return env.pc(0).checker().current_debt() > 5.0 || env.cycle() - start > 10 * kRefi; },
+           11 * kRefi, "refresh debt to build");
+  const double owed = env.pc(0).checker().current_debt();
+  detach_all(env);
+  env.drain();
+  env.run(4 * kRefi);
+  double entry_debt = 0;
+  bool entered = false;
+  for (size_t k = changes_before; k < log.changes.size() && !entered; k++)
+    if (log.changes[k].pc == 0 && log.changes[k].state != 0) {
+      entry_debt = log.changes[k].debt;
+      entered = true;
+    }
+  std::printf("power_states: PC 0 owed %.2f refreshes when the streak stopped, %.2f at its next power-down entry, "
+              "highest debt %.2f\n",
+              owed, entry_debt, env.pc(0).checker().max_debt());
+  check(entered, "PC 0 did not power down after the streak");
+  std::printf("power_states: %d power-down and %d self-refresh entries\n", log.count(1), log.count(2));
+  for (int state = 0; state < 3; state++)
+    std::printf("power_states: %d reads that found PC 0 in %s, longest %lld cycles, %lld over an active PC\n",
+                wake.reads[state], kPowerNames[state], (long long)wake.worst[state],
+                (long long)wake.worst_extra[state]);
+  check(wake.reads[1] > 0 && wake.reads[2] > 0, "no read found PC 0 in power-down or in self-refresh");
+}
+
+// Line of PC 0 at bank 0 and column 0, where both readings of SCRUB_ADDR agree
+uint32_t scrub_setup(Env& env, int row, uint64_t& line, TxnPtr& first) {
+  line = line_at(env, 0, 0, row, 0);
+  first = write_line(env, 0, 1, line, Strobe::kFull);
+  env.drain();
+  wait_written(env, first);
+  return uint32_t(row) << 10;
+}
+
+// Start the scrubber on one line and wait for that scrub to return
+bool scrub_once(Env& env, uint32_t local) {
+  env.apb_write(LK_RAS_SCRUB_ADDR(0), local);
+  env.apb_write(LK_RAS_SCRUB_INTERVAL, 2000);
+  const bool done = env.wait([&] { return env.apb_read(LK_RAS_SCRUB_COUNT(0)) >= 1; }, 20000, "scrub to return");
+  env.apb_write(LK_RAS_SCRUB_INTERVAL, 0);
+  env.run(200);
+  std::printf("scrub: cycle %lld: SCRUB_COUNT(0) %u, SCRUB_ADDR(0) 0x%06x after starting at 0x%06x\n",
+              (long long)env.cycle(), env.apb_read(LK_RAS_SCRUB_COUNT(0)), env.apb_read(LK_RAS_SCRUB_ADDR(0)), local);
+  return done;
+}
+
+// Find a log entry of one line and type
+bool find_log(Env& env, uint32_t local, uint32_t type, uint32_t& head1) {
+  bool found = false;
+  for (uint32_t k = env.apb_read(LK_RAS_LOG_STATUS); k > 0; k--) {
+    const uint32_t head0 = env.apb_read(LK_RAS_LOG_HEAD0);
+    const uint32_t h1 = env.apb_read(LK_RAS_LOG_HEAD1);
+    std::printf("scrub: log entry HEAD0 0x%08x HEAD1 0x%08x\n", head0, h1);
+    if ((head0 & LK_RAS_LOG_HEAD0_LINE_MASK) == local && (head0 & LK_RAS_LOG_HEAD0_PC_MASK) == 0 &&
+        (head0 & LK_RAS_LOG_HEAD0_TYPE_MASK) >> LK_RAS_LOG_HEAD0_TYPE_SHIFT == type && !found) {
+      found = true;
+      head1 = h1;
+    }
+    env.apb_write(LK_RAS_LOG_POP, 1);
+  }
+  return found;
+}
+
+// Scrub of an uncorrectable line
+TB_TEST(scrub_uncorrectable, kBothBuilds, 200000,
+        "a patrol scrub of a line with two stuck bits in one word reads it twice, completes without a write, "
+        "counts and logs a UE, and later reads return SLVERR") {
+  env.set_fill(Fill::kCodeword);
+  env.start();
+  uint64_t line;
+  TxnPtr first;
+  const uint32_t local = scrub_setup(env, 2345, line, first);
+  const DramAddr d = dram_of(env, line);
+  make_uncorrectable(env, first->beats[0]);
+  const int64_t writes_before = env.pc(0).writes_to(d.key());
+  const int64_t start = env.cycle();
+  progress(env, "scrub of the uncorrectable line");
+  check(scrub_once(env, local), "the scrub of the uncorrectable line did not return");
+  int ue_reads = 0;
+  if (const auto* reads = env.pc(0).read_log(d.key()))
+    for (const ReadRecord& rec : *reads) ue_reads += rec.cycle > start && rec.ue;
+  std::printf("scrub_uncorrectable: %d uncorrectable PHY reads of the line, %lld writes, UE_COUNT(0) %u\n", ue_reads,
+              (long long)(env.pc(0).writes_to(d.key()) - writes_before), env.apb_read(LK_RAS_UE_COUNT(0)));
+  check(ue_reads == 2, "the scrub did not read the uncorrectable line exactly twice");
+  check(env.pc(0).writes_to(d.key()) == writes_before, "the scrub wrote the uncorrectable line");
+  check(env.apb_read(LK_RAS_UE_COUNT(0)) >= 1, "UE_COUNT(0) did not count the scrub's UE");
+  check(env.apb_read(LK_RAS_IRQ_RAW) & LK_RAS_IRQ_UE_MASK, "RAS_IRQ_RAW.UE not raised by the scrub");
+  uint32_t head1 = 0;
+  check(find_log(env, local, LK_RAS_LOG_TYPE_UE, head1), "no UE log entry of the scrubbed line");
+  TxnPtr r = read_line(env, 0, 2, line);
+  r->expect_resp = {kSlvErr};
+  env.drain();
+}
+
+// Scrub of a line with one stored error
+TB_TEST(scrub_corrected, kBothBuilds, 200000,
+        "a patrol scrub of a line with one flipped stored bit writes back the corrected line, counts and logs a "
+        "CE with its syndrome, and the stack then holds the written data") {
+  env.set_fill(Fill::kCodeword);
+  env.start();
+  uint64_t line;
+  TxnPtr first;
+  const uint32_t local = scrub_setup(env, 2346, line, first);
+  const DramAddr d = dram_of(env, line);
+  const Column clean = env.pc(0).peek(d.key());
+  Column flipped = clean;
+  const int bit = 100 + int(env.rng().range(0, 100));
+  flipped.data.flip(bit);
+  env.pc(0).poke(d.key(), flipped);
+  const int64_t writes_before = env.pc(0).writes_to(d.key());
+  progress(env, "scrub of the line with one stored error");
+  check(scrub_once(env, local), "the scrub of the corrected line did not return");
+  env.run(kPhyWl + 2);
+  std::printf("scrub_corrected: %lld writes of the line, CE_COUNT(0) %u\n",
+              (long long)(env.pc(0).writes_to(d.key()) - writes_before), env.apb_read(LK_RAS_CE_COUNT(0)));
+  check(env.pc(0).writes_to(d.key()) == writes_before + 1, "the scrub did not write the corrected line once");
+  check(env.pc(0).peek(d.key()) == clean, "the stack does not hold the corrected line after the scrub");
+  expect_reg(env, LK_RAS_CE_COUNT(0), 1, "CE_COUNT(0) after the scrub");
+  uint32_t head1 = 0;
+  if (find_log(env, local, LK_RAS_LOG_TYPE_CE, head1))
+    expect_value(env, head1 & (LK_RAS_LOG_HEAD1_SYNDROME_MASK | LK_RAS_LOG_HEAD1_PROFILE_MASK), syndrome_low(bit),
+                 LK_RAS_LOG_HEAD1, "syndrome of the scrub's CE");
+  else TB_FAIL("no CE log entry of the scrubbed line");
+  TxnPtr r = read_line(env, 0, 2, line);
+  r->expect_resp = {kOkay};
+  env.drain();
+}
+
+// Timing sets applied and refused under traffic, and a profile change under traffic
+TB_TEST(timing_profile_change, kBothBuilds, 600000,
+        "a stricter timing set applied under traffic and then the default set again, with writes refused while a "
+        "PC has not applied; a region reassigned to a software profile and back while its lines are in flight") {
+  env.set_fill(Fill::kCodeword);
+  env.start();
+  TrafficCfg cfg;
+  cfg.hot_lines = make_hot(env, 16);
+  standard_ports(env, 1.0);
+  for (int p = 0; p < kPorts; p++) attach(env, p, cfg, 1000000);
+  env.run(3000);
+  reg_write(env, LK_CSR_IRQ_STATUS, 0xf, false, "IRQ_STATUS clear");
+
+  TimingParams slow;
+  slow.rcd = 10;
+  slow.rp = 9;
+  slow.ras = 21;
+  slow.rc = 31;
+  slow.rrd_s = 2;
+  slow.rrd_l = 3;
+  slow.faw = 14;
+  slow.ccd_l = 3;
+  slow.wtr_s = 3;
+  slow.wtr_l = 6;
+  slow.rtw = 5;
+  slow.wr = 10;
+  slow.rtp = 5;
+  slow.rfcpb = 110;
+  slow.rrefd = 6;
+  slow.xp = 6;
+  slow.xs = 180;
+  const TimingParams sets[2] = {slow, TimingParams{}};
+  for (int round = 0; round < 2; round++) {
+    const TimingParams& p = sets[round];
+    std::printf("progress: cycle %lld: applying the %s set under traffic\n", (long long)env.cycle(),
+                round == 0 ? "stricter" : "default");
+    env.timing_write(p);
+    reg_write(env, LK_CSR_TIMING_APPLY, 1, false, "TIMING_APPLY");
+    const int64_t applied = env.cycle();
+    for (int pc = 0; pc < kPcs; pc++) env.pc(pc).checker().change_params(p, kOpen);
+
+    // Try writes that must be refused while a PC still reads the shadow
+    // Pending bits only clear, so a nonzero status read after a write shows that the write fell in the pending
+    // window.
+    const uint32_t t0 = env.apb_read(LK_CSR_TIMING0);
+    bool timing_error = false, apply_error = false;
+    env.apb_write(LK_CSR_TIMING0, t0, &timing_error);
+    const uint32_t after_timing = env.apb_read(LK_CSR_TIMING_STATUS);
+    env.apb_write(LK_CSR_TIMING_APPLY, 1, &apply_error);
+    const uint32_t after_apply = env.apb_read(LK_CSR_TIMING_STATUS);
+    std::printf("progress: TIMING_STATUS 0x%x after a TIMING0 write, 0x%x after a TIMING_APPLY write\n", after_timing,
+                after_apply);
+    if (after_timing)
+      apb_expect(env, timing_error, true, LK_CSR_TIMING0, "write", "TIMING0 while TIMING_STATUS is not zero");
+    if (after_apply)
+      apb_expect(env, apply_error, true, LK_CSR_TIMING_APPLY, "write", "TIMING_APPLY while TIMING_STATUS is not zero");
+    check(after_apply != 0, "every PC applied before the refused writes could be tried");
+
+    uint32_t pending = (1u << kPcs) - 1;
+    while (pending && env.cycle() - applied <= 4096 + 64) {
+      const uint32_t now = env.apb_read(LK_CSR_TIMING_STATUS) & LK_CSR_TIMING_STATUS_PENDING_MASK;
+      for (int pc = 0; pc < kPcs; pc++)
+        if ((pending >> pc & 1) && !(now >> pc & 1)) {
+          env.pc(pc).checker().confirm_params(env.cycle());
+          std::printf("progress: cycle %lld: PC %d applied within %lld cycles\n", (long long)env.cycle(), pc,
+                      (long long)(env.cycle() - applied));
+          pending &= ~(1u << pc);
+        }
+    }
+    if (pending) TB_FAIL("PCs 0x%x did not apply the timing set within 4,096 cycles", pending);
+    check(env.apb_read(LK_CSR_IRQ_RAW) & LK_CSR_IRQ_TIMING_APPLIED_MASK, "IRQ_RAW.TIMING_APPLIED not set");
+    reg_write(env, LK_CSR_IRQ_STATUS, LK_CSR_IRQ_TIMING_APPLIED_MASK, false, "IRQ_STATUS clear");
+    env.run(5000);
+  }
+  detach_all(env);
+  env.drain();
+
+  // Load profile 1 with the mask of profile 0 to keep the stored code valid
+  progress(env, "profile change with traffic in flight");
+  for (uint32_t w = 0; w < 4; w++)
+    reg_write(env, LK_DEFECT_PROFILE_MASK(1, w), profile_mask_reset(0, w), false, "PROFILE_MASK(1)");
+  const int region = 40;
+  TrafficCfg local;
+  local.window_base = line_at(env, 0, 0, region * 16, 0) & ~uint64_t(0xfffff);
+  local.window_size = 1 << 20;
+  local.hot = 0;
+  local.lock = 0;
+  std::vector<TxnPtr> logged;
+  local.log = &logged;
+  DramAddr probe = dram_of(env, local.window_base);
+  std::printf("profile: traffic window 0x%09llx holds region %d of PC %d\n", (unsigned long long)local.window_base,
+              probe.region(), probe.pc);
+  for (int p = 0; p < kPorts; p++) attach(env, p, local, 1000000);
+  const uint32_t total = uint32_t(AddrMap::kRegions * kPcs);
+  for (int round = 0; round < 4; round++) {
+    env.run(800);
+    const uint32_t profile = round % 2 == 0 ? 1 : 0;
+    const uint32_t assign = uint32_t(probe.region()) << LK_DEFECT_ASSIGN_REGION_SHIFT |
+                            uint32_t(probe.pc) << LK_DEFECT_ASSIGN_PC_SHIFT | profile << LK_DEFECT_ASSIGN_PROFILE_SHIFT;
+    reg_write(env, LK_DEFECT_ASSIGN, assign, false, "ASSIGN under traffic");
+    expect_reg(env, LK_DEFECT_PROFILE_REFCOUNT(0), total - (profile == 1 ? 1 : 0), "PROFILE_REFCOUNT(0)");
+    expect_reg(env, LK_DEFECT_PROFILE_REFCOUNT(1), profile, "PROFILE_REFCOUNT(1)");
+    expect_reg(env, LK_DEFECT_PROFILE_BUSY, 1u | profile << 1, "PROFILE_BUSY");
+    reg_write(env, LK_DEFECT_PROFILE_MASK(1, 1), 0x1, profile == 1, "PROFILE_MASK(1, 1) with the profile in use");
+    expect_reg(env, LK_CSR_PROFILE_MASK(1, 1), profile == 1 ? 0 : 1, "installed PROFILE_MASK(1, 1)");
+    if (profile == 0) reg_write(env, LK_DEFECT_PROFILE_MASK(1, 1), 0, false, "PROFILE_MASK(1, 1) restored");
+    std::printf("progress: cycle %lld: region %d of PC %d on profile %u\n", (long long)env.cycle(), probe.region(),
+                probe.pc, profile);
+  }
+  env.run(800);
+  detach_all(env);
+  env.drain();
+  std::vector<uint64_t> lines;
+  for (const TxnPtr& t : logged)
+    if (t->write && lines.size() < 64) lines.push_back(t->beats.front().line);
+  readback(env, lines);
 }
 
 }  // namespace

@@ -347,18 +347,19 @@ void TimingChecker::col_command(const Cmd& cmd) {
       else spacing("WL+1+tWTR_S (WR to RD, other group)", group_wr_[g2], cmd, t.wl + 1 + t.wtr_s);
     }
   } else {
-    spacing("tRTW (RD to WR, any bank)", last_rd_, cmd, t.rtw);
+    spacing("RL+1+tRTW-WL (RD to WR, any bank)", last_rd_, cmd, t.rl + 1 + t.rtw - t.wl);
   }
 
-  // Count RD and WR bursts that share a cycle; the timing table has no rule against it
+  // Check the shared data bus
   const int64_t burst = cmd.cycle + (read ? t.rl : t.wl);
   while (!bus_.empty() && bus_.front().cycle + t.rl < cmd.cycle) bus_.pop_front();
   for (const Cmd& other : bus_) {
     const bool other_read = other.code == kRd || other.code == kRda;
     if (other.cycle + (other_read ? t.rl : t.wl) == burst) {
-      if (burst_overlaps_++ == 0)
-        std::printf("note: PC %d cycle %lld: %s and %s both put their data burst in cycle %lld\n", pc_,
-                    (long long)cmd.cycle, other.text().c_str(), cmd.text().c_str(), (long long)burst);
+      burst_overlaps_++;
+      violations_++;
+      TB_FAIL("PC %d cycle %lld: rule data bus: %s and %s both put their data burst in cycle %lld", pc_,
+              (long long)cmd.cycle, other.text().c_str(), cmd.text().c_str(), (long long)burst);
     }
   }
   bus_.push_back(cmd);

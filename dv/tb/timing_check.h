@@ -1,6 +1,7 @@
 // PHY command checker
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <deque>
@@ -83,6 +84,8 @@ class TimingChecker {
   int bank_row(int bank) const { return banks_[bank].row; }
   int power_state() const { return power_; }
   const Cmd& last_refpb() const { return last_refpb_; }
+  // Last refresh that reached a bank, REFAB included
+  int64_t bank_refreshed(int bank) const { return std::max(banks_[bank & 63].refpb.cycle, last_refab_.cycle); }
   // Refresh commands that reached a SID, REFAB included
   int64_t sid_refreshes(int sid) const { return sid_refreshes_[sid & 3]; }
 
