@@ -611,8 +611,8 @@ region under its new profile, is not built in this release.
 Erasure list and row selection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The unit holds the erasure list of one region and selects its rows. You load the list one record at a
-time: write the positions to ``LIST_POS01`` and ``LIST_POS23``, then write the word and the count to
+The unit holds the erasure list of one region and selects its rows. A march test (below) fills the list
+for you. You can also load it one record at a time: write the positions to ``LIST_POS01`` and ``LIST_POS23``, then write the word and the count to
 ``LIST_PUSH``, which appends the record. Positions past the count are stored as zero. A record follows the
 format of the ECC chapter (Row selection, Erasure records): positions 0 to 255 are data bits, 256 + r is
 the sideband bit of row r, and the recorded positions are the lowest min(COUNT, 4) in ascending order.
@@ -638,14 +638,14 @@ it, and assigns the region as ``ASSIGN`` does, with the slot in ``ASSIGN_SLOT``.
      - RW
      - 256
      - Records the list can hold, 1 to 256. A write of another value, a write while the list holds a
-       record or while ``SELECT_STATUS.BUSY`` is set returns PSLVERR.
+       record or while ``SELECT_STATUS.BUSY`` or ``MARCH_STATUS.BUSY`` is set returns PSLVERR.
    * - 0x2204
      - ``LIST_CLEAR``
      - GO [0]
      - CMD
      - 0
      - Writing 1 empties the list and clears ``LIST_STATUS.OVERFLOW``. A write while
-       ``SELECT_STATUS.BUSY`` is set returns PSLVERR.
+       ``SELECT_STATUS.BUSY`` or ``MARCH_STATUS.BUSY`` is set returns PSLVERR.
    * - 0x2208
      - ``LIST_POS01``
      - POS0 [8:0], POS1 [24:16]
@@ -665,8 +665,8 @@ it, and assigns the region as ``ASSIGN`` does, with the slot in ``ASSIGN_SLOT``.
      - 0
      - A write appends the record {WORD, COUNT, positions}. A record that arrives when the list holds
        LIMIT records is dropped and sets ``LIST_STATUS.OVERFLOW``. A COUNT of 0, a used position above
-       287, used positions that do not ascend, or a write while ``SELECT_STATUS.BUSY`` is set returns
-       PSLVERR.
+       287, used positions that do not ascend, or a write while ``SELECT_STATUS.BUSY`` or
+       ``MARCH_STATUS.BUSY`` is set returns PSLVERR.
    * - 0x2214
      - ``LIST_STATUS``
      - COUNT [8:0], OVERFLOW [16]
@@ -680,7 +680,8 @@ it, and assigns the region as ``ASSIGN`` does, with the slot in ``ASSIGN_SLOT``.
      - 0
      - A write starts a selection for region REGION of PC PC. The solve starts from profile 0, or with
        FROM_CURRENT set from the mask of the region's current profile. A write while
-       ``ASSIGN_STATUS.BUSY`` is set, or with a PC that the build does not have, returns PSLVERR.
+       ``ASSIGN_STATUS.BUSY`` or ``MARCH_STATUS.BUSY`` is set, or with a PC that the build does not have,
+       returns PSLVERR.
    * - 0x2224
      - ``SELECT_STATUS``
      - BUSY [0], OUTCOME [6:4], PROFILE [10:8], INSTALLED [12], FOLDED [20:16]
@@ -749,15 +750,116 @@ while a region uses them (``PROFILE_BUSY``). A profile that no region uses is fr
 install a selected mask in it. Profile 7 takes no part in the choice, so a solved region takes profile 7
 only when no installed profile passes its list and no profile is free.
 
-While a selection runs, writes to ``PROFILE_MASK``, ``ASSIGN``, ``LIST_LIMIT``, ``LIST_CLEAR`` and
-``LIST_PUSH`` return PSLVERR, so the masks and the list stay unchanged under the engine. A region that
+While a selection runs, writes to ``PROFILE_MASK``, ``ASSIGN``, ``LIST_LIMIT``, ``LIST_CLEAR``,
+``LIST_PUSH`` and ``MARCH_START`` return PSLVERR, so the masks and the list stay unchanged under the engine. A region that
 takes a newly installed profile must carry no traffic for 9 cycles after ``SELECT_STATUS.BUSY`` clears,
 while the codecs derive the new switch settings. A selection takes at most about 10,000 cycles with a full
 list (see the architecture chapter).
 
+March test
+~~~~~~~~~~
+
+The unit runs the boot test of one region with the march engine (see the architecture chapter, March
+engine) and writes the failing words straight into the erasure list. You program the elements, the
+background and the number of blocks, write ``MARCH_REGION`` with the region and PC, and write 1 to
+``MARCH_START``. The start empties the list, so its limit (``LIST_LIMIT``) applies to the march. When
+``MARCH_STATUS.BUSY`` clears, the list holds the region's records in ascending word order, and you can
+write ``SELECT`` for the same region to select its rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 14 8 10 40
+
+   * - Offset
+     - Register
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x2240
+     - ``MARCH_CTRL``
+     - NUM_ELEMENTS [3:0], LAST_BLOCK [25:16]
+     - RW
+     - 0x03FF0000
+     - Programmed elements (0 to 8) and the last block of 16 columns tested (1023 for the whole region).
+       With no element the test is the erasure scan alone.
+   * - 0x2244
+     - ``MARCH_BACKGROUND_LO``
+     - [31:0]
+     - RW
+     - 0
+     - Bits 31 to 0 of the 64-bit background that w0 writes.
+   * - 0x2248
+     - ``MARCH_BACKGROUND_HI``
+     - [31:0]
+     - RW
+     - 0
+     - Bits 63 to 32 of the background.
+   * - 0x224C
+     - ``MARCH_REGION``
+     - REGION [9:0], PC [18:16]
+     - RW
+     - 0
+     - Region and PC under test. A PC that the build does not have returns PSLVERR.
+   * - 0x2250
+     - ``MARCH_START``
+     - GO [0]
+     - CMD
+     - 0
+     - Writing 1 empties the list and starts the test. The write returns PSLVERR while a march or a
+       selection runs, with NUM_ELEMENTS above 8, or when a programmed element has a NUM_OPS of 0 or
+       above 6.
+   * - 0x2254
+     - ``MARCH_STATUS``
+     - BUSY [0], DONE [1], OVERFLOW [2]
+     - RO
+     - 0
+     - BUSY is set from the write to ``MARCH_START`` until the last record is in the list. DONE is set
+       when a test ends and cleared by the next start. OVERFLOW is set when more than 256 columns failed
+       in the programmed elements.
+   * - 0x2258
+     - ``MARCH_FAIL_WORDS``
+     - COUNT [15:0]
+     - RO
+     - 0
+     - Failing words found by the last test, including those that the list could not hold.
+   * - 0x225C
+     - ``MARCH_CYCLES``
+     - [31:0]
+     - RO
+     - 0
+     - Cycles from the start of the last test to its end.
+   * - 0x2260 + 4 e
+     - ``MARCH_ELEMENT(e)``
+     - DOWN [0], NUM_OPS [6:4], OPS [19:8]
+     - RW
+     - 0
+     - Element e (0 to 7). DOWN selects the descending direction, NUM_OPS the operations (1 to 6), and
+       bits 9 + 2 k to 8 + 2 k of OPS hold operation k, applied first for k = 0.
+
+.. list-table:: March operations
+   :header-rows: 1
+
+   * - Code
+     - Operation
+   * - 0
+     - w0, write the background
+   * - 1
+     - w1, write the inverse background
+   * - 2
+     - r0, read and expect the background
+   * - 3
+     - r1, read and expect the inverse background
+
+While a march runs, writes to the ``MARCH_*`` settings, ``MARCH_START``, ``LIST_LIMIT``, ``LIST_CLEAR``,
+``LIST_PUSH`` and ``SELECT`` return PSLVERR. A selection in turn blocks ``MARCH_START``. When
+``MARCH_STATUS.OVERFLOW`` is set, ``LIST_STATUS.OVERFLOW`` is set as well until the list is next cleared,
+so a selection treats the region as overflowed. The engine uses raw reads and writes, which overwrite the
+region, so you should test only a region that holds no data you need. March C- over a whole region takes
+about 230,000 cycles when the PC takes a request in every cycle.
+
 Not built in this release
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The march engine, the carve-out slot pools, persistent-error detection, targeted scrubs, online re-solves
-and online migration have no registers yet. Their outputs stay idle, so SLOT_EXHAUSTED is never raised.
-You fill the erasure list through ``LIST_PUSH``.
+The carve-out slot pools, persistent-error detection, targeted scrubs, online re-solves and online
+migration have no registers yet. Their outputs stay idle, so SLOT_EXHAUSTED is never raised.

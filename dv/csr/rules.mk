@@ -1,9 +1,10 @@
 # Register port, RAS and defect units: reduced and full builds
 CSR_BUILD   := $(BUILD)/csr
 CSR_RTL     := rtl/pkg/lk_pkg.sv rtl/ecc/lk_ols_h_pkg.sv rtl/common/lk_ram_1r1w.sv rtl/ras/lk_ras_pkg.sv \
-               rtl/ras/lk_defect_pkg.sv rtl/ras/lk_ras_log.sv rtl/ras/lk_ras_scrub.sv rtl/ras/lk_ras.sv \
+               rtl/ras/lk_defect_pkg.sv rtl/ras/lk_march_pkg.sv rtl/ras/lk_ras_log.sv rtl/ras/lk_ras_scrub.sv rtl/ras/lk_ras.sv \
                rtl/ras/lk_defect.sv rtl/ras/lk_defect_check.sv rtl/ras/lk_defect_list.sv \
-               rtl/ras/lk_defect_score.sv rtl/ras/lk_defect_select.sv rtl/top/lk_csr.sv dv/csr/tb_csr_top.sv
+               rtl/ras/lk_defect_score.sv rtl/ras/lk_defect_select.sv rtl/ras/lk_defect_march.sv \
+               rtl/ras/lk_defect_march_encode.sv rtl/ras/lk_defect_march_store.sv rtl/top/lk_csr.sv dv/csr/tb_csr_top.sv
 CSR_SOURCES := $(CSR_RTL) dv/csr/tb_csr.cpp sw/lk_hbmc_regs.h
 CSR_BUILDS  := 2 8
 

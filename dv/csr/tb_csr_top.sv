@@ -257,6 +257,6 @@ module tb_csr_top
 
   // Flag any output of an unbuilt part that leaves its idle value
   assign idle_outputs_o = (migr == '0) && !solve_req && (solve_pc == '0) && (solve_region == '0) &&
-      !unit_req_valid && (unit_req_pc == '0) && (unit_req == '0) && (unit_wdata == '0) &&
+      !unit_req_valid && (unit_req_pc == '0) && (unit_req == '0) &&
       !solve_done && !solve_migrate && (solve_profile == '0) && !slot_exhausted;
 endmodule

@@ -1,8 +1,10 @@
-# Row-selection engine against the C++ selector
+# Defect unit against the C++ selector and the march model
 DEFECT_DIR  := $(BUILD)/defect
 DEFECT_RTL  := rtl/pkg/lk_pkg.sv rtl/ecc/lk_ols_h_pkg.sv rtl/ras/lk_ras_pkg.sv rtl/ras/lk_defect_pkg.sv \
   rtl/common/lk_ram_1r1w.sv rtl/ras/lk_defect_check.sv rtl/ras/lk_defect_score.sv \
-  rtl/ras/lk_defect_select.sv rtl/ras/lk_defect_list.sv rtl/ras/lk_defect.sv
+  rtl/ras/lk_march_pkg.sv rtl/ras/lk_defect_select.sv rtl/ras/lk_defect_list.sv \
+  rtl/ras/lk_defect_march_encode.sv rtl/ras/lk_defect_march_store.sv rtl/ras/lk_defect_march.sv \
+  rtl/ras/lk_defect.sv dv/defect/tb_defect_top.sv
 DEFECT_CXX  := dv/defect/tb_defect.cpp dv/model/ols_select.cpp dv/model/defect_map.cpp \
   dv/model/ols_codec.cpp
 DEFECT_DEPS := $(DEFECT_RTL) $(DEFECT_CXX) $(wildcard dv/model/*.h) sw/lk_hbmc_regs.h \
@@ -14,21 +16,21 @@ DEFECT_LIMITS := 16 2
 TEST_TARGETS += test-defect
 .PHONY: test-defect test-defect-build lint-defect
 
-test-defect-build: $(foreach n,$(DEFECT_LIMITS),$(DEFECT_DIR)/fold$(n)/Vlk_defect)
+test-defect-build: $(foreach n,$(DEFECT_LIMITS),$(DEFECT_DIR)/fold$(n)/Vtb_defect_top)
 
-$(DEFECT_DIR)/fold%/Vlk_defect: $(DEFECT_DEPS)
+$(DEFECT_DIR)/fold%/Vtb_defect_top: $(DEFECT_DEPS)
 	@mkdir -p $(@D)
-	@echo "defect: building the row-selection testbench with fold limit $* in $(@D)"
+	@echo "defect: building the defect unit testbench with fold limit $* in $(@D)"
 	@$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/common --top-module lk_defect -GNUM_PCS=2 \
-	  -GFOLD_LIMIT=$* -Mdir $(@D) -o Vlk_defect \
+	  -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/common --top-module tb_defect_top -GNUM_PCS=2 \
+	  -GFOLD_LIMIT=$* -Mdir $(@D) -o Vtb_defect_top \
 	  -CFLAGS "-O1 -std=c++17 -I$(CURDIR) -I$(CURDIR)/dv/model -DTB_FOLD_LIMIT=$*" \
 	  $(DEFECT_RTL) $(abspath $(DEFECT_CXX)) >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 test-defect: test-defect-build
 	@status=0; for n in $(DEFECT_LIMITS); do \
 	  echo "defect: running with fold limit $$n"; \
-	  $(DEFECT_DIR)/fold$$n/Vlk_defect +verilator+rand+reset+2 2>&1 | tee $(DEFECT_DIR)/fold$$n/run.log; \
+	  $(DEFECT_DIR)/fold$$n/Vtb_defect_top +verilator+rand+reset+2 2>&1 | tee $(DEFECT_DIR)/fold$$n/run.log; \
 	  test $${PIPESTATUS[0]} -eq 0 || status=1; \
 	done; exit $$status
 

@@ -4,11 +4,15 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
+#include <functional>
+#include <map>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
-#include "Vlk_defect.h"
+#include "Vtb_defect_top.h"
 #include "defect_map.h"
 #include "ols_select.h"
 #include "sw/lk_hbmc_regs.h"
@@ -33,7 +37,7 @@ constexpr int kFoldLimit = 16;
 
 class Bench {
  public:
-  Bench() : top_(new Vlk_defect) {
+  Bench() : top_(new Vtb_defect_top) {
     top_->clk_i = 0;
     top_->rst_ni = 0;
     top_->reg_req_i = 0;
@@ -48,10 +52,14 @@ class Bench {
     delete top_;
   }
 
-  // Settle the inputs at the low phase, then raise the clock
+  // Settle the inputs at the low phase, let the memory model drive its side, then raise the clock
   void tick() {
     top_->clk_i = 0;
     top_->eval();
+    if (memory_) {
+      memory_();
+      top_->eval();
+    }
     Verilated::timeInc(1);
     top_->clk_i = 1;
     top_->eval();
@@ -82,14 +90,16 @@ class Bench {
     return static_cast<uint32_t>(rsp);
   }
 
-  Vlk_defect* top() { return top_; }
+  Vtb_defect_top* top() { return top_; }
+  void attach(std::function<void()> memory) { memory_ = std::move(memory); }
   uint64_t cycles() const { return cycles_; }
   uint64_t events() const { return events_; }
   int errors() const { return errors_; }
   void error() { errors_++; }
 
  private:
-  Vlk_defect* top_;
+  Vtb_defect_top* top_;
+  std::function<void()> memory_;
   uint64_t cycles_ = 0;
   uint64_t events_ = 0;
   int errors_ = 0;
@@ -160,10 +170,12 @@ class Checker {
   explicit Checker(Bench& bench) : bench_(bench) {}
 
   // Run one selection and compare it with the C++ selector; expected < 0 skips the stated outcome
+  // With preloaded set, the list is already in the store and pushed is the list it should hold
   void run(const std::string& name, const std::vector<lk::ErasureRecord>& pushed, uint32_t limit,
-           int e, uint32_t region, bool from_current, int stated_outcome = -1) {
-    std::printf("case %s: %zu records pushed, limit %u, e = %d\n", name.c_str(), pushed.size(),
-                limit, e);
+           int e, uint32_t region, bool from_current, int stated_outcome = -1,
+           bool preloaded = false) {
+    std::printf("case %s: %zu records %s, limit %u, e = %d\n", name.c_str(), pushed.size(),
+                preloaded ? "expected" : "pushed", limit, e);
     bool ok = true;
     auto fail = [&](const char* what) {
       std::printf("  MISMATCH %s\n", what);
@@ -171,7 +183,9 @@ class Checker {
     };
 
     bench_.top()->e_i = e;
-    if (!load_list(bench_, pushed, limit)) fail("register write refused while loading the list");
+    if (!preloaded && !load_list(bench_, pushed, limit)) {
+      fail("register write refused while loading the list");
+    }
 
     // Reference list as the store holds it
     std::vector<lk::ErasureRecord> list(pushed.begin(),
@@ -340,8 +354,258 @@ void check_register_rules(Bench& bench, int& rule_failures) {
   expect(bench.write(LK_DEFECT_LIST_LIMIT, 8), false, "limit change with records held");
   expect(bench.write(LK_DEFECT_LIST_CLEAR, 1), true, "clear refused");
   expect(bench.read(LK_DEFECT_LIST_STATUS) == 0, true, "list not empty after clear");
+
+  // March settings that cannot start
+  expect(bench.read(LK_DEFECT_MARCH_CTRL) == LK_DEFECT_MARCH_CTRL_RESET, true, "MARCH_CTRL reset");
+  expect(bench.read(LK_DEFECT_MARCH_STATUS) == LK_DEFECT_MARCH_STATUS_RESET, true, "MARCH_STATUS reset");
+  expect(bench.write(LK_DEFECT_MARCH_REGION, kPcs << LK_DEFECT_MARCH_REGION_PC_SHIFT), false,
+         "MARCH_REGION with a missing PC accepted");
+  bench.write(LK_DEFECT_MARCH_CTRL, 1);
+  expect(bench.write(LK_DEFECT_MARCH_START, 1), false, "element of no operation accepted");
+  bench.write(LK_DEFECT_MARCH_ELEMENT(0), 7u << LK_DEFECT_MARCH_ELEMENT_NUM_OPS_SHIFT);
+  expect(bench.write(LK_DEFECT_MARCH_START, 1), false, "element of seven operations accepted");
+  bench.write(LK_DEFECT_MARCH_CTRL, 9);
+  expect(bench.write(LK_DEFECT_MARCH_START, 1), false, "nine elements accepted");
+  bench.write(LK_DEFECT_MARCH_ELEMENT(0), 0);
+  bench.write(LK_DEFECT_MARCH_CTRL, LK_DEFECT_MARCH_CTRL_RESET);
+  expect(bench.read(LK_DEFECT_MARCH_STATUS) == 0, true, "a refused start changed MARCH_STATUS");
 }
 
+
+// Raw line store behind the maintenance port, with stuck cells and responses out of order
+constexpr int kRawRead = 9;
+constexpr int kRawWrite = 10;
+constexpr int kDefectSlot = 6;
+constexpr int kBlockColumns = 16;
+constexpr int kColumnBits = 14;
+constexpr int kDataBits = 512;
+constexpr int kWordSideband = 32;
+
+struct MarchElement {
+  bool down;
+  std::vector<uint32_t> ops;
+};
+
+struct MarchCase {
+  std::string name;
+  std::vector<MarchElement> elements;
+  uint64_t background = 0;
+  uint32_t blocks = 16;
+  lk::DefectMap defects;
+  uint32_t region = 0;
+  uint32_t limit = lk::kDefaultListRecords;
+  int e = 1;
+  double ready = 0.7;
+  int delay_min = 4;
+  int delay_span = 40;
+  bool reorder = true;
+  uint64_t seed = 1;
+};
+
+std::vector<MarchElement> march_c_minus() {
+  return {{false, {LK_MARCH_W0}},
+          {false, {LK_MARCH_R0, LK_MARCH_W1}},
+          {false, {LK_MARCH_R1, LK_MARCH_W0}},
+          {true, {LK_MARCH_R0, LK_MARCH_W1}},
+          {true, {LK_MARCH_R1, LK_MARCH_W0}},
+          {false, {LK_MARCH_R0}}};
+}
+
+struct Line {
+  std::array<uint64_t, 9> lane{};
+  void set(int bit, bool value) {
+    const uint64_t one = uint64_t{1} << (bit % 64);
+    lane[bit / 64] = value ? (lane[bit / 64] | one) : (lane[bit / 64] & ~one);
+  }
+};
+
+int line_bit(uint16_t pos, uint32_t word) {
+  const int half = static_cast<int>(word & 1u);
+  if (pos < 256) return 256 * half + pos;
+  return kDataBits + kWordSideband * half + (pos - 256);
+}
+
+class MemoryModel {
+ public:
+  MemoryModel(Vtb_defect_top* top, const MarchCase& test, uint32_t pc)
+      : top_(top), test_(test), pc_(pc), rng_(test.seed) {
+    for (const auto& cell : test.defects.cells) {
+      stuck_[cell.word >> 1].push_back({line_bit(cell.pos, cell.word), cell.stuck_value});
+    }
+  }
+
+  // Drive ready and one response, and carry out the request that the coming edge takes
+  void cycle() {
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    top_->req_ready_i = unit(rng_) < test_.ready;
+    top_->rsp_valid_i = 0;
+    std::vector<size_t> ready;
+    std::set<uint32_t> blocked;
+    for (size_t i = 0; i < pending_.size(); i++) {
+      const bool free = !blocked.count(pending_[i].addr);
+      blocked.insert(pending_[i].addr);
+      if (free && pending_[i].time <= now_) ready.push_back(i);
+      if (!test_.reorder && !ready.empty()) break;
+    }
+    if (!ready.empty()) {
+      const size_t pick = test_.reorder ? ready[rng_() % ready.size()] : ready.front();
+      const Response& rsp = pending_[pick];
+      top_->rsp_valid_i = 1;
+      top_->rsp_pc_i = pc_;
+      top_->rsp_kind_i = kRawRead;
+      top_->rsp_tag_i = rsp.tag;
+      top_->rsp_addr_i = rsp.addr;
+      for (int w = 0; w < 16; w++) top_->rsp_data_i[w] = uint32_t(rsp.data.lane[w / 2] >> (32 * (w % 2)));
+      top_->rsp_sideband_i = rsp.data.lane[8];
+      if (pick != 0) reordered++;
+      pending_.erase(pending_.begin() + static_cast<long>(pick));
+    }
+    top_->eval();
+
+    if (top_->req_valid_o && top_->req_ready_i) {
+      const uint32_t addr = top_->req_addr_o;
+      const uint32_t column = addr & ((1u << kColumnBits) - 1);
+      const bool read = top_->req_kind_o == kRawRead;
+      if (top_->req_pc_o != pc_ || (addr >> kColumnBits) != test_.region ||
+          (top_->req_tag_o >> 3) != kDefectSlot || (!read && top_->req_kind_o != kRawWrite) ||
+          column >= test_.blocks * kBlockColumns) {
+        bad_requests++;
+      }
+      if (read) {
+        Line data = lines_[column];
+        for (const auto& cell : stuck_[column]) data.set(cell.first, cell.second);
+        const int64_t delay = test_.delay_min + static_cast<int64_t>(rng_() % (test_.delay_span + 1));
+        pending_.push_back({now_ + 1 + delay, addr, static_cast<int>(top_->req_tag_o), data});
+      } else {
+        Line line;
+        for (int w = 0; w < 16; w++) {
+          line.lane[w / 2] |= uint64_t{top_->req_data_o[w]} << (32 * (w % 2));
+        }
+        line.lane[8] = top_->req_sideband_o;
+        lines_[column] = line;
+      }
+      requests++;
+    }
+    now_++;
+  }
+
+  bool idle() const { return pending_.empty(); }
+
+  uint64_t requests = 0;
+  uint64_t reordered = 0;
+  uint64_t bad_requests = 0;
+
+ private:
+  struct Response {
+    int64_t time;
+    uint32_t addr;
+    int tag;
+    Line data;
+  };
+
+  Vtb_defect_top* top_;
+  const MarchCase& test_;
+  uint32_t pc_;
+  std::mt19937_64 rng_;
+  int64_t now_ = 0;
+  std::map<uint32_t, Line> lines_;
+  std::map<uint32_t, std::vector<std::pair<int, bool>>> stuck_;
+  std::deque<Response> pending_;
+};
+
+// Run a march through the registers, then select the region's rows from the list it left
+bool run_march(Bench& bench, Checker& checker, const MarchCase& test) {
+  const uint32_t pc = test.region % kPcs;
+  std::printf("case %s: march of %u blocks, %zu stuck cells, region %u of PC %u\n", test.name.c_str(),
+              test.blocks, test.defects.cells.size(), test.region, pc);
+  bool ok = true;
+  auto fail = [&](const std::string& what) {
+    std::printf("  MISMATCH %s\n", what.c_str());
+    ok = false;
+  };
+
+  // Expected list and counts from the defect map
+  bool overflowed = false;
+  const std::vector<lk::ErasureRecord> all =
+      lk::erasure_list(test.defects, lk::kRegionWords, overflowed);
+  bool limited = false;
+  const std::vector<lk::ErasureRecord> held = lk::erasure_list(test.defects, test.limit, limited);
+
+  // Program the march and the list limit
+  bool written = bench.write(LK_DEFECT_LIST_CLEAR, 1) && bench.write(LK_DEFECT_LIST_LIMIT, test.limit);
+  written = written && bench.write(LK_DEFECT_MARCH_CTRL,
+                                   static_cast<uint32_t>(test.elements.size()) |
+                                       ((test.blocks - 1) << LK_DEFECT_MARCH_CTRL_LAST_BLOCK_SHIFT));
+  written = written && bench.write(LK_DEFECT_MARCH_BACKGROUND_LO, static_cast<uint32_t>(test.background));
+  written = written && bench.write(LK_DEFECT_MARCH_BACKGROUND_HI, static_cast<uint32_t>(test.background >> 32));
+  for (size_t e = 0; e < test.elements.size(); e++) {
+    uint32_t value = (test.elements[e].down ? LK_DEFECT_MARCH_ELEMENT_DOWN_MASK : 0u) |
+                     (static_cast<uint32_t>(test.elements[e].ops.size()) << LK_DEFECT_MARCH_ELEMENT_NUM_OPS_SHIFT);
+    for (size_t k = 0; k < test.elements[e].ops.size(); k++) {
+      value |= test.elements[e].ops[k] << LK_DEFECT_MARCH_ELEMENT_OP_SHIFT(k);
+    }
+    written = written && bench.write(LK_DEFECT_MARCH_ELEMENT(e), value);
+    if (bench.read(LK_DEFECT_MARCH_ELEMENT(e)) != value) fail("element read back");
+  }
+  written = written && bench.write(LK_DEFECT_MARCH_REGION, test.region | (pc << LK_DEFECT_MARCH_REGION_PC_SHIFT));
+  if (!written) fail("register write refused while programming the march");
+
+  // Start with the model attached
+  MemoryModel memory(bench.top(), test, pc);
+  bench.attach([&memory]() { memory.cycle(); });
+  if (!bench.write(LK_DEFECT_MARCH_START, 1)) fail("MARCH_START refused");
+
+  // Writes that the running march forbids
+  if (bench.write(LK_DEFECT_SELECT, test.region | (pc << LK_DEFECT_SELECT_PC_SHIFT))) fail("SELECT accepted during the march");
+  if (bench.write(LK_DEFECT_LIST_PUSH, 1u << LK_DEFECT_LIST_PUSH_COUNT_SHIFT)) fail("LIST_PUSH accepted during the march");
+  if (bench.write(LK_DEFECT_LIST_CLEAR, 1)) fail("LIST_CLEAR accepted during the march");
+  if (bench.write(LK_DEFECT_MARCH_CTRL, 0)) fail("MARCH_CTRL accepted during the march");
+  if (bench.write(LK_DEFECT_MARCH_ELEMENT(0), 0x10)) fail("MARCH_ELEMENT accepted during the march");
+  if (bench.write(LK_DEFECT_MARCH_START, 1)) fail("second MARCH_START accepted");
+
+  // Wait for done
+  uint64_t waited = 0;
+  uint32_t status = bench.read(LK_DEFECT_MARCH_STATUS);
+  while ((status & LK_DEFECT_MARCH_STATUS_BUSY_MASK) && waited < 40 * kWatchdogCycles) {
+    for (int i = 0; i < 256; i++) bench.tick();
+    waited += 258;
+    status = bench.read(LK_DEFECT_MARCH_STATUS);
+  }
+  bench.attach(nullptr);
+  if (status & LK_DEFECT_MARCH_STATUS_BUSY_MASK) {
+    fail("march still busy after " + std::to_string(waited) + " cycles");
+    std::printf("  FAIL %s\n", test.name.c_str());
+    return false;
+  }
+
+  // March results
+  uint32_t operations = 4;
+  for (const auto& element : test.elements) operations += static_cast<uint32_t>(element.ops.size());
+  const uint64_t want_requests = uint64_t{test.blocks} * kBlockColumns * operations;
+  if (memory.requests != want_requests) {
+    fail("requests " + std::to_string(memory.requests) + ", expected " + std::to_string(want_requests));
+  }
+  if (memory.bad_requests) fail(std::to_string(memory.bad_requests) + " requests with a wrong PC, region, kind or tag");
+  if (!memory.idle()) fail("responses left undelivered");
+  if (test.reorder && memory.reordered == 0) fail("no response was returned out of order");
+  if (!(status & LK_DEFECT_MARCH_STATUS_DONE_MASK)) fail("MARCH_STATUS.DONE clear");
+  if (status & LK_DEFECT_MARCH_STATUS_OVERFLOW_MASK) fail("MARCH_STATUS.OVERFLOW set");
+  const uint32_t fail_words = bench.read(LK_DEFECT_MARCH_FAIL_WORDS);
+  if (fail_words != all.size()) {
+    fail("failing words " + std::to_string(fail_words) + ", expected " + std::to_string(all.size()));
+  }
+  const uint32_t cycles = bench.read(LK_DEFECT_MARCH_CYCLES);
+  std::printf("  %llu requests, %llu responses out of order, %u failing words (model %zu), %u cycles\n",
+              static_cast<unsigned long long>(memory.requests),
+              static_cast<unsigned long long>(memory.reordered), fail_words, all.size(), cycles);
+  if (!ok) std::printf("  FAIL %s\n", test.name.c_str());
+
+  // Select from the list the march left, against the selector fed with the model's list
+  std::vector<lk::ErasureRecord> expected = held;
+  if (limited) expected.push_back(all[held.size()]);
+  checker.run(test.name + ", selection", expected, test.limit, test.e, test.region, false, -1, true);
+  return ok;
+}
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -519,6 +783,68 @@ int main(int argc, char** argv) {
     checker.run("re-selection from the current profile", second, limit, 0, target, true);
   }
 
+  // March and selection through the registers, on shortened regions with stuck cells
+  std::printf("march cases\n");
+  int march_failures = 0;
+  {
+    auto stuck = [](std::vector<lk::DefectMap::Cell> cells) {
+      std::sort(cells.begin(), cells.end(), [](const auto& x, const auto& y) {
+        return x.word != y.word ? x.word < y.word : x.pos < y.pos;
+      });
+      lk::DefectMap map;
+      map.cells = cells;
+      return map;
+    };
+    std::vector<MarchCase> cases;
+    MarchCase test;
+    test.name = "March C-, directed stuck cells, in order";
+    test.elements = march_c_minus();
+    test.background = 0x0123456789ABCDEFull;
+    test.defects = stuck({{0, 3, true, false},
+                          {1, 287, false, false},
+                          {77, 100, false, false},
+                          {77, 130, true, false},
+                          {300, 260, true, false},
+                          {511, 255, false, false}});
+    test.reorder = false;
+    test.ready = 1.0;
+    test.delay_span = 0;
+    cases.push_back(test);
+
+    test.name = "March C-, ber 1e-4, out of order";
+    test.blocks = 64;
+    test.background = 0x5A5AA5A55A5AA5A5ull;
+    test.defects = lk::draw_defects(31, 1e-4, test.blocks * kBlockColumns * 2, 0.0);
+    test.reorder = true;
+    test.ready = 0.7;
+    test.delay_span = 60;
+    test.seed = 31;
+    cases.push_back(test);
+
+    test.name = "March C-, ber 3e-4, e = 0, out of order";
+    test.blocks = 48;
+    test.background = ~uint64_t{0};
+    test.defects = lk::draw_defects(32, 3e-4, test.blocks * kBlockColumns * 2, 0.0);
+    test.e = 0;
+    test.seed = 32;
+    cases.push_back(test);
+
+    test.name = "scan only, list limit 16, out of order";
+    test.elements.clear();
+    test.blocks = 32;
+    test.background = 0;
+    test.defects = lk::draw_defects(33, 1e-3, test.blocks * kBlockColumns * 2, 0.0);
+    test.limit = 16;
+    test.e = 1;
+    test.seed = 33;
+    cases.push_back(test);
+
+    for (MarchCase& c : cases) {
+      c.region = region++;
+      if (!run_march(bench, checker, c)) march_failures++;
+    }
+  }
+
   // Random regions
   struct Rate {
     double ber;
@@ -547,7 +873,8 @@ int main(int argc, char** argv) {
     }
   }
 
-  const int failed = checker.failed() + (rule_failures ? 1 : 0) + search_failures + bench.errors();
+  const int failed =
+      checker.failed() + (rule_failures ? 1 : 0) + search_failures + march_failures + bench.errors();
   std::printf("defect: %d passed, %d failed, %llu cycles\n", checker.passed(), failed,
               static_cast<unsigned long long>(bench.cycles()));
   return failed == 0 ? 0 : 1;

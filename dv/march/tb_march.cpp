@@ -86,6 +86,7 @@ struct Test {
   int delay_span = 0;
   double noise = 0.0;
   size_t hold = 0;  // responses wait until this many are due and then return back to back
+  bool reorder = false;  // any due response may return first, except behind an older one to its line
   uint64_t seed = 1;
   bool report_rate = false;
 };
@@ -233,6 +234,7 @@ bool Bench::run(const Test& test) {
   std::deque<Response> responses;
   std::vector<lk::ErasureRecord> records;
   size_t issued = 0;
+  size_t reordered = 0;
   int64_t last_response = 0;
   int64_t cycle = 0;
   bool done = false;
@@ -244,11 +246,30 @@ bool Bench::run(const Test& test) {
     top_->rsp_valid_i = 0;
     size_t due = 0;
     for (const auto& rsp : responses) due += rsp.time <= cycle;
-    if (due >= test.hold || issued == sequence.size()) draining = true;
+    // Release held responses also when the engine stops requesting, because it can wait for one of them
+    if (due >= test.hold || issued == sequence.size() || !top_->req_valid_o) draining = true;
     if (due == 0) draining = false;
     const bool released = test.hold == 0 || draining;
-    if (released && !responses.empty() && responses.front().time <= cycle) {
-      const Response& rsp = responses.front();
+    // Pick the oldest due response, or with reordering any due one that no older response to its line
+    // holds back
+    size_t pick = responses.size();
+    if (released) {
+      std::vector<size_t> ready;
+      std::set<uint32_t> blocked;
+      for (size_t i = 0; i < responses.size(); i++) {
+        const bool free = !blocked.count(responses[i].addr);
+        blocked.insert(responses[i].addr);
+        if (!free || responses[i].time > cycle) {
+          if (!test.reorder) break;
+          continue;
+        }
+        ready.push_back(i);
+        if (!test.reorder) break;
+      }
+      if (!ready.empty()) pick = ready[rng() % ready.size()];
+    }
+    if (pick < responses.size()) {
+      const Response rsp = responses[pick];
       top_->rsp_valid_i = 1;
       top_->rsp_pc_i = test.pc;
       top_->rsp_kind_i = kRawRead;
@@ -256,7 +277,8 @@ bool Bench::run(const Test& test) {
       top_->rsp_addr_i = rsp.addr;
       for (int w = 0; w < 16; w++) top_->rsp_data_i[w] = uint32_t(rsp.data.lane[w / 2] >> (32 * (w % 2)));
       top_->rsp_sideband_i = rsp.data.lane[8];
-      responses.pop_front();
+      if (pick != 0) reordered++;
+      responses.erase(responses.begin() + pick);
     } else if (unit(rng) < test.noise) {
       // Scrub responses of the tested PC and raw reads of the other PC must be ignored
       const bool scrub = unit(rng) < 0.5;
@@ -310,7 +332,7 @@ bool Bench::run(const Test& test) {
           if (differs && want.element >= 0) element_failing_columns.insert(want.column);
           const int64_t spread = test.delay_span ? int64_t(rng() % (test.delay_span + 1)) : 0;
           const int64_t delay = test.delay_min + spread;
-          const int64_t time = std::max(last_response + 1, cycle + 1 + delay);
+          const int64_t time = test.reorder ? cycle + 1 + delay : std::max(last_response + 1, cycle + 1 + delay);
           last_response = time;
           responses.push_back({time, addr, int(top_->req_tag_o), data});
         } else {
@@ -360,6 +382,7 @@ bool Bench::run(const Test& test) {
     fail("issued " + std::to_string(issued) + " requests, expected " + std::to_string(sequence.size()));
   }
   if (!responses.empty()) fail(std::to_string(responses.size()) + " responses not delivered");
+  if (test.reorder && reordered == 0) fail("no response was returned out of order");
   tick();
   if (top_->busy_o) fail("busy after done");
   if (top_->fail_words_o != records.size()) {
@@ -394,6 +417,7 @@ bool Bench::run(const Test& test) {
   printf("march: %-44s %s  columns %u, requests %zu, records %zu, cycles %u", test.name.c_str(),
          ok ? "pass" : "FAIL", test.blocks * kBlockColumns, issued, records.size(), top_->cycles_o);
   if (test.report_rate) printf(", requests per cycle %.3f", double(issued) / double(top_->cycles_o));
+  if (test.reorder) printf(", out of order %zu", reordered);
   printf("\n");
   for (const auto& text : errors) printf("march:   %s\n", text.c_str());
   fflush(stdout);
@@ -492,6 +516,30 @@ int main(int argc, char** argv) {
     test->noise = 0.2;
     test->hold = 8 * k;
   }
+  for (int k = 0; k < 3; k++) {
+    Test* test = directed("stuck cells, responses out of order " + std::to_string(k), march_c_minus(),
+                          0xA5A5A5A55A5A5A5Aull,
+                          {{0, 9, false, false},
+                           {33, 270, true, false},
+                           {34, 12, false, false},
+                           {35, 13, true, false},
+                           {260, 44, true, false},
+                           {last_word, 287, false, false}});
+    test->ready = 0.4 + 0.3 * k;
+    test->delay_min = 2;
+    test->delay_span = 30 + 40 * k;
+    test->noise = 0.1;
+    test->hold = 4 * k;
+    test->reorder = true;
+  }
+  {
+    Test* test = directed("failures seen by one read, out of order", march_c_minus(), 0x0F1E2D3C4B5A6978ull,
+                          {{20, 8, true, false}, {21, 270, false, true}});
+    test->flips = {{1, 0, 10, 9}, {3, 0, 255, 575}, {-1, 1, 40, 300}, {-1, 1, 41, 0}, {2, 0, 255, 3}};
+    test->delay_min = 1;
+    test->delay_span = 50;
+    test->reorder = true;
+  }
 
   // Drawn maps at 1e-5 and 1e-4 on shortened regions
   const double bers[] = {1e-5, 1e-4};
@@ -513,6 +561,8 @@ int main(int argc, char** argv) {
       test.seed = draw_seed;
       test.pc = k & 1;
       test.region = int(rng() % 1024);
+      test.reorder = (k & 1) != 0;
+      if (test.reorder) test.name += ", out of order";
       tests.push_back(test);
     }
   }
@@ -544,6 +594,8 @@ int main(int argc, char** argv) {
     test.defects = lk::draw_defects(draw_seed, 1e-4, test.blocks * kBlockColumns * 2, 0.0);
     test.ready = 0.7;
     test.delay_span = 30;
+    test.reorder = (k & 1) != 0;
+    if (test.reorder) test.name += ", out of order";
     test.seed = draw_seed;
     tests.push_back(test);
   }
@@ -573,6 +625,14 @@ int main(int argc, char** argv) {
     test.ready = 1.0;
     test.delay_span = 0;
     tests.push_back(test);
+    test.name = "full region, ber 1e-4, out of order, latency 8 to 72";
+    test.defects = lk::draw_defects(seed * 79, 1e-4, kRegionBlocks * kBlockColumns * 2, 0.2);
+    test.delay_min = 8;
+    test.delay_span = 64;
+    test.reorder = true;
+    test.seed = seed * 79;
+    tests.push_back(test);
+    test.reorder = false;
     test.name = "full region, scan only, port always ready";
     test.elements.clear();
     test.defects = lk::DefectMap();

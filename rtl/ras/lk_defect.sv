@@ -3,6 +3,7 @@ module lk_defect
   import lk_pkg::*;
   import lk_ras_pkg::*;
   import lk_defect_pkg::*;
+  import lk_march_pkg::*;
 #(
     parameter int unsigned NUM_PCS = 8,
     parameter int unsigned FOLD_LIMIT = FOLD_DEPTH
@@ -66,6 +67,16 @@ module lk_defect
   localparam offset_t OFS_SELECT_CYCLES = 12'h22C;
   localparam offset_t OFS_SELECT_MASK = 12'h230;
   localparam offset_t OFS_SELECT_MASK_LAST = 12'h23C;
+  localparam offset_t OFS_MARCH_CTRL = 12'h240;
+  localparam offset_t OFS_MARCH_BACKGROUND_LO = 12'h244;
+  localparam offset_t OFS_MARCH_BACKGROUND_HI = 12'h248;
+  localparam offset_t OFS_MARCH_REGION = 12'h24C;
+  localparam offset_t OFS_MARCH_START = 12'h250;
+  localparam offset_t OFS_MARCH_STATUS = 12'h254;
+  localparam offset_t OFS_MARCH_FAIL_WORDS = 12'h258;
+  localparam offset_t OFS_MARCH_CYCLES = 12'h25C;
+  localparam offset_t OFS_MARCH_ELEMENT = 12'h260;
+  localparam offset_t OFS_MARCH_ELEMENT_LAST = 12'h27C;
 
   // ASSIGN fields
   localparam int unsigned ASSIGN_PC_LSB = 16;
@@ -85,6 +96,14 @@ module lk_defect
   localparam int unsigned EVENT_UNPROTECTABLE = 0;
   localparam int unsigned EVENT_OVERFLOWED = 1;
   localparam int unsigned EVENT_SOLVE_FAILED = 2;
+
+  // March fields
+  localparam int unsigned LAST_BLOCK_LSB = 16;
+  localparam int unsigned MARCH_PC_LSB = 16;
+  localparam int unsigned ELEMENT_NUM_OPS_LSB = 4;
+  localparam int unsigned ELEMENT_OPS_LSB = 8;
+  localparam int unsigned MARCH_DONE_BIT = 1;
+  localparam int unsigned MARCH_OVERFLOW_BIT = 2;
 
   // Installable masks, the shadow region table and reference counts
   profile_mask_t   [     NUM_FREE-1:0]                 mask_q;
@@ -115,6 +134,20 @@ module lk_defect
   logic            [   NUM_EVENTS-1:0]                 events_q;
   logic                                                select_event_q;
 
+  // March registers
+  logic            [  ELEMENT_IDX_W:0]                 march_num_elements_q;
+  block_t                                              march_last_block_q;
+  logic            [ BACKGROUND_W-1:0]                 march_background_q;
+  march_element_t  [ MAX_ELEMENTS-1:0]                 march_elements_q;
+  logic            [         PC_W-1:0]                 march_pc_q;
+  region_t                                             march_region_q;
+  logic                                                march_start_q;
+  logic                                                march_done_q;
+  logic                                                march_overflow_q;
+  march_cfg_t                                          march_cfg;
+  logic                                                march_busy;
+  logic                                                march_cfg_ok;
+
   // Decode
   offset_t                                             offset;
   logic                                                reg_write;
@@ -134,6 +167,13 @@ module lk_defect
   logic                                                wr_push;
   logic                                                wr_select;
   logic                                                wr_event;
+  logic                                                wr_march_ctrl;
+  logic                                                wr_march_background_lo;
+  logic                                                wr_march_background_hi;
+  logic                                                wr_march_region;
+  logic                                                wr_march_start;
+  logic                                                wr_march_element;
+  logic            [ELEMENT_IDX_W-1:0]                 march_element_idx;
   profile_id_t                                         mask_profile;
   logic            [              1:0]                 mask_word;
   logic            [         PC_W-1:0]                 assign_pc;
@@ -154,6 +194,10 @@ module lk_defect
   // List store and engine
   erasure_rec_t                                        push_rec;
   logic                                                push;
+  erasure_rec_t                                        list_rec;
+  logic                                                list_push;
+  logic                                                list_clear;
+  logic                                                list_overflow_store;
   list_count_t                                         list_count;
   logic                                                list_overflow;
   logic                                                list_re;
@@ -172,6 +216,15 @@ module lk_defect
   logic            [CYCLE_COUNT_W-1:0]                 engine_cycles;
   logic            [   NUM_EVENTS-1:0]                 engine_events;
 
+  // March engine
+  logic                                                march_engine_busy;
+  logic                                                march_engine_done;
+  logic                                                march_engine_overflow;
+  fail_count_t                                         march_fail_words;
+  march_cycles_t                                       march_cycles;
+  logic                                                march_rec_valid;
+  erasure_rec_t                                        march_rec;
+
   function automatic logic [REFCOUNT_W-1:0] refcount_total(
       input logic [NUM_PROFILES-1:0][REFCOUNT_W-1:0] counts);
     logic [REFCOUNT_W-1:0] total;
@@ -180,10 +233,24 @@ module lk_defect
     return total;
   endfunction
 
+  function automatic logic march_cfg_valid(input logic [ELEMENT_IDX_W:0] num_elements,
+                                           input march_element_t [MAX_ELEMENTS-1:0] elements);
+    logic ok;
+    ok = (32'(num_elements) <= MAX_ELEMENTS);
+    for (int unsigned e = 0; e < MAX_ELEMENTS; e++) begin
+      if (e < 32'(num_elements)) begin
+        if (elements[e].num_ops == '0 || 32'(elements[e].num_ops) > MAX_OPS) ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
   assign offset = reg_req_i.addr;
   assign reg_write = reg_req_i.valid && reg_req_i.write;
   assign select_busy = launch_q || engine_busy || (pending_q && pending_select_q);
   assign busy = clearing_q || pending_q || select_busy;
+  assign march_busy = march_start_q || march_engine_busy;
+  assign march_element_idx = offset[4:2];
   assign mask_profile = profile_id_t'(offset[6:4]);
   assign mask_word = offset[3:2];
   assign assign_pc = reg_req_i.wdata[ASSIGN_PC_LSB+:PC_W];
@@ -230,6 +297,12 @@ module lk_defect
     wr_push = 1'b0;
     wr_select = 1'b0;
     wr_event = 1'b0;
+    wr_march_ctrl = 1'b0;
+    wr_march_background_lo = 1'b0;
+    wr_march_background_hi = 1'b0;
+    wr_march_region = 1'b0;
+    wr_march_start = 1'b0;
+    wr_march_element = 1'b0;
 
     if (offset <= OFS_PROFILE_LAST) begin
       rdata = profile_mask_o[mask_profile][REG_W*mask_word+:REG_W];
@@ -240,6 +313,13 @@ module lk_defect
       rdata = REG_W'(refcount_q[offset[4:2]]);
     end else if (offset >= OFS_SELECT_MASK && offset <= OFS_SELECT_MASK_LAST) begin
       rdata = engine_mask[REG_W*offset[3:2]+:REG_W];
+    end else if (offset >= OFS_MARCH_ELEMENT && offset <= OFS_MARCH_ELEMENT_LAST) begin
+      rdata[0] = march_elements_q[march_element_idx].dir;
+      rdata[ELEMENT_NUM_OPS_LSB+:OP_IDX_W] = march_elements_q[march_element_idx].num_ops;
+      rdata[ELEMENT_OPS_LSB+:2*MAX_OPS] = march_elements_q[march_element_idx].ops;
+      writable = 1'b1;
+      write_ok = !march_busy;
+      wr_march_element = 1'b1;
     end else begin
       case (offset)
         OFS_BUSY: rdata = REG_W'(profile_busy_o);
@@ -258,13 +338,13 @@ module lk_defect
         OFS_LIST_LIMIT: begin
           rdata = REG_W'(list_limit_q);
           writable = 1'b1;
-          write_ok = !select_busy && list_count == '0 && reg_req_i.wdata != '0 &&
+          write_ok = !select_busy && !march_busy && list_count == '0 && reg_req_i.wdata != '0 &&
               reg_req_i.wdata <= LIST_DEPTH;
           wr_limit = 1'b1;
         end
         OFS_LIST_CLEAR: begin
           writable = 1'b1;
-          write_ok = !select_busy;
+          write_ok = !select_busy && !march_busy;
           wr_clear = reg_req_i.wdata[0];
         end
         OFS_LIST_POS01: begin
@@ -280,17 +360,18 @@ module lk_defect
         OFS_LIST_PUSH: begin
           rdata = list_push_q;
           writable = 1'b1;
-          write_ok = !select_busy && record_well_formed(push_rec.count, push_rec.pos);
+          write_ok = !select_busy && !march_busy &&
+              record_well_formed(push_rec.count, push_rec.pos);
           wr_push = 1'b1;
         end
         OFS_LIST_STATUS: begin
           rdata = REG_W'(list_count);
-          rdata[LIST_OVERFLOW_BIT] = list_overflow;
+          rdata[LIST_OVERFLOW_BIT] = list_overflow_store;
         end
         OFS_SELECT: begin
           rdata = select_q;
           writable = 1'b1;
-          write_ok = !busy && (32'(reg_req_i.wdata[SELECT_PC_LSB+:PC_W]) < NUM_PCS);
+          write_ok = !busy && !march_busy && (32'(reg_req_i.wdata[SELECT_PC_LSB+:PC_W]) < NUM_PCS);
           wr_select = 1'b1;
         end
         OFS_SELECT_STATUS: begin
@@ -306,6 +387,44 @@ module lk_defect
           wr_event = 1'b1;
         end
         OFS_SELECT_CYCLES: rdata = engine_cycles;
+        OFS_MARCH_CTRL: begin
+          rdata[ELEMENT_IDX_W:0] = march_num_elements_q;
+          rdata[LAST_BLOCK_LSB+:BLOCK_W] = march_last_block_q;
+          writable = 1'b1;
+          write_ok = !march_busy;
+          wr_march_ctrl = 1'b1;
+        end
+        OFS_MARCH_BACKGROUND_LO: begin
+          rdata = march_background_q[REG_W-1:0];
+          writable = 1'b1;
+          write_ok = !march_busy;
+          wr_march_background_lo = 1'b1;
+        end
+        OFS_MARCH_BACKGROUND_HI: begin
+          rdata = march_background_q[BACKGROUND_W-1:REG_W];
+          writable = 1'b1;
+          write_ok = !march_busy;
+          wr_march_background_hi = 1'b1;
+        end
+        OFS_MARCH_REGION: begin
+          rdata[REGION_W-1:0] = march_region_q;
+          rdata[MARCH_PC_LSB+:PC_W] = march_pc_q;
+          writable = 1'b1;
+          write_ok = !march_busy && (32'(reg_req_i.wdata[MARCH_PC_LSB+:PC_W]) < NUM_PCS);
+          wr_march_region = 1'b1;
+        end
+        OFS_MARCH_START: begin
+          writable = 1'b1;
+          write_ok = !march_busy && !select_busy && march_cfg_ok;
+          wr_march_start = reg_req_i.wdata[0];
+        end
+        OFS_MARCH_STATUS: begin
+          rdata[0] = march_busy;
+          rdata[MARCH_DONE_BIT] = march_done_q;
+          rdata[MARCH_OVERFLOW_BIT] = march_engine_overflow;
+        end
+        OFS_MARCH_FAIL_WORDS: rdata = REG_W'(march_fail_words);
+        OFS_MARCH_CYCLES: rdata = march_cycles;
         default: hit = 1'b0;
       endcase
     end
@@ -377,13 +496,19 @@ module lk_defect
       .rdata_o(table_rdata)
   );
 
+  // Feed the list from the march while it runs, and from LIST_PUSH otherwise
+  assign list_clear = (accept && wr_clear) || march_start_q;
+  assign list_push = push || march_rec_valid;
+  assign list_rec = march_busy ? march_rec : push_rec;
+  assign list_overflow_store = list_overflow || march_overflow_q;
+
   lk_defect_list u_list (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .clear_i   (accept && wr_clear),
+      .clear_i   (list_clear),
       .limit_i   (list_limit_q),
-      .push_i    (push),
-      .push_rec_i(push_rec),
+      .push_i    (list_push),
+      .push_rec_i(list_rec),
       .re_i      (list_re),
       .raddr_i   (list_raddr),
       .rdata_o   (list_rdata),
@@ -404,7 +529,7 @@ module lk_defect
       .start_mask_i       (start_mask),
       .e_i                (e_i),
       .list_count_i       (list_count),
-      .list_overflow_i    (list_overflow),
+      .list_overflow_i    (list_overflow_store),
       .list_re_o          (list_re),
       .list_raddr_o       (list_raddr),
       .list_rdata_i       (list_rdata),
@@ -419,6 +544,42 @@ module lk_defect
       .profile_o          (engine_profile),
       .install_o          (engine_install),
       .cycles_o           (engine_cycles)
+  );
+
+  // Assemble the march settings
+  always_comb begin
+    march_cfg = '0;
+    march_cfg.num_elements = march_num_elements_q;
+    march_cfg.elements = march_elements_q;
+    march_cfg.background = march_background_q;
+    march_cfg.last_block = march_last_block_q;
+  end
+
+  assign march_cfg_ok = march_cfg_valid(march_num_elements_q, march_elements_q);
+
+  lk_defect_march #(
+      .NUM_PCS(NUM_PCS)
+  ) u_march (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (march_cfg),
+      .pc_i             (march_pc_q),
+      .region_i         (march_region_q),
+      .start_i          (march_start_q),
+      .busy_o           (march_engine_busy),
+      .done_o           (march_engine_done),
+      .overflow_o       (march_engine_overflow),
+      .fail_words_o     (march_fail_words),
+      .cycles_o         (march_cycles),
+      .maint_req_valid_o(maint_req_valid_o),
+      .maint_req_pc_o   (maint_req_pc_o),
+      .maint_req_o      (maint_req_o),
+      .maint_wdata_o    (maint_wdata_o),
+      .maint_req_ready_i(maint_req_ready_i),
+      .maint_rsp_valid_i(maint_rsp_valid_i),
+      .maint_rsp_i      (maint_rsp_i),
+      .rec_valid_o      (march_rec_valid),
+      .rec_o            (march_rec)
   );
 
   // Flag the failed outcomes
@@ -456,6 +617,15 @@ module lk_defect
       launch_q <= 1'b0;
       events_q <= '0;
       select_event_q <= 1'b0;
+      march_num_elements_q <= '0;
+      march_last_block_q <= '1;
+      march_background_q <= '0;
+      march_elements_q <= '0;
+      march_pc_q <= '0;
+      march_region_q <= '0;
+      march_start_q <= 1'b0;
+      march_done_q <= 1'b0;
+      march_overflow_q <= 1'b0;
     end else begin
       refcount_q <= refcount_d;
       if (accept && wr_mask) begin
@@ -511,6 +681,33 @@ module lk_defect
       select_event_q <= engine_done && (engine_events != '0);
       if (accept && wr_event) events_q <= events_q & ~reg_req_i.wdata[NUM_EVENTS-1:0];
       if (engine_done) events_q <= events_q | engine_events;
+
+      // Hold the march settings and its result
+      if (accept && wr_march_ctrl) begin
+        march_num_elements_q <= reg_req_i.wdata[ELEMENT_IDX_W:0];
+        march_last_block_q   <= reg_req_i.wdata[LAST_BLOCK_LSB+:BLOCK_W];
+      end
+      if (accept && wr_march_background_lo) march_background_q[REG_W-1:0] <= reg_req_i.wdata;
+      if (accept && wr_march_background_hi)
+        march_background_q[BACKGROUND_W-1:REG_W] <= reg_req_i.wdata;
+      if (accept && wr_march_element) begin
+        march_elements_q[march_element_idx] <= '{
+            dir: march_dir_e'(reg_req_i.wdata[0]),
+            num_ops: reg_req_i.wdata[ELEMENT_NUM_OPS_LSB+:OP_IDX_W],
+            ops: reg_req_i.wdata[ELEMENT_OPS_LSB+:2*MAX_OPS]
+        };
+      end
+      if (accept && wr_march_region) begin
+        march_region_q <= reg_req_i.wdata[REGION_W-1:0];
+        march_pc_q <= reg_req_i.wdata[MARCH_PC_LSB+:PC_W];
+      end
+      march_start_q <= accept && wr_march_start;
+      if (march_start_q) march_done_q <= 1'b0;
+      else if (march_engine_done) march_done_q <= 1'b1;
+
+      // Count a store overflow of the march as a list overflow until the list is cleared
+      if (list_clear) march_overflow_q <= 1'b0;
+      else if (march_engine_overflow) march_overflow_q <= 1'b1;
     end
   end
 
@@ -534,21 +731,16 @@ module lk_defect
   assign region_wr_o = region_wr_q;
   assign select_event_o = select_event_q;
 
-  // Hold the march engine, online re-solve and slot pool outputs idle, because they are not built
-  assign maint_req_valid_o = 1'b0;
-  assign maint_req_pc_o = '0;
-  assign maint_req_o = '0;
-  assign maint_wdata_o = '0;
+  // Hold the online re-solve and slot pool outputs idle, because they are not built
   assign solve_done_o = 1'b0;
   assign solve_migrate_o = 1'b0;
   assign solve_profile_o = '0;
   assign slot_exhausted_o = 1'b0;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // These inputs serve the march engine and the online re-solve, which are not built
+  // These inputs serve the online re-solve, which is not built
   logic unused_inputs;
-  assign unused_inputs = ^{maint_req_ready_i, maint_rsp_valid_i, maint_rsp_i, solve_req_i,
-                           solve_pc_i, solve_region_i};
+  assign unused_inputs = ^{solve_req_i, solve_pc_i, solve_region_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
   `LK_ASSERT(NoWriteToUsedProfile, accept && wr_mask |-> !profile_busy_o[mask_profile])
@@ -560,7 +752,10 @@ module lk_defect
   `LK_ASSERT(EveryRegionCounted, refcount_total(refcount_q) == ALL_REGIONS)
   `LK_ASSERT(RegionWritePcInRange, region_wr_valid_o |-> (32'(region_wr_pc_o) < NUM_PCS))
   `LK_ASSERT(SelectionStartsIdle, launch_q |-> !pending_q && !clearing_q)
-  `LK_ASSERT(NoPushDuringSelection, push |-> !select_busy)
+  `LK_ASSERT(NoPushDuringSelection, list_push |-> !select_busy)
+  `LK_ASSERT(OnePushSource, !(push && march_rec_valid))
+  `LK_ASSERT(MarchRecordsWhileBusy, march_rec_valid |-> march_busy)
+  `LK_ASSERT(MarchAndSelectionExclusive, !(march_busy && select_busy))
   `LK_ASSERT(AssignmentsDoNotOverlap, engine_done |-> !(accept && wr_assign) && !pending_q)
   `LK_ASSERT(ResponseKnown, $past(reg_req_i.valid) |-> !$isunknown(reg_rsp_o))
 endmodule

@@ -34,6 +34,7 @@ module lk_defect_march
   localparam int unsigned TAG_SLOT_W = TAG_W - lk_ras_pkg::SEQ_W;
   localparam int unsigned READ_DEPTH = 32;
   localparam int unsigned PAIR_DEPTH = 32;
+  localparam int unsigned FIRST_DEPTH = 2 * BLOCK_COLS;
   localparam int unsigned READ_IDX_W = $clog2(READ_DEPTH);
   localparam int unsigned PAIR_IDX_W = $clog2(PAIR_DEPTH);
   localparam int unsigned LANES = AXI_DATA_W / BACKGROUND_W;
@@ -48,6 +49,9 @@ module lk_defect_march
 
   typedef logic [READ_IDX_W:0] read_count_t;
   typedef logic [PAIR_IDX_W:0] pair_count_t;
+
+  typedef logic [READ_IDX_W-1:0] read_idx_t;
+  typedef logic [PAIR_IDX_W-1:0] pair_idx_t;
 
   typedef struct packed {
     column_t column;
@@ -99,12 +103,11 @@ module lk_defect_march
   sched_req_t                             req_q;
   maint_wdata_t                           wdata_q;
 
-  // Outstanding reads
+  // Outstanding reads, one per low column index
   read_desc_t     [       READ_DEPTH-1:0] reads_q;
-  logic           [       READ_IDX_W-1:0] read_head_q;
-  logic           [       READ_IDX_W-1:0] read_tail_q;
+  logic           [       READ_DEPTH-1:0] read_open_q;
   read_count_t                            read_count_q;
-  read_desc_t                             read_head;
+  read_idx_t                              read_idx;
   logic                                   read_push;
 
   // Response compare
@@ -116,6 +119,9 @@ module lk_defect_march
   logic                                   rsp_valid;
   logic                                   cmp_valid_q;
   pc_addr_t                               cmp_addr_q;
+  column_t                                cmp_column;
+  read_idx_t                              cmp_idx;
+  read_desc_t                             cmp_read;
   logic           [       AXI_DATA_W-1:0] cmp_data_q;
   logic           [       SIDEBAND_W-1:0] cmp_sideband_q;
   logic           [     BACKGROUND_W-1:0] expected;
@@ -140,14 +146,15 @@ module lk_defect_march
   logic           [   WORDS_PER_LINE-1:0] enc_valid;
   logic           [   WORDS_PER_LINE-1:0] enc_fail;
   erasure_rec_t   [   WORDS_PER_LINE-1:0] enc_rec;
-  read_count_t                            emit_pending_q;
+  pair_count_t                            emit_open_q;
   rec_pair_t      [       PAIR_DEPTH-1:0] pairs_q;
-  logic           [       PAIR_IDX_W-1:0] pair_head_q;
-  logic           [       PAIR_IDX_W-1:0] pair_tail_q;
-  pair_count_t                            pair_count_q;
+  logic           [       PAIR_DEPTH-1:0] pair_ready_q;
+  pair_idx_t                              pair_head_q;
   logic                                   second_only_q;
   rec_pair_t                              pair_head;
+  logic                                   head_ready;
   logic                                   pair_push;
+  pair_idx_t                              pair_idx;
   logic                                   pair_pop;
   logic                                   pair_room;
   logic                                   rec_valid_q;
@@ -188,10 +195,11 @@ module lk_defect_march
 
   assign pattern = cfg_q.background ^ {BACKGROUND_W{op_inverse}};
 
-  // Issue while the request register is free and the read and record buffers have room
-  assign pair_room = (32'(pair_count_q) + 32'(emit_pending_q) < PAIR_DEPTH);
+  // Issue while the request register is free and the read slot and record buffer have room
+  assign read_idx = column[READ_IDX_W-1:0];
+  assign pair_room = (32'(emit_open_q) < PAIR_DEPTH);
   assign issue = running_q && (!req_valid_q || maint_req_ready_i) &&
-      (!op_read || (read_count_q != (READ_IDX_W + 1)'(READ_DEPTH))) && (!emit || pair_room);
+      (!op_read || !read_open_q[read_idx]) && (!emit || pair_room);
   assign read_push = issue && op_read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -266,24 +274,29 @@ module lk_defect_march
   assign maint_req_o = req_q;
   assign maint_wdata_o = wdata_q;
 
-  // Queue each read's column and expected background
-  assign read_head = reads_q[read_head_q];
+  // Keep each read's expected background under its low column bits. Responses of different lines
+  // can return in any order, so a read waits while an older read holds its slot, and the response's
+  // own address finds the slot.
+  assign cmp_column = cmp_addr_q[COLUMN_W-1:0];
+  assign cmp_idx = cmp_column[READ_IDX_W-1:0];
+  assign cmp_read = reads_q[cmp_idx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_head_q  <= '0;
-      read_tail_q  <= '0;
+      read_open_q  <= '0;
       read_count_q <= '0;
     end else begin
-      if (read_push) read_tail_q <= read_tail_q + 1'b1;
-      if (cmp_valid_q) read_head_q <= read_head_q + 1'b1;
+      for (int unsigned i = 0; i < READ_DEPTH; i++) begin
+        if (read_push && read_idx == READ_IDX_W'(i)) read_open_q[i] <= 1'b1;
+        else if (cmp_valid_q && cmp_idx == READ_IDX_W'(i)) read_open_q[i] <= 1'b0;
+      end
       read_count_q <= read_count_q + read_count_t'(read_push) - read_count_t'(cmp_valid_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (read_push)
-      reads_q[read_tail_q] <= '{column: column, inverse: op_inverse, first: first, emit: emit};
+      reads_q[read_idx] <= '{column: column, inverse: op_inverse, first: first, emit: emit};
   end
 
   // Take raw reads of the tested PC, and leave scrub responses to the scrubber
@@ -315,7 +328,7 @@ module lk_defect_march
   end
 
   // Mark the bits that differ from the background
-  assign expected = cfg_q.background ^ {BACKGROUND_W{read_head.inverse}};
+  assign expected = cfg_q.background ^ {BACKGROUND_W{cmp_read.inverse}};
   assign data_fails = cmp_data_q ^ {LANES{expected}};
   assign sideband_fails = cmp_sideband_q ^ expected;
 
@@ -336,18 +349,19 @@ module lk_defect_march
     );
   end
 
-  // Hold the scan's first read of each block column until its second read returns
+  // Hold the scan's first read of a column until its second read returns. Two blocks of entries are
+  // kept because the next block's first reads can return before this block's second reads.
   lk_ram_1r1w #(
-      .DEPTH(BLOCK_COLS),
+      .DEPTH(FIRST_DEPTH),
       .WIDTH($bits(column_fails_t))
   ) u_first (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (check_valid_q && check_first_q),
-      .waddr_i(check_column_q[BLOCK_POS_W-1:0]),
+      .waddr_i(check_column_q[$clog2(FIRST_DEPTH)-1:0]),
       .wdata_i(check_fails_q),
-      .re_i   (cmp_valid_q && read_head.emit),
-      .raddr_i(read_head.column[BLOCK_POS_W-1:0]),
+      .re_i   (cmp_valid_q && cmp_read.emit),
+      .raddr_i(cmp_column[$clog2(FIRST_DEPTH)-1:0]),
       .rdata_o(first_fails)
   );
 
@@ -357,10 +371,10 @@ module lk_defect_march
   end
 
   always_ff @(posedge clk_i) begin
-    check_column_q <= read_head.column;
+    check_column_q <= cmp_column;
     check_fails_q  <= fails;
-    check_first_q  <= read_head.first;
-    check_emit_q   <= read_head.emit;
+    check_first_q  <= cmp_read.first;
+    check_emit_q   <= cmp_read.emit;
   end
 
   assign store_fails = check_emit_q ? (check_fails_q | first_fails) : check_fails_q;
@@ -380,38 +394,42 @@ module lk_defect_march
       .busy_o       (store_busy)
   );
 
-  // Queue failing columns as record pairs
-  assign pair_push = enc_valid[0] && (enc_fail != '0);
-  assign pair_head = pairs_q[pair_head_q];
-  assign pair_pop = (pair_count_q != '0) && (second_only_q || !pair_head.first || !pair_head.second);
+  // Place each scanned column's record pair under its low column bits, and send them in column order
+  assign pair_push  = enc_valid[0];
+  assign pair_idx   = enc_rec[0].word[1+:PAIR_IDX_W];
+  assign pair_head  = pairs_q[pair_head_q];
+  assign head_ready = pair_ready_q[pair_head_q];
+  assign pair_pop   = head_ready && (second_only_q || !pair_head.first || !pair_head.second);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      emit_pending_q <= '0;
+      emit_open_q <= '0;
+      pair_ready_q <= '0;
       pair_head_q <= '0;
-      pair_tail_q <= '0;
-      pair_count_q <= '0;
       second_only_q <= 1'b0;
       rec_valid_q <= 1'b0;
       rec_q <= '0;
     end else begin
-      emit_pending_q <= emit_pending_q + read_count_t'(issue && emit) - read_count_t'(enc_valid[0]);
-      if (pair_push) pair_tail_q <= pair_tail_q + 1'b1;
-      if (pair_pop) pair_head_q <= pair_head_q + 1'b1;
-      pair_count_q <= pair_count_q + pair_count_t'(pair_push) - pair_count_t'(pair_pop);
+      emit_open_q <= emit_open_q + pair_count_t'(issue && emit) - pair_count_t'(pair_pop);
+      for (int unsigned i = 0; i < PAIR_DEPTH; i++) begin
+        if (pair_push && pair_idx == PAIR_IDX_W'(i)) pair_ready_q[i] <= 1'b1;
+        else if (pair_pop && pair_head_q == PAIR_IDX_W'(i)) pair_ready_q[i] <= 1'b0;
+      end
+      if (start_i && !busy_q) pair_head_q <= '0;
+      else if (pair_pop) pair_head_q <= pair_head_q + 1'b1;
 
       // Send the first word, then the second
-      rec_valid_q  <= (pair_count_q != '0);
-      if (pair_count_q != '0) begin
+      rec_valid_q <= head_ready && (pair_head.first || pair_head.second);
+      if (head_ready) begin
         rec_q <= (pair_head.first && !second_only_q) ? pair_head.first_rec : pair_head.second_rec;
       end
-      second_only_q <= (pair_count_q != '0) && !pair_pop;
+      second_only_q <= head_ready && !pair_pop;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (pair_push) begin
-      pairs_q[pair_tail_q] <= '{
+      pairs_q[pair_idx] <= '{
           first: enc_fail[0],
           first_rec: enc_rec[0],
           second: enc_fail[1],
@@ -424,8 +442,8 @@ module lk_defect_march
   assign rec_o = rec_q;
 
   // Finish when every request has gone and every record has been sent
-  assign finished = !running_q && !req_valid_q && (read_count_q == '0) && !cmp_valid_q && !check_valid_q &&
-      !store_busy && (emit_pending_q == '0) && (pair_count_q == '0) && !rec_valid_q;
+  assign finished = !running_q && !req_valid_q && (read_count_q == '0) && !cmp_valid_q &&
+      !check_valid_q && !store_busy && (emit_open_q == '0) && !rec_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -468,14 +486,15 @@ module lk_defect_march
                           && $stable(wdata_q))
   `LK_ASSERT(RequestOnlyWhileBusy, req_valid_q |-> busy_q)
 
-  // Responses in request order, one per read
-  `LK_ASSERT(ResponseExpected, cmp_valid_q |-> (read_count_q != '0))
-  `LK_ASSERT(ResponseInOrder,
-             cmp_valid_q |-> (cmp_addr_q == pc_addr_t'({region_q, read_head.column})))
-  `LK_ASSERT(ReadsBounded, read_count_q <= (READ_IDX_W + 1)'(READ_DEPTH))
+  // One response per read, found by its address
+  `LK_ASSERT(ResponseExpected, cmp_valid_q |-> read_open_q[cmp_idx])
+  `LK_ASSERT(ResponseMatchesRead,
+             cmp_valid_q |-> (cmp_addr_q == pc_addr_t'({region_q, cmp_read.column})))
+  `LK_ASSERT(ReadsCounted, read_count_q == read_count_t'($countones(read_open_q)))
 
   // Records
-  `LK_ASSERT(PairRoom, pair_push |-> (32'(pair_count_q) < PAIR_DEPTH))
+  `LK_ASSERT(PairSlotFree, pair_push |-> !pair_ready_q[pair_idx])
+  `LK_ASSERT(PairsBounded, 32'(emit_open_q) <= PAIR_DEPTH)
   `LK_ASSERT(EncodersTogether, enc_valid[0] == enc_valid[1])
   `LK_ASSERT(RecordsAscending,
              rec_valid_q && seen_word_q |-> (FAIL_COUNT_W'(rec_q.word) > last_word_q))

@@ -1,0 +1,102 @@
+// Defect unit testbench top
+module tb_defect_top
+  import lk_pkg::*;
+  import lk_defect_pkg::*;
+#(
+    parameter int unsigned NUM_PCS = 2,
+    parameter int unsigned FOLD_LIMIT = FOLD_DEPTH
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  reg_req_t                  reg_req_i,
+    output reg_rsp_t                  reg_rsp_o,
+    input  logic     [           2:0] e_i,
+    output logic                      select_event_o,
+    output logic                      req_valid_o,
+    output logic     [      PC_W-1:0] req_pc_o,
+    output logic     [           3:0] req_kind_o,
+    output logic     [ PC_LINE_W-1:0] req_addr_o,
+    output logic     [     TAG_W-1:0] req_tag_o,
+    output logic     [AXI_DATA_W-1:0] req_data_o,
+    output logic     [SIDEBAND_W-1:0] req_sideband_o,
+    input  logic                      req_ready_i,
+    input  logic                      rsp_valid_i,
+    input  logic     [      PC_W-1:0] rsp_pc_i,
+    input  logic     [           3:0] rsp_kind_i,
+    input  logic     [     TAG_W-1:0] rsp_tag_i,
+    input  logic     [ PC_LINE_W-1:0] rsp_addr_i,
+    input  logic     [AXI_DATA_W-1:0] rsp_data_i,
+    input  logic     [SIDEBAND_W-1:0] rsp_sideband_i
+);
+  sched_req_t                                     req;
+  maint_wdata_t                                   wdata;
+  logic          [     NUM_PCS-1:0]               rsp_valid;
+  maint_rsp_t    [     NUM_PCS-1:0]               rsp;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Outputs toward the top that this bench does not check
+  logic          [NUM_PROFILES-1:0][NUM_ROWS-1:0] profile_mask;
+  logic          [NUM_PROFILES-1:0]               profile_busy;
+  logic                                           region_wr_valid;
+  logic          [        PC_W-1:0]               region_wr_pc;
+  region_t                                        region_wr_idx;
+  region_entry_t                                  region_wr;
+  logic                                           solve_done;
+  logic                                           solve_migrate;
+  profile_id_t                                    solve_profile;
+  logic                                           slot_exhausted;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Present one response on the named PC
+  always_comb begin
+    rsp_valid = '0;
+    rsp = '0;
+    for (int unsigned c = 0; c < NUM_PCS; c++) begin
+      rsp_valid[c] = rsp_valid_i && (rsp_pc_i == PC_W'(c));
+      rsp[c].kind = req_kind_e'(rsp_kind_i);
+      rsp[c].tag = rsp_tag_i;
+      rsp[c].addr = pc_addr_t'(rsp_addr_i);
+      rsp[c].data = rsp_data_i;
+      rsp[c].sideband = rsp_sideband_i;
+    end
+  end
+
+  lk_defect #(
+      .NUM_PCS   (NUM_PCS),
+      .FOLD_LIMIT(FOLD_LIMIT)
+  ) u_defect (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .reg_req_i        (reg_req_i),
+      .reg_rsp_o        (reg_rsp_o),
+      .e_i              (e_i),
+      .profile_mask_o   (profile_mask),
+      .profile_busy_o   (profile_busy),
+      .maint_req_valid_o(req_valid_o),
+      .maint_req_pc_o   (req_pc_o),
+      .maint_req_o      (req),
+      .maint_wdata_o    (wdata),
+      .maint_req_ready_i(req_ready_i),
+      .maint_rsp_valid_i(rsp_valid),
+      .maint_rsp_i      (rsp),
+      .region_wr_valid_o(region_wr_valid),
+      .region_wr_pc_o   (region_wr_pc),
+      .region_wr_idx_o  (region_wr_idx),
+      .region_wr_o      (region_wr),
+      .solve_req_i      (1'b0),
+      .solve_pc_i       ('0),
+      .solve_region_i   ('0),
+      .solve_done_o     (solve_done),
+      .solve_migrate_o  (solve_migrate),
+      .solve_profile_o  (solve_profile),
+      .slot_exhausted_o (slot_exhausted),
+      .select_event_o   (select_event_o)
+  );
+
+  // Unpack the request
+  assign req_kind_o = req.kind;
+  assign req_addr_o = req.addr;
+  assign req_tag_o = req.tag;
+  assign req_data_o = wdata.data;
+  assign req_sideband_o = wdata.sideband;
+endmodule
