@@ -168,6 +168,12 @@ when ``lk_sched`` takes a check-column or maintenance request instead. ``buf_rea
 scheduler that the data of a WDS slot has been written, and a write may not issue, or be forwarded from,
 before that.
 
+While the logic is in reset, ``host_credit_o``, ``wr_credit_o``, ``maint_req_ready_o``, ``rsp_avail_o``
+and every valid output of ``lk_pc`` are low, and both PHY slots carry NOP. Host and maintenance requests
+that arrive during the init sequence are queued and wait until it ends. A read return
+(``phy_rvalid_i``) that arrives before the init sequence ends is ignored, because it can only belong to a
+read issued before a reset.
+
 Queue entry sources
 ~~~~~~~~~~~~~~~~~~~
 
@@ -191,6 +197,18 @@ result in the codec's two stages, whose output register is the PHY slot in cycle
 in a cycle in which it issues no column command, and WDS slot of a write is released only after every
 forward from it has issued.
 
+Maintenance requests arrive on ``maint_req_i``. A request that needs a merge-buffer line
+(``REQ_MAINT_WR``, ``REQ_RAW_WR``, ``REQ_SCRUB`` and ``REQ_MIGRATE``) is bound to the lowest free of the 8
+maintenance indices and enters the queue with ``buf_idx`` = 32 + index, whatever ``buf_idx`` the requester
+sent. Maintenance and raw reads enter with ``buf_idx`` = 40, one past the merge buffer, so their completion
+releases no buffer. Besides waiting for the scheduler, ``maint_req_ready_o`` is low while no index is free
+for a request that needs one, and for a request with write data also in any cycle in which the merge
+buffer takes a decoded line or the WDS takes host write data. The data of an accepted write goes into the
+merge buffer in the acceptance cycle. An index is
+freed when a WR with its buffer index issues, and when a scrub completes without writing (its line
+decoded clean, or uncorrectable for the second time). A request whose profile needs inline slots is
+carried out with profile 0.
+
 Read return
 ~~~~~~~~~~~
 
@@ -209,6 +227,24 @@ the pool. It gives its pool credit back and is issued again from the same queue 
 read phase of a partial write is repeated once in the same way, and only a second uncorrectable result
 makes the merged line poisoned.
 
+``maint_rsp_o`` carries the result of every maintenance and raw read, and exactly one response per scrub.
+The scrub response is sent with the decode after which the scrub reads no more: a clean or corrected line,
+or the second uncorrectable read. It carries the decoded line and the status of both words. A corrected
+line is written back later, and ``lk_ras`` may send its next scrub before that write issues.
+
+Every decode with a corrected or uncorrectable word raises exactly one event on ``ecc_event_o``, one cycle
+after the decode, whatever the request kind and for both reads of a retried request. The event reports the
+worse word: word 0 if it is uncorrectable, else word 1 if it is uncorrectable, else word 0 if it was
+corrected, else word 1. Its kind is ``EVT_CE`` when that word was corrected, ``EVT_POISON`` when it is
+uncorrectable with a syndrome equal to the enabled rows of its profile (the poison signature), and
+``EVT_UE`` otherwise. The event also carries the request kind, the line address, the profile and the
+syndrome of the reported word.
+
+The return pool keeps one list per port. A port's beats leave in the order in which they were written
+into the pool, which is decode order for reads, with each forward placed at its issue. ``rsp_avail_o[p]``
+is set in the cycle after a write to the list of port p and stays set while the list holds a beat that has
+not been popped. The pool slot and the scheduler's pool credit are released at the pop.
+
 Hazards and completion
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -220,11 +256,13 @@ has decoded without an uncorrectable error or on its second attempt. A scrub tha
 correct completes when it decides not to write.
 
 Each line keeps a tail entry, and a forwarded read never becomes the tail, so a later read of the line
-forwards from the same write and a later write waits for that write. An entry that completes in the cycle
-in which a new entry is compared neither holds it back nor forwards to it. A read whose full write has
-already been picked for issue when the read enters therefore goes to DRAM after the write, which returns
-the same data. Maintenance write data is written into the merge buffer in the cycle the request is
-accepted, so maintenance writes are ready at enqueue, and only host writes wait for ``buf_ready``.
+forwards from the same write and a later write waits for that write. A new entry is compared in the cycle
+after its handshake, and an entry that completes in that cycle neither holds it back nor forwards to it. A
+host read whose full write is picked (its WR on ``col_cmd_o`` one cycle later) in the read's handshake cycle
+or in the cycle after therefore goes to DRAM after the write, which returns the same data. A full write
+picked later forwards to the read. Maintenance write data is written into the merge buffer in the cycle the
+request is accepted, so maintenance writes are ready at enqueue, and only host writes wait for
+``buf_ready``.
 
 A scrub whose read is uncorrectable is read once more. When the second read is also uncorrectable the
 scrub completes without writing, because a later read returns SLVERR anyway and a transient fault must not
@@ -240,30 +278,121 @@ n. An auxiliary command is accepted only when it cannot conflict with the comman
 register, and while ``aux_valid_i`` is high the scheduler issues no row command of its own.
 
 The column pick has two levels. The first registers, for each of the 16 groups, the oldest entry whose row
-is open and whose bank timing is met. The one-cycle loop picks the oldest of those 16 candidates, masking
-the group that issued in this cycle and any bank that a row command closes in it. The row pick is built the
-same way per SID. Auxiliary row commands from ``lk_refresh`` and ``lk_power`` (``aux_i``) take the row
-slot before the scheduler's own, and the requester checks their timing from ``tim_status_t``. A column
-command carries auto-precharge when no other queued entry hits its row. The direction rules are those of
-the interface chapter.
+is open and whose bank will meet its timing in the cycle that the command would issue, as the early
+readiness of ``lk_timing`` tells. The one-cycle loop picks the oldest of those 16 candidates, masking the
+candidates that the column commands of this cycle and the one before make illegal and any bank that a row
+command closes in this cycle, and it rechecks the winner against the status. A command therefore issues in
+the first cycle in which its timing allows it. The row pick is built the same way per SID. Auxiliary row
+commands from ``lk_refresh`` and ``lk_power`` (``aux_i``) take the row slot before the scheduler's own, and
+the requester checks their timing from ``tim_status_t``. A column command carries auto-precharge when no
+other queued entry hits its row.
+
+A row is opened or precharged only for an entry that could take its column command in the current direction:
+resolved, waiting on no other entry, not held back by an urgent older entry of its bank, and for a write
+holding its data and owing no forward. An entry that waits on an older entry of its line therefore never
+opens a row that it cannot use, which would cost an ACT and a PRE and could keep two such entries of one
+bank closing each other's rows.
+
+Read and write direction
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler is in read mode or in write mode. Read mode issues reads only. Write mode issues writes and
+the reads that may go in either direction, which are check-column fills and the read phases of partial
+writes, scrubs and migrations. A write counts as issuable when its entry is resolved, waits on no other
+entry, has finished any read phase, and for a host write holds its data and owes no forward. The oldest
+entry is urgent once its age reaches ``AGE_CAP``. The direction follows these rules in order:
+
+#. An urgent write at the head of the queue, or an issuable write that a read waits on, turns the
+   scheduler to writes, and it stays on writes while such a write remains.
+#. Otherwise an urgent read at the head turns it to reads.
+#. Otherwise it turns to writes when no plain read can issue or when the issuable host writes reach
+   ``WR_HIGH``, and back to reads when no write can issue, or when a plain read can issue and the issuable
+   host writes have fallen to ``WR_LOW``.
+
+A plain read is a host, maintenance or raw read. A write is waited on by a read when an entry that starts
+with a read (a host, maintenance or raw read, a fill, or a partial write, scrub or migration) was queued
+directly behind it. A write that only other writes wait on is left to the watermarks and the age cap, and a
+write held back by an urgent older entry of its own bank forces no turn.
+
+The direction turns in the third cycle after the waiting read's handshake, or in the cycle after the write
+becomes issuable, whichever is later, and the pick takes only write-mode candidates from the cycle after the
+turn. Counted from the later of those two events, at most four plain reads issue before the turn. The
+scheduler testbench checks this count for every forcing write, and restarts it when the write stops being
+issuable (for example while its bank is refreshed).
 
 Timing
 ~~~~~~
 
 ``lk_timing`` sees every command at issue and registers, for the next cycle, which banks may take ACT, PRE,
 RD, WR and REFpb, and whether PREA, REFab, PDE, PDX, SRE and SRX may issue. Its readiness is computed from
-the counters' next state, so commands in consecutive cycles see each other.
+the counters' next state, so commands in consecutive cycles see each other. It also registers the early
+readiness (``early_o``), which tells which banks may take ACT, PRE, RD and WR one cycle later than the
+status does, ignoring the commands of the next two cycles. Only the first pick level uses it, and the
+pick's masks and recheck cover the commands that it ignores.
 
-Refresh, power and PHY update
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Refresh
+~~~~~~~
 
-``lk_refresh`` requests REFpb, REFab and the precharges that they need as auxiliary row commands and masks
-new ACTs and column commands to a bank whose refresh is urgent (``block_bank_o``). ``lk_power`` requests
-PDE, PDX, SRE, SRX and PREA, and ``block_o`` holds the queue while the stack is powered down or in self
-refresh. ``lk_phy_if`` runs the init sequence on its own slots while ``hold_o`` keeps the scheduler
-silent, and handles the PHY-update handshake by first asking ``lk_refresh`` to pull in refreshes
-(``pull_in_o``) until ``credit_ok_o`` shows that the credit covers ``PHY_UPD_MAX`` cycles, then holding the
-scheduler and waiting for the reads in flight to return before it acknowledges.
+``lk_refresh`` requests REFpb, REFab and the precharges that they need as auxiliary row commands, and it
+masks new ACTs and column commands to the banks that it is about to refresh (``block_bank_o``).
+
+Each bank has an owed count (0 to 15). An accumulator adds 64 x R in every cycle outside self-refresh,
+and each time it reaches tREFI it drops by tREFI and deals one refresh to the next bank in turn (0, 1, and
+so on to 63, then 0 again). Every bank is therefore dealt one refresh per tREFI / R cycles, and each dealt
+refresh adds one to its owed count. A REFPB to the bank, and every REFAB, pays one owed refresh. Clearing
+``REFRESH_CFG.ENABLE`` clears the counts and the accumulator. The debt of the interface chapter never
+exceeds the owed count plus one, so the PC meets the limit of 9 by treating a bank that owes 8 as urgent.
+
+In per-bank mode a bank is blocked when any of these holds:
+
+* it owes 8 (urgent),
+* a pull-in for a PHY update or timing apply runs and the bank owes at least the pull-in level,
+* it owes at least one and no queued entry uses it (idle-bank refresh).
+
+A bank that has been blocked for two cycles is precharged if open and refreshed once closed. Among the
+banks whose timing allows the command, urgent banks go first, then the other banks that a pull-in blocks,
+then idle banks, and within each class the lowest bank number wins. A bank that the row command of the
+current cycle touches, and the SID of a REFPB issued in the current cycle, are skipped for that cycle. In
+all-bank mode every bank is blocked when a bank is urgent, when a pull-in for a PHY update or timing apply
+runs and a bank owes at least the pull-in level, or when every bank owes at least one and the queue holds
+no entry. The PC then issues PREA if a bank is open, and REFAB once all are closed.
+
+The pull-in level is 6 - n, where n is the number of multiples m x tREFI (m = 1 to 6) that fit in
+4 x (``PHY_UPD_MAX`` + 256) cycles, so it is 4 with the default tREFI. ``credit_ok_o`` is set while no bank
+will owe more than the level in the next cycle. The level is taken at the 4x rate, so the credit covers
+``PHY_UPD_MAX`` + 256 cycles whatever ``temp_i`` does meanwhile.
+
+PHY update, timing apply and init
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``lk_phy_if`` runs the init sequence on its own slots while ``hold_o`` keeps the scheduler silent. A
+PHY-update request and a timing-apply quiesce are handled the same way: ``lk_phy_if`` raises ``pull_in_o``
+until ``credit_ok_o`` is set, then holds the scheduler, waits until the command pipe is empty and every
+read in flight has returned, and acknowledges. A request that drops during the pull-in is abandoned.
+
+A timing apply (``timing_apply_req_i``) that arrives before the init sequence starts loads the shadow set
+at once. Otherwise the PC waits for a safe point, at which every bank is precharged, every timer of
+``lk_timing`` has expired, no read is in flight and the PC is active. It then quiesces, loads the shadow set
+while the scheduler is held, and raises ``timing_apply_ack_o`` in the load cycle. The scheduler stays held
+in that cycle, so the first command under the new set issues in the cycle after it, with every timer
+expired. If no safe point comes within 1,023 cycles after the init sequence ends, the PC blocks every bank,
+issues PREA once the reads in flight have returned, and quiesces as above. While an apply is pending,
+idle-bank refresh and power-down entry stop, so only urgent and pulled-in refreshes are issued.
+
+Power-down and self-refresh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``lk_power`` counts the cycles in which the PC is idle: queue, intake, write-data store and read path
+empty, no host or maintenance request arriving, no refresh urgent or needed, no pull-in for a PHY update,
+the init sequence done and no timing apply pending. When the count reaches ``PD_IDLE`` it issues PREA if a
+bank is open and then PDE, and when it reaches ``SR_IDLE`` the PC leaves power-down and enters
+self-refresh the same way. ``block_o`` holds the queue until the PC is active again. A request that
+arrives before PDE or SRE issues cancels the entry.
+
+The PC leaves power-down when a request arrives, a refresh is needed or urgent, or a PHY update asks for a
+pull-in. PDX is issued at least tXP after PDE, and the PC is active tXP after PDX. In self-refresh the owed
+counts do not change, and the PC leaves only for a request: SRX at least ``T_CKESR`` after SRE, then tXS.
+A request that wakes the PC can then find refreshes owed to its bank, which the PC issues first.
 
 Codec
 -----
@@ -273,6 +402,221 @@ Codec
 (``CODEC_DATA``), the check-column format (``CODEC_CCOL``) or a raw pass-through for the march engine
 (``CODEC_RAW``). ``enc_slot_o`` and ``dec_slot_i`` carry the compacted inline rows of each word, packed
 from bit 0, zero above the slot class size.
+
+RAS unit
+--------
+
+``lk_ras`` takes the ECC events of every PC (``ecc_event_o``), counts them, keeps the error log and runs
+one patrol scrubber per PC. The registers, the order in which events enter the log and the scrub timing
+that software sees are given in the register chapter.
+
+The maintenance port of each PC is shared by the scrubber of that PC and the defect unit. A defect request
+for the PC goes first, unless a scrub was presented and not taken in the previous cycle. A presented
+request stays on the port with its fields unchanged until the PC takes it. A scrubber has at most one scrub
+outstanding. It counts the scrub as returned when the PC sends the scrub response with its tag (see Read
+return), and only then can it present the next one. The data of the scrub response is not used yet.
+Online migration and the solve requests to ``lk_defect`` are not built, and their outputs stay idle.
+
+March engine
+~~~~~~~~~~~~
+
+``lk_defect_march`` tests one region of one PC with raw column requests (``REQ_RAW_WR`` and
+``REQ_RAW_RD``, which bypass the codec) on the maintenance port, and it sends one erasure record for every
+word that failed. It sits inside ``lk_defect``, drives that unit's maintenance request and response ports,
+and writes its records straight into the list store. Software runs it through the defect window (see the
+register chapter, March test). The march address of a column is its line address inside the region,
+``{row[3:0], sid, bg, ba, col}``, so up means ascending line address.
+
+A test runs the programmed elements in order and then the erasure scan. An element has a direction and 1 to
+6 operations among w0, w1, r0 and r1. A write of 0 stores the 64-bit background repeated over the 512 data
+bits and the 64 sideband bits, a write of 1 stores its inverse, and a read expects the same values. The
+scan is one more element, up, with w0, r0, w1 and r1. With no programmed element the test is the scan
+alone.
+
+.. list-table:: Configuration (``march_cfg_t``)
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``num_elements``
+     - Programmed elements, 0 to 8
+   * - ``elements[e].dir``
+     - ``DIR_UP`` or ``DIR_DOWN``
+   * - ``elements[e].num_ops``
+     - Operations of the element, 1 to 6
+   * - ``elements[e].ops[k]``
+     - Operation k (``OP_W0``, ``OP_W1``, ``OP_R0``, ``OP_R1``), applied first for k = 0
+   * - ``background``
+     - The 64-bit pattern written as 0
+   * - ``last_block``
+     - Last block of 16 columns tested, 1023 for the whole region
+
+The region is cut into blocks of 16 consecutive columns, which are one row of one bank. An element visits
+the blocks in its direction. Inside a block it applies its first operation to the 16 columns, in the same
+direction, then its second operation to the same columns, and so on. Consecutive requests therefore go to
+different lines, and the read of a column comes 16 requests after the write that it must wait for. The
+scheduler keeps the order of requests to one line, so every column sees the operations of each element in
+their programmed order, an element finishes a block before it touches the next, and it finishes the region
+before the next element starts. The test is thus the programmed march on a memory whose words are blocks
+of 16 columns. Stuck-at and transition faults are found as the programmed march finds them. Coupling
+between cells of different blocks is covered as by the programmed march, and coupling between cells of one
+block only as coupling inside a word is, through the choice of background.
+
+Each read is compared with its expected value, and the differing bits are the failing positions of the two
+words of the column (see the ECC chapter, Erasure records). The failures of the programmed elements are
+ORed into a store of 256 failing columns, whose tags are compared in flops and whose bits sit in a 256 x
+576 RAM. The result of the scan's r0 waits in a RAM until the r1 of the same column returns. The
+two scan reads and the store entry of the column are then merged, and one encoder per word finds the count
+(saturating at 7) and the lowest 4 positions in four pipeline stages. Each scanned column takes the entry
+of its low 5 column bits in a 32-column record buffer, and the buffer sends its records in column order,
+one per cycle, so records leave in ascending word offset order whatever the order of the responses. The
+engine holds back a scan r1 while 32 scanned columns wait in the buffer.
+
+When more than 256 columns fail in the programmed elements, ``overflow_o`` is set and further failures
+that only the programmed elements see are not recorded. Failures that the scan sees are always recorded.
+A region that sets ``overflow_o`` has more failing words than the list holds, so it must be treated as
+overflowed.
+
+The engine takes only ``REQ_RAW_RD`` responses of the tested PC whose tag carries ``DEFECT_SLOT``.
+The scheduler can issue reads of different lines out of request order (after a refresh or a bank
+conflict), so the engine accepts responses to different lines in any order, inside one block as well. Only
+the responses to one line must return in request order. The engine places each response by its address. A
+read is kept in the read slot of its low 5 column bits, and a read waits while an older read holds its
+slot, so at most 32 reads are outstanding and no two of them share a slot. An assertion checks that every
+response finds a read of its own address in that slot. The scan's r0 results are held by the low 5
+column bits as well (a 32 x 576 RAM), because the r0 of the next block can return before the r1 of this
+block. A request carries the tag ``{DEFECT_SLOT, sequence}`` and ``buf_idx`` = 38, and it stays on the
+port unchanged until it is taken. The sequence bits are not used to place responses.
+
+A test issues 16,384 x (N + 4) requests for a region, where N is the number of programmed operations per
+column. With an always-ready port and a response latency of 24 cycles, March C- (N = 10) and the scan take
+229,435 cycles (478 us at 480 MHz) with a request in every cycle, and the scan alone 65,573 cycles. With a
+latency of 64 cycles the read slots limit March C- to 0.78 requests per cycle, because a read waits for the
+read 32 columns before it. In the controller the rate is set by the PC, which holds at most 8 maintenance
+entries.
+
+.. list-table:: Ports of ``lk_defect_march``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``cfg_i``
+     - in
+     - ``march_cfg_t``
+     - Configuration, taken at start
+   * - ``pc_i``, ``region_i``
+     - in
+     - ``PC_W``, ``region_t``
+     - PC and region under test, taken at start
+   * - ``start_i``
+     - in
+     - 1
+     - Starts a test, only while ``busy_o`` is low
+   * - ``busy_o``
+     - out
+     - 1
+     - High from the cycle after start until the last record has left
+   * - ``done_o``
+     - out
+     - 1
+     - One-cycle pulse when the test ends
+   * - ``overflow_o``
+     - out
+     - 1
+     - The failing-column store was full, valid after ``done_o``
+   * - ``fail_words_o``
+     - out
+     - 16
+     - Records sent in the test
+   * - ``cycles_o``
+     - out
+     - 32
+     - Cycles from start to the end of the test
+   * - ``maint_req_valid_o``, ``maint_req_pc_o``, ``maint_req_o``, ``maint_wdata_o``
+     - out
+     - ``sched_req_t``, ``maint_wdata_t``
+     - Raw request and write line
+   * - ``maint_req_ready_i``
+     - in
+     - 1
+     - The request is taken
+   * - ``maint_rsp_valid_i``, ``maint_rsp_i``
+     - in
+     - ``NUM_PCS`` x ``maint_rsp_t``
+     - Maintenance responses of every PC
+   * - ``rec_valid_o``, ``rec_o``
+     - out
+     - ``erasure_rec_t``
+     - One record per cycle at most, in ascending word offset order
+
+Row-selection engine
+~~~~~~~~~~~~~~~~~~~~
+
+``lk_defect`` selects the rows of one region at a time from the region's erasure list, following the rule
+of the ECC chapter (Row selection). The list sits in ``lk_defect_list``, a 256 x 54 RAM behind
+``lk_ram_1r1w`` that takes one record per cycle from its writer (the march engine while it runs, the
+register path otherwise) and sets an overflow flag when a record arrives past the limit. A march start
+empties the list, and a march whose failing-column store overflowed (``overflow_o``) marks the list as
+overflowed until the list is next cleared. A record is stored as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 14:0
+     - Word offset in the region
+   * - 17:15
+     - Count of failing positions, 1 to 7
+   * - 26:18, 35:27, 44:36, 53:45
+     - Positions 0 to 3, ascending, zero past the count
+
+``lk_defect_select`` runs the fold loop. It keeps the mask M, the fold table of up to 16 records in flops,
+and two pipelines that both take one record per cycle.
+
+The word check (``lk_defect_check``) has three stages. The first decodes the positions into the erased
+data bits and the erased sideband rows. The second marks every row that covers at least one and at least
+two erased data bits, with the erased sideband rows marked in both, and forms the bound 2(c + e). The third
+gives each data bit its 8 rows from ``BIT_ROW``, counts the enabled rows n and the enabled bad rows b (a row
+is bad for an erased bit only if it covers a second erasure), and flags the bit deficient when
+n - 2b < 2(e + 1) or n < 2(c + e). The record passes when no flag is set.
+
+During a solve the fold table streams through the word check, and for every word ``lk_defect_score``
+scores all 96 inline rows at once: each row takes the flags of its 16 bits, counts the deficient good bits
+minus the deficient bad bits, and adds the result into its 10-bit total. After the last word the totals
+shift through 16 lanes, one group of rows per cycle. Two registered levels reduce the 16 lanes to one
+candidate (16 to 4, then 4 to 1), and a running best takes a candidate only if its score is strictly higher,
+starting from zero. Rows already in M are not candidates, so lower rows win ties and only a score above
+zero is added.
+
+The list check streams the list RAM through the same word check and keeps the first failing record. The
+profile choice then streams the list once per installed profile and counts each mask's rows, and picks
+the passing profile with the fewest rows in 8 further cycles.
+
+.. list-table:: Cycles, for a list of L records and a fold table of F words
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - First scan (highest count, counts above 4 - e)
+     - L + 2
+   * - One solve step (check the folded words, score, pick, add a row)
+     - F + 15
+   * - One list check
+     - L + 5
+   * - One installed profile in the choice (an uninstalled one takes 1)
+     - at most L + 6
+   * - Choice and end
+     - 9
+
+A selection adds at most 96 rows and runs at most 16 solves, so it has at most 112 solve steps and 16 list
+checks. With L = 256 and F = 16 this bounds a selection at 258 + 112 x 31 + 16 x 261 + 8 x 262 + 9 =
+10,011 cycles, or 20.9 us at 480 MHz.
+
+No stage sums over more than one word. The widest logic in a stage is the 16-input popcount pair of the
+scorer, the 8-input counts of the word check, the 10-bit accumulators and two compare levels of the pick.
 
 RAMs
 ----

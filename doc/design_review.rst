@@ -26,8 +26,9 @@ First review
      - Every cache-array access happens at read-latency depth after its column slot, so the cache sees
        slot reads, fills and slot writes in column-issue order. A line is unpinned after its last user
        passes that point.
-     - Pipeline model of ``make model``. The top-level test needs the check-column cache, which is not
-       built yet.
+     - Pipeline model of ``make model``. The cache's own testbench (``test-cbcache``) checks that slot
+       reads, fills and slot writes reach the array at read-latency depth in column-issue order. The
+       top-level test needs the cache wired into the pseudo-channel, which is not done yet.
    * - 2
      - 24 partial writes to one bank reach the write watermark. Write mode takes only writes, but each
        partial write needs its read first, so no column command issues again.
@@ -43,7 +44,8 @@ First review
      - An urgent write (age cap) or a write that a read, fill or retry waits on forces a turn to writes.
        The completion bound is in the interface specification.
      - Top-level test ``dr3_partial_write_under_stream`` passes at both builds. The scheduler testbench
-       still finds a write that a read waits on served late under read pressure (known issue).
+       (``test-sched``) checks for every forcing write that at most four plain reads issue before the
+       turn, the bound stated in the microarchitecture chapter.
    * - 4
      - A full write, a partial write and a read of one line queue in that order. The read both forwards
        from the first and waits for the second, and returns stale bytes. A fill that hits a pending
@@ -51,8 +53,9 @@ First review
      - data corruption, hang
      - Each new entry is resolved against the youngest older entry of its line only. Only a full-line
        host write forwards. A cache lookup that hits a line awaiting writeback reclaims it.
-     - Message model of ``make model`` and top-level test ``dr4_write_partial_read`` pass. The writeback
-       half needs the check-column cache.
+     - Message model of ``make model`` and top-level test ``dr4_write_partial_read`` pass. The cache's
+       own testbench (``test-cbcache``) checks reclaim of a line awaiting writeback. The top-level
+       writeback case needs the cache wired into the pseudo-channel.
    * - 5
      - At the reference bit-error rates nearly every region needs inline rows, and fixed slot counts run
        out. Check lines in defective carve-out cells fail on an erasure plus one soft error.
@@ -60,7 +63,8 @@ First review
      - The carve-out size is a boot register. Slot pools per class keep a spare slot. Profiles are
        shared. Check columns carry one payload under the full code. An exhausted pool raises the
        interrupt.
-     - Not built yet (boot test, slot pools and check-column cache).
+     - Not built yet at the top level (boot flow, slot pools, cache in the pseudo-channel). The march
+       engine (``test-march``) and row selection (``test-defect``) pass their own testbenches.
    * - 6
      - A single flipped sideband check bit leaves a residual of one row, which the plan called
        uncorrectable, and scrub or partial writes then write the line poisoned.
@@ -104,13 +108,15 @@ First review
        3.5 ns.
      - timing
      - Two-level pick with registered per-group candidates and a 16-way final pick.
-     - ``make synth`` timing of ``lk_sched``.
+     - ``make synth-lk_sched``: the pick loop misses 480 MHz by 1,149 ps at the slow corner. The fix
+       (one-hot winner muxes, registered group candidates) is not made yet (known issue).
    * - 13
      - Online re-profiling re-solves from folded words only, so the other erasure words of the region
        are never checked against the new mask.
      - data corruption
      - Each region keeps its erasure list, and selection checks every listed word.
-     - Not built yet (row selection).
+     - ``test-defect`` runs the hardware selection on whole lists and matches the C++ selector on 73
+       regions. Online re-profiling is not built yet.
 
 Second review
 -------------
@@ -144,14 +150,16 @@ Second review
      - data corruption
      - A poison flag per slot, kept in the cache and as voted copies in the column's unused bits. A
        full-line write clears its own flag.
-     - Not built yet (check-column cache).
+     - Built in ``lk_cbcache`` and checked by ``test-cbcache``. Not yet at the top level.
    * - 17
      - A word with data bits 1, 16 and 17 erased under e = 1 can never reach good minus bad of 4 for
        bit 0, so the greedy solve never ends.
      - hang
      - The solve stops when no remaining row can make the folded words pass. The region takes profile 7
        and is logged, and is not solved again while it has profile 7.
-     - Not built yet (row selection).
+     - ``test-defect`` case with erasures at bits 1, 16 and 17 ends in a failed solve and profile 7, as
+       the C++ selector does. The engine does not yet refuse a second selection of a region on profile
+       7 (known issue).
    * - 18
      - An address-map change holds AW while a W beat that leads its AW sits in the buffer. The port never
        becomes empty and every port stays blocked.

@@ -24,7 +24,7 @@ On entry the line address is compared with every valid entry, and the new entry 
 
 Fills and writebacks of a check column follow the same rules, keyed on the column.
 
-The comparison uses the entries valid at the start of the enqueue cycle. An entry that completes in that same cycle is still seen, so a read behind a full-line write that issues in that cycle is forwarded, and the store entry must be read in the enqueue cycle. A dependence on an entry that completes in the enqueue cycle is not recorded, because the completion that clears dependences in that cycle also clears the one being written.
+The comparison is made in the cycle after the handshake, against the entries valid then. A full-line write whose WR issues in the read's handshake cycle or in the next one has completed by then, so the read is not forwarded and goes to DRAM behind the write, and a write that issues later forwards. A dependence on an entry that completes in the enqueue cycle is not recorded, because the completion that clears dependences in that cycle also clears the one being written.
 
 Completion
 ~~~~~~~~~~
@@ -41,7 +41,7 @@ A demand read keeps its entry, its pin and its place in the order across its ret
 Retry and replay
 ~~~~~~~~~~~~~~~~
 
-An uncorrectable decode is repeated once from the same entry for a host read, for the read phase of a partial write or migration entry, and for a fill. A partial write or migration entry whose second read is also uncorrectable writes the merged line poisoned. A fill whose second read is also uncorrectable holds every slot of the column poisoned. A scrub read that decodes uncorrectable is neither repeated nor written back.
+An uncorrectable decode is repeated once from the same entry for a host read, for the read phase of a partial write or migration entry, and for a fill. A partial write or migration entry whose second read is also uncorrectable writes the merged line poisoned. A fill whose second read is also uncorrectable holds every slot of the column poisoned. A scrub read that decodes uncorrectable is repeated once from the same entry and is never written back. The models leave out that repeat, which writes nothing and so adds no version.
 
 A read whose slot read finds its check column not yet held (because the fill ahead of it was uncorrectable and is being repeated) is replayed from its entry and does not use its retry. With the fill spacing below, a read replays at most once.
 

@@ -19,7 +19,7 @@ def load(path):
 def copy_tree(destination):
     if os.path.exists(destination):
         shutil.rmtree(destination)
-    shutil.copytree(ROOT, destination, ignore=shutil.ignore_patterns(".git", "build", "__pycache__"))
+    shutil.copytree(ROOT, destination, ignore=shutil.ignore_patterns(".git", "build", "build-*", "__pycache__"))
 
 
 def apply(row, tree):
