@@ -72,10 +72,10 @@ runs the four checks above one after another.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Column slots used, streaming 64-byte reads, 8 ports, 64 reads outstanding each, refresh on | at least 85% | 87.3% (worst PC) before this state's scheduler changes, not re-measured since | `make test` (`tb-full-perf-stream-s1`) |
-| Column slots used, uniform random reads over all banks, same load | at least 65% | 85.0% (worst PC) before this state's scheduler changes, not re-measured since | `make test` (`tb-full-perf-random-s1`) |
-| Idle read to a closed bank, AR to first R beat, PHY latency excluded | at most 30 cycles | 27 reduced build; the full build is not re-measured | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
-| Idle row-conflict read, same measure | at most 30 cycles | 30 reduced build; 31 on the full build before the early-readiness change, not re-measured | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
+| Column slots used, streaming 64-byte reads, 8 ports, 64 reads outstanding each, refresh on | at least 85% | 87.8% (worst PC), 87.8% mean | `make test` (`tb-full-perf-stream-s1`) |
+| Column slots used, uniform random reads over all banks, same load | at least 65% | 85.7% (worst PC), 86.5% mean | `make test` (`tb-full-perf-random-s1`) |
+| Idle read to a closed bank, AR to first R beat, PHY latency excluded | at most 30 cycles | 27 (both builds) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
+| Idle row-conflict read, same measure | at most 30 cycles | 29 full build, 30 reduced build | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
 | Switch throughput per PC, uniform random saturation, 8 x 8 | at least 90% | 90.8% requests, 94.3% responses | `make test` (`test-front-xbar`) |
 | Ordering models, states explored | pass within 5 minutes each | 3,067,723 (75 s) and 574,295 (38 s) | `make model` |
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
@@ -118,10 +118,8 @@ noted, slow corner):
 | Item | Reason |
 | --- | --- |
 | `tb-reduced-dr9-clean-scrub-then-read-s1` fails | The pseudo-channel now answers every scrub and the two new scrub tests pass, but a later patrol scrub is presented and not accepted, so fewer than 20 scrubs return. Design review row 9 is covered by the ordering model. |
-| `tb-full-latency-s1` is listed as known | The full build measured 31 cycles for the idle row-conflict read before the scheduler issued commands from early bank readiness (the reduced build now measures 30), and it has not been re-measured. |
 | `tb-reduced-register-walk-s1` fails | `ASSIGN` keeps its reserved bits on write. Several header constants have no access type or reset value in the register chapter. |
 | `tb-reduced-interrupts-s1` fails | `LOG_HEAD0.LINE` holds row, bank and column packed, and the register chapter does not say whether it holds that or the PC-local line address. |
-| `tb-reduced-power-states-s1` fails | A request that wakes a pseudo-channel from power-down can wait behind refreshes owed to its bank, and no bound for that case is stated. |
 | `test-pc-smoke` fails in `tb_pc` (8 of 19 checks) | The bench still expects no response to a patrol scrub, and the pseudo-channel now answers every scrub as the RAS unit needs. The bench's scrub checks have not been updated, so the pseudo-channel mutant rows (M17 to M23) are drawn but not yet counted in CI. |
 | The scheduler mutant rows are not yet counted in CI | `test-sched` now passes. M25 to M28 are killed and M24 is proved equivalent, but M29 (the reset value of `col_write_q`) survives and has neither a test nor a proof yet, and M30 has not finished a run. |
 | The row-selection and march engine mutant rows (M35 to M40) are drawn but not yet run | Their testbenches first passed in this state. A first run filled the disk with copies of local build folders and was stopped, and the runner now leaves those folders out. |
