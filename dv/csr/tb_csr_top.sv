@@ -141,7 +141,8 @@ module tb_csr_top
           tag: tb_defect_tag_i,
           buf_idx: MERGE_W'(WDS_DEPTH + 6),
           profile: '0,
-          new_profile: '0
+          new_profile: '0,
+          ccol: '0
       };
       defect_wdata = '0;
       defect_wdata.data[63:0] = tb_defect_wdata_i;

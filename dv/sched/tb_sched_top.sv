@@ -108,7 +108,8 @@ module tb_sched_top
           tag: host_tag_i,
           buf_idx: host_buf_i,
           profile: host_profile_i,
-          new_profile: host_new_profile_i
+          new_profile: host_new_profile_i,
+          ccol: '0
       };
 
   assign cb_req = '{
@@ -118,7 +119,8 @@ module tb_sched_top
           tag: cb_tag_i,
           buf_idx: cb_buf_i,
           profile: cb_profile_i,
-          new_profile: cb_new_profile_i
+          new_profile: cb_new_profile_i,
+          ccol: '0
       };
 
   assign maint_req = '{
@@ -128,10 +130,11 @@ module tb_sched_top
           tag: maint_tag_i,
           buf_idx: maint_buf_i,
           profile: maint_profile_i,
-          new_profile: maint_new_profile_i
+          new_profile: maint_new_profile_i,
+          ccol: '0
       };
 
-  assign rd_done = '{entry: rd_done_entry_i, ue: rd_done_ue_i, ce: rd_done_ce_i};
+  assign rd_done = '{entry: rd_done_entry_i, ue: rd_done_ue_i, ce: rd_done_ce_i, held: 1'b0};
   assign aux = '{cmd: row_cmd_e'(aux_cmd_i), bank: aux_bank_i, row: aux_row_i};
 
   lk_sched u_sched (
@@ -148,6 +151,10 @@ module tb_sched_top
       .maint_valid_i    (maint_valid_i),
       .maint_req_i      (maint_req),
       .maint_ready_o    (maint_ready_o),
+      .ccol_read_ok_i   ('0),
+      .ccol_write_ok_i  ('0),
+      .ccol_unpin_valid_o(),
+      .ccol_unpin_line_o(),
       .buf_ready_valid_i(buf_ready_valid_i),
       .buf_ready_idx_i  (buf_ready_idx_i),
       .rd_done_valid_i  (rd_done_valid_i),

@@ -70,6 +70,8 @@ module lk_pc
   /* verilator lint_off UNUSEDSIGNAL */
   // Check-column requests start with the check-column cache
   logic                                                         sched_cb_ready;
+  logic                      [               1:0]               ccol_unpin_valid;
+  logic                      [               1:0][CCOL_LINE_W-1:0] ccol_unpin_line;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                         buf_ready_valid;
   logic                      [       MERGE_W-1:0]               buf_ready_idx;
@@ -314,6 +316,10 @@ module lk_pc
       .maint_valid_i    (sched_maint_valid),
       .maint_req_i      (sched_maint_req),
       .maint_ready_o    (sched_maint_ready),
+      .ccol_read_ok_i   ('0),
+      .ccol_write_ok_i  ('0),
+      .ccol_unpin_valid_o(ccol_unpin_valid),
+      .ccol_unpin_line_o(ccol_unpin_line),
       .buf_ready_valid_i(buf_ready_valid),
       .buf_ready_idx_i  (buf_ready_idx),
       .rd_done_valid_i  (rd_done_valid),

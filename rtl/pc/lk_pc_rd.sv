@@ -119,7 +119,7 @@ module lk_pc_rd
   assign host_read = (dec_user_i.kind == REQ_HOST_RD);
 
   assign rd_done_valid_o = dec_valid_i;
-  assign rd_done_o = '{entry: dec_user_i.entry, ue: line_ue, ce: line_ce};
+  assign rd_done_o = '{entry: dec_user_i.entry, ue: line_ue, ce: line_ce, held: 1'b0};
 
   assign pool_wr_valid_o = dec_valid_i && host_read && (!line_ue || dec_user_i.retry);
   assign pool_wr_port_o = dec_user_i.port;

@@ -19,10 +19,18 @@ module lk_sched
     input  logic                        maint_valid_i,
     input  sched_req_t                  maint_req_i,
     output logic                        maint_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [CCOL_LINES-1:0] ccol_read_ok_i,
+    input  logic        [CCOL_LINES-1:0] ccol_write_ok_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        [           1:0] ccol_unpin_valid_o,
+    output logic        [           1:0][CCOL_LINE_W-1:0] ccol_unpin_line_o,
     input  logic                        buf_ready_valid_i,
     input  logic        [  MERGE_W-1:0] buf_ready_idx_i,
     input  logic                        rd_done_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  rd_done_t                    rd_done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        pool_free_i,
     input  tim_status_t                 tim_i,
     input  bank_ready_t                 tim_early_i,
@@ -49,6 +57,7 @@ module lk_sched
     logic [TAG_W-1:0]  tag;
     profile_id_t       profile;
     profile_id_t       new_profile;
+    ccol_ref_t         ccol;
   } payload_t;
 
   localparam int unsigned PAYLOAD_W = $bits(payload_t);
@@ -293,7 +302,8 @@ module lk_sched
           port: alloc_req.port,
           tag: alloc_req.tag,
           profile: alloc_req.profile,
-          new_profile: alloc_req.new_profile
+          new_profile: alloc_req.new_profile,
+          ccol: alloc_req.ccol
       };
 
   lk_ram_1r1w #(
@@ -319,7 +329,8 @@ module lk_sched
           profile: col_new_profile ? payload_rdata.new_profile : payload_rdata.profile,
           retry: col_retry,
           poison: col_poison,
-          addr: col_addr
+          addr: col_addr,
+          ccol: payload_rdata.ccol
       };
 
   // Entries that leave the queue this cycle: by column issue or forward, and by read data
@@ -386,6 +397,10 @@ module lk_sched
   end
 
   assign empty_o = !(|entry_valid);
+  // Check-column gating and pin release are not built yet, so no entry holds a pin
+  assign ccol_unpin_valid_o = '0;
+  assign ccol_unpin_line_o  = '0;
+
   assign inflight_o = inflight_q != '0;
 
   `LK_ASSERT(CreditRange, credit_q <= CREDIT_W'(POOL_DEPTH))

@@ -158,6 +158,18 @@ package lk_pkg;
   typedef logic [NUM_ROWS-1:0] profile_mask_t;
   typedef logic [1:0] slot_class_t;
 
+  // Check-column line that an entry holds pinned in lk_cbcache, with its slot in the column
+  localparam int unsigned CCOL_LINES = 64;
+  localparam int unsigned CCOL_LINE_W = $clog2(CCOL_LINES);
+  localparam int unsigned CCOL_SLOT_W = 2;
+
+  typedef struct packed {
+    logic                   pinned;
+    logic [CCOL_LINE_W-1:0] line;
+    logic [CCOL_SLOT_W-1:0] slot;
+    slot_class_t            cls;
+  } ccol_ref_t;
+
   // Request entering lk_sched from any source
   typedef struct packed {
     req_kind_e         kind;
@@ -167,6 +179,7 @@ package lk_pkg;
     logic [MERGE_W-1:0] buf_idx;
     profile_id_t       profile;
     profile_id_t       new_profile;
+    ccol_ref_t         ccol;
   } sched_req_t;
 
   // Proprietary PHY command encodings
@@ -218,6 +231,7 @@ package lk_pkg;
     logic               retry;
     logic               poison;
     pc_addr_t           addr;
+    ccol_ref_t          ccol;
   } col_info_t;
 
   // Decode result reported back to lk_sched
@@ -225,6 +239,7 @@ package lk_pkg;
     logic [ENTRY_W-1:0] entry;
     logic               ue;
     logic               ce;
+    logic               held;
   } rd_done_t;
 
   // Row commands requested by refresh, power and the init sequencer

@@ -257,7 +257,8 @@ module lk_defect_march
             tag: {TAG_SLOT_W'(DEFECT_SLOT), seq_q},
             buf_idx: DEFECT_BUF,
             profile: '0,
-            new_profile: '0
+            new_profile: '0,
+            ccol: '0
         };
       end else if (maint_req_ready_i) begin
         req_valid_q <= 1'b0;

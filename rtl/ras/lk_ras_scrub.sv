@@ -61,7 +61,8 @@ module lk_ras_scrub
             tag: {SLOT_W'(SCRUB_SLOT), seq_q},
             buf_idx: SCRUB_BUF,
             profile: '0,
-            new_profile: '0
+            new_profile: '0,
+            ccol: '0
         };
       end else if (accept) begin
         valid_q <= 1'b0;
