@@ -625,9 +625,14 @@ class Bench {
 
   // Take a request into a reserved entry, expecting fills in lookup order and writebacks of held lines
   void accept_request(uint64_t request) {
-    const int kind = int((request >> 45) & 0xf);
-    const uint32_t addr = uint32_t((request >> 21) & 0xffffff);
-    const int line = int((request >> 12) & 0x3f);
+    // sched_req_t from its low end: ccol 11, new_profile 3, profile 3, buf_idx 6, tag 6, port 3, addr 24, kind 4
+    constexpr int kTagLsb = 11 + 3 + 3 + 6;
+    constexpr int kAddrLsb = kTagLsb + 6 + 3;
+    constexpr int kKindLsb = kAddrLsb + 24;
+    const int kind = int((request >> kKindLsb) & 0xf);
+    const uint32_t addr = uint32_t((request >> kAddrLsb) & 0xffffff);
+    const int line = int((request >> kTagLsb) & 0x3f);
+    if ((request & 0x7ff) != 0) fail(kLookups, "request carries a check-column reference");
     CbEntry entry;
     entry.col = addr;
     entry.line = line;

@@ -3,6 +3,12 @@ module tb_pc;
   import lk_pkg::*;
 
   localparam int unsigned SEED = 32'h5eed_0004;
+
+  // Carve-out and degraded regions: profiles 1, 2 and 3 give slot classes 1, 2 and 3
+  localparam int CARVE_K = 64;
+  localparam int CARVE_ROW = 16 * (1024 - CARVE_K);
+  localparam int DEGRADED_REGION[3] = '{40, 41, 42};
+  localparam int DEGRADED_SLOT[3] = '{6, 4, 0};
   localparam int TAGS = 64;
   localparam int HOST_CREDITS = HOST_IN_DEPTH + HOST_SLOTS;
 
@@ -29,6 +35,7 @@ module tb_pc;
   sched_cfg_t                     sched_cfg;
   refresh_cfg_t                   refresh_cfg;
   power_cfg_t                     power_cfg;
+  map_cfg_t                       map_cfg;
   ecc_cfg_t                       ecc_cfg;
   logic          [           1:0] temp;
   logic                           init_start;
@@ -73,24 +80,24 @@ module tb_pc;
   timing_t                        tp;
 
   // Stack model
-  stored_t                        stack_mem         [int];
-  stored_t                        flip_once         [int];
-  int                             open_row          [NUM_BANKS];
-  longint                         ret_due           [        $];
-  stored_t                        ret_line          [        $];
+  stored_t                        stack_mem            [int];
+  stored_t                        flip_once            [int];
+  int                             open_row             [NUM_BANKS];
+  longint                         ret_due              [        $];
+  stored_t                        ret_line             [        $];
   int                             init_wait;
 
   // Reference and scoreboard
-  logic          [AXI_DATA_W-1:0] ref_mem           [int];
-  bit                             ref_bad           [int];
-  pending_t                       pending           [        $];
-  logic          [AXI_DATA_W-1:0] exp_data          [int];
-  bit                             exp_slverr        [int];
-  longint                         exp_sent          [int];
-  bit                             tag_busy          [int];
-  stored_t                        maint_exp         [int];
-  maint_wdata_t                   raw_exp           [int];
-  bit                             maint_busy        [int];
+  logic          [AXI_DATA_W-1:0] ref_mem              [int];
+  bit                             ref_bad              [int];
+  pending_t                       pending              [        $];
+  logic          [AXI_DATA_W-1:0] exp_data             [int];
+  bit                             exp_slverr           [int];
+  longint                         exp_sent             [int];
+  bit                             tag_busy             [int];
+  stored_t                        maint_exp            [int];
+  maint_wdata_t                   raw_exp              [int];
+  bit                             maint_busy           [int];
   int                             host_credits;
   int                             wr_credits;
   bit                             pop_q;
@@ -102,6 +109,7 @@ module tb_pc;
   int                             traffic_maint;
   int                             flip_rate;
   int                             hot_lines;
+  int                             degraded_lines;
   bit                             send_wdata_q;
   wdata_t                         send_wdata_q_data;
 
@@ -130,13 +138,25 @@ module tb_pc;
   int                             pde_seen;
   int                             sre_seen;
   int                             wr_seen;
+  int                             scrubs_sent;
+  int                             scrub_rsp_seen;
+  bit                             column_expected      [int];
+  int                             carve_cols_seen;
+  int                             carve_writes_seen;
+  int                             carve_strays;
+  int                             fills_seen;
+  int                             fills_behind_full;
+  int                             fill_outstanding_max;
+  int                             lookup_wait;
+  int                             lookup_wait_max;
+  int                             replays_seen;
   int unsigned                    rng;
   int                             passed;
   int                             failed;
 
   `include "tb_dram.svh"
 
-  lk_pc u_dut (
+lk_pc u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .timing_shadow_i   (timing_shadow),
@@ -145,6 +165,7 @@ module tb_pc;
       .sched_cfg_i       (sched_cfg),
       .refresh_cfg_i     (refresh_cfg),
       .power_cfg_i       (power_cfg),
+      .map_cfg_i         (map_cfg),
       .ecc_cfg_i         (ecc_cfg),
       .temp_i            (temp),
       .init_start_i      (init_start),
@@ -208,13 +229,54 @@ module tb_pc;
     if (errors <= 20) $display("  error: cycle %0d: %s", cycle_now, what);
   endfunction
 
+  // Check column of a line of a degraded region, as the carve-out layout places it
+  function automatic pc_addr_t expected_column(pc_addr_t a, int cls, int slot);
+    pc_addr_t c;
+    int slot_row;
+    slot_row = CARVE_ROW + 4 * slot;
+    c = a;
+    c.bg = a.bg ^ BG_W'(1);
+    unique case (cls)
+      1: begin
+        c.row = ROW_W'(slot_row + int'(a.row[3:2]));
+        c.col = {a.col[3:2], a.row[1:0]};
+      end
+      2: begin
+        c.row = ROW_W'(slot_row + int'(a.row[3:1]));
+        c.col = {a.col[3:1], a.row[0]};
+      end
+      default: c.row = ROW_W'(slot_row + int'(a.row[3:0]));
+    endcase
+    return c;
+  endfunction
+
+  // Line n of degraded region c: rows first, then banks, then columns
+  function automatic pc_addr_t degraded_line(int c, int n);
+    pc_addr_t a;
+    a = '0;
+    a.row = ROW_W'(16 * DEGRADED_REGION[c] + n % 16);
+    {a.sid, a.bg, a.ba} = BANK_W'((n / 16) % 64);
+    a.col = COL_W'((n / 1024) % 16);
+    return a;
+  endfunction
+
+  // Allow the check column of a line in the carve-out, if the line is degraded
+  function automatic void note_line(pc_addr_t a);
+    for (int c = 0; c < 3; c++) begin
+      if (int'(a.row) / 16 == DEGRADED_REGION[c])
+        column_expected[int'(expected_column(a, c+1, DEGRADED_SLOT[c]))] = 1;
+    end
+  endfunction
+
   // Lines: a hot set for same-line hazards and row hits, the rest spread over all banks
   function automatic pc_addr_t pick_addr();
     pc_addr_t a;
     int unsigned r;
     r = rand_next();
     a = '0;
-    if (int'(r % 100) < hot_lines) begin
+    if (int'(rand_next() % 100) < degraded_lines) begin
+      a = degraded_line(int'(r % 3), int'((r >> 2) % 64) + 1024 * int'((r >> 12) % 2));
+    end else if (int'(r % 100) < hot_lines) begin
       a.row = ROW_W'(8 + (r >> 8) % 2);
       {a.sid, a.bg, a.ba} = BANK_W'((r >> 12) % 16);
       a.col = COL_W'((r >> 20) % 4);
@@ -286,6 +348,19 @@ module tb_pc;
       if (u_dut.col_cmd.cmd inside {COL_WR, COL_WRA} && u_dut.col_info.kind == REQ_HOST_RMW)
         rmw_seen++;
       if (u_dut.u_wds.release_late) late_release_seen++;
+      if (u_dut.col_cmd.cmd inside {COL_RD, COL_RDA} && u_dut.col_info.kind == REQ_CB_FILL)
+        fills_seen++;
+      if (u_dut.rd_done_valid && u_dut.rd_done.held) replays_seen++;
+      if (u_dut.lookup_valid && !u_dut.lookup_ready) lookup_wait++;
+      else lookup_wait = 0;
+      if (lookup_wait > lookup_wait_max) lookup_wait_max = lookup_wait;
+
+      // A fill that enters the scheduler while the bench holds every host entry
+      if (u_dut.cb_req_valid && u_dut.sched_cb_ready && u_dut.cb_req.kind == REQ_CB_FILL) begin
+        if (HOST_CREDITS - host_credits > fill_outstanding_max)
+          fill_outstanding_max = HOST_CREDITS - host_credits;
+        if (HOST_CREDITS - host_credits >= HOST_SLOTS) fills_behind_full++;
+      end
       if (u_dut.u_wds.fwd_count_q != '0 && !u_dut.u_wds.fwd_pop) forward_wait_seen++;
       if (phy_row.cmd == ROW_PDE) pde_seen++;
       if (phy_row.cmd == ROW_SRE) sre_seen++;
@@ -318,9 +393,22 @@ module tb_pc;
               phy_wdata[31:0],
               phy_wsb[31:0]
           );
+        if (int'(a.row) >= CARVE_ROW) begin
+          carve_cols_seen++;
+          if (phy_col.cmd inside {COL_WR, COL_WRA}) carve_writes_seen++;
+          if (!column_expected.exists(key)) begin
+            carve_strays++;
+            error($sformatf(
+                  "column command in the carve-out at row %0d bank %0d col %0d, which no line uses",
+                  a.row,
+                  phy_col.bank,
+                  phy_col.col
+                  ));
+          end
+        end
         if (phy_col.cmd inside {COL_WR, COL_WRA}) begin
           stack_mem[key] = {phy_wsb, phy_wdata};
-          wr_seen++;
+          if (int'(a.row) < CARVE_ROW) wr_seen++;
         end else begin
           stored_t line;
           line = stack_read(key);
@@ -365,7 +453,8 @@ module tb_pc;
             ref_mem[key] = maint_wdata.data;
             ref_bad[key] = 0;
           end
-          REQ_MAINT_RD: maint_exp[int'(maint_req.tag)] = {{SIDEBAND_W{1'b0}}, ref_read(key)};
+          REQ_MAINT_RD, REQ_SCRUB:
+          maint_exp[int'(maint_req.tag)] = {{SIDEBAND_W{1'b0}}, ref_read(key)};
           REQ_RAW_RD: begin
             if (raw_exp.exists(key))
               maint_exp[int'(maint_req.tag)] = {raw_exp[key].sideband, raw_exp[key].data};
@@ -421,6 +510,7 @@ module tb_pc;
                   t
               ) ? maint_exp[t][31:0] : 32'h0
           );
+        if (maint_rsp.kind == REQ_SCRUB) scrub_rsp_seen++;
         if (!maint_busy.exists(t) || !maint_busy[t]) error("maintenance response for nothing");
         else begin
           // A maintenance read is not retried, so an uncorrectable one carries no data to check
@@ -473,6 +563,7 @@ module tb_pc;
         req = '0;
         wd = '0;
         req.addr = pick_addr();
+        note_line(req.addr);
         req.port = PORT_W'(rand_next());
         ok = 1;
         rkey = 0;
@@ -525,6 +616,7 @@ module tb_pc;
         if (!(maint_busy.exists(t) && maint_busy[t])) begin
           m = '0;
           m.addr = pick_addr();
+          note_line(m.addr);
           m.tag = TAG_W'(t);
           if (rand_next() % 2 == 0) begin
             m.kind = REQ_MAINT_RD;
@@ -611,6 +703,7 @@ module tb_pc;
     host_req_t req;
     wdata_t wd;
     while (host_credits == 0 || (write && wr_credits == 0)) @(negedge clk);
+    note_line(addr);
     req = '0;
     req.addr = addr;
     req.port = PORT_W'(port);
@@ -640,13 +733,38 @@ module tb_pc;
     host_wdata_valid = 0;
   endtask
 
+  // Send a read in one cycle, so that a burst of them fills the queue faster than it drains
+  task automatic host_read_quick(pc_addr_t addr, int port, int tag);
+    pending_t  p;
+    host_req_t req;
+    while (host_credits == 0) @(negedge clk);
+    note_line(addr);
+    req = '0;
+    req.addr = addr;
+    req.port = PORT_W'(port);
+    req.tag = TAG_W'(tag);
+    tag_busy[port*TAGS+tag] = 1;
+    exp_sent[port*TAGS+tag] = cycle_now;
+    p.req = req;
+    p.wdata = '0;
+    p.sent = cycle_now;
+    pending.push_back(p);
+    host_credits--;
+    host_req = req;
+    host_req_valid = 1;
+    @(negedge clk);
+    host_req_valid = 0;
+  endtask
+
   task automatic maint_send(req_kind_e kind, pc_addr_t addr, int tag, maint_wdata_t wd);
     sched_req_t m;
+    note_line(addr);
     m = '0;
     m.kind = kind;
     m.addr = addr;
     m.tag = TAG_W'(tag);
-    if (kind inside {REQ_MAINT_RD, REQ_RAW_RD}) maint_busy[tag] = 1;
+    if (kind inside {REQ_MAINT_RD, REQ_RAW_RD, REQ_SCRUB}) maint_busy[tag] = 1;
+    if (kind == REQ_SCRUB) scrubs_sent++;
     if (kind == REQ_RAW_WR) raw_exp[key_of(addr)] = wd;
     maint_req   = m;
     maint_wdata = wd;
@@ -690,6 +808,9 @@ module tb_pc;
     int ce_before;
     int ue_before;
     int wr_before;
+    int rsp_before;
+    int reads_before;
+    int poison_before;
     pc_addr_t la;
     passed = 0;
     failed = 0;
@@ -702,8 +823,16 @@ module tb_pc;
     sched_cfg = SCHED_CFG_DEFAULT;
     refresh_cfg = REFRESH_CFG_DEFAULT;
     power_cfg = '{pd_enable: 1'b0, sr_enable: 1'b0, pd_idle: 16'd100, sr_idle: 20'd3000};
+    map_cfg = MAP_CFG_DEFAULT;
     ecc_cfg = '0;
     for (int p = 0; p < NUM_PROFILES; p++) ecc_cfg.masks[p] = PROFILE0_MASK;
+    map_cfg.carve_k = (REGION_W + 1)'(CARVE_K);
+
+    // Groups 0 to 3, 0 to 5 and all 8, for a guaranteed correction of 2, 3 and 4 bits per word
+    ecc_cfg.masks[1] = {{64{1'b0}}, {64{1'b1}}};
+    ecc_cfg.masks[2] = {{32{1'b0}}, {96{1'b1}}};
+    ecc_cfg.masks[3] = '1;
+    ecc_cfg.masks[7] = '1;
     temp = 0;
     init_start = 1;
     host_req_valid = 0;
@@ -719,6 +848,9 @@ module tb_pc;
     traffic_maint = 0;
     flip_rate = 0;
     hot_lines = 30;
+    degraded_lines = 0;
+    lookup_wait = 0;
+    lookup_wait_max = 0;
     host_credits = HOST_CREDITS;
     wr_credits = HOST_WR_SLOTS;
     latency_max = 0;
@@ -859,21 +991,36 @@ module tb_pc;
     host_send(1, la, rand_line(), '1, 4, 0);
     wait_idle(5000);
     corrupt(la, 400, -1);
-    wr_before = wr_seen;
+    wr_before  = wr_seen;
+    rsp_before = scrub_rsp_seen;
     maint_send(REQ_SCRUB, la, 1, '0);
     wait_idle(5000);
     ce_before = ce_events;
     host_send(0, la, '0, '0, 4, 3);
     wait_idle(5000);
-    check("scrub_writes_back", errors == 0 && wr_seen == wr_before + 1 && ce_events == ce_before,
-          $sformatf("errors %0d, writes %0d", errors, wr_seen - wr_before));
+    check("scrub_writes_back",
+          errors == 0 && wr_seen == wr_before + 1 && ce_events == ce_before &&
+          scrub_rsp_seen == rsp_before + 1,
+          $sformatf(
+          "errors %0d, writes %0d, scrub responses %0d",
+          errors,
+          wr_seen - wr_before,
+          scrub_rsp_seen - rsp_before
+          ));
 
     $display("pc: clean scrubs do not write and free their buffers");
-    wr_before = wr_seen;
-    for (int k = 0; k < 3 * MAINT_SLOTS; k++) maint_send(REQ_SCRUB, line_at(204, k, 0), 2, '0);
+    wr_before  = wr_seen;
+    rsp_before = scrub_rsp_seen;
+    for (int k = 0; k < 3 * MAINT_SLOTS; k++) maint_send(REQ_SCRUB, line_at(204, k, 0), 8 + k, '0);
     wait_idle(10000);
-    check("clean_scrubs", errors == 0 && wr_seen == wr_before && idle, $sformatf(
-          "errors %0d, writes %0d", errors, wr_seen - wr_before));
+    check("clean_scrubs",
+          errors == 0 && wr_seen == wr_before && idle && scrub_rsp_seen == rsp_before + 3 * MAINT_SLOTS,
+          $sformatf(
+          "errors %0d, writes %0d, scrub responses %0d",
+          errors,
+          wr_seen - wr_before,
+          scrub_rsp_seen - rsp_before
+          ));
 
     $display("pc: raw write and raw read of a column");
     begin
@@ -886,6 +1033,183 @@ module tb_pc;
       check("raw_column", errors == 0 && stack_read(key_of(la)) == {raw.sideband, raw.data},
             $sformatf("errors %0d", errors));
     end
+
+    $display("pc: degraded regions of slot class 1, 2 and 3 through the check-column cache");
+    for (int c = 0; c < 3; c++) begin
+      @(negedge clk);
+      region_wr_idx = region_t'(DEGRADED_REGION[c]);
+      region_wr = '{profile: profile_id_t'(c + 1), slot: 16'(DEGRADED_SLOT[c])};
+      region_wr_valid = 1;
+      @(negedge clk);
+      region_wr_valid = 0;
+    end
+    $display("pc: a fill behind a full queue, with the cache empty");
+    fills_behind_full = 0;
+    fill_outstanding_max = 0;
+    for (int k = 0; k < HOST_CREDITS; k++) host_read_quick(line_at(300 + k, 5, 0), 6, k);
+    for (int k = 0; k < 4; k++) host_send(0, degraded_line(1, 9000 + 16 * k), '0, '0, 7, k);
+    wait_idle(20000);
+    check("degraded_fill_behind_full_queue", errors == 0 && fills_behind_full > 0, $sformatf(
+          "errors %0d, fills taken with every host entry in use %0d, most host requests outstanding at a fill %0d",
+          errors,
+          fills_behind_full,
+          fill_outstanding_max
+          ));
+
+    fills_seen = 0;
+    for (int c = 0; c < 3; c++) begin
+      for (int k = 0; k < 40; k++) host_send(1, degraded_line(c, 37 * k), rand_line(), '1, 0, k);
+      for (int k = 0; k < 40; k++) host_send(0, degraded_line(c, 37 * k), '0, '0, 1, k);
+      wait_idle(20000);
+    end
+    check("degraded_write_read", errors == 0 && model_errors == 0 && fills_seen > 0, $sformatf(
+          "errors %0d, violations %0d, fills %0d", errors, model_errors, fills_seen));
+
+    $display("pc: degraded lines correct more bits than profile 0");
+    ce_before = ce_events;
+    for (int c = 0; c < 3; c++) begin
+      for (int k = 0; k < 8; k++) begin
+        la = degraded_line(c, 37 * k);
+        corrupt(la, 3 + k, 130 + 9 * k);
+        corrupt(la, WORD_W + 17 * k, -1);
+        if (c == 2) corrupt(la, 250 - k, WORD_W + 200 + k);
+      end
+    end
+    for (int c = 0; c < 3; c++)
+    for (int k = 0; k < 8; k++) host_send(0, degraded_line(c, 37 * k), '0, '0, 2, 8 * c + k);
+    wait_idle(20000);
+    check("degraded_correction", errors == 0 && ce_events == ce_before + 24, $sformatf(
+          "errors %0d, CE events %0d of 24", errors, ce_events - ce_before));
+
+    $display("pc: partial writes of degraded lines, written and never written");
+    wr_before = rmw_seen;
+    for (int c = 0; c < 3; c++) begin
+      for (int k = 0; k < 12; k++) begin
+        la = degraded_line(c, (k % 2 == 0) ? 37 * k : 5000 + 7 * k);
+        host_send(1, la, rand_line(), {rand_next(), rand_next() | 1}, 0, k);
+        host_send(0, la, '0, '0, 3, 12 * c + k);
+      end
+    end
+    wait_idle(20000);
+    check("degraded_partial_write", errors == 0 && rmw_seen >= wr_before + 36, $sformatf(
+          "errors %0d, partial writes %0d", errors, rmw_seen - wr_before));
+
+    $display("pc: check columns are written back, evicted and filled again");
+    fills_seen = 0;
+    wr_before  = carve_writes_seen;
+    for (int k = 0; k < 200; k++) host_send(1, degraded_line(2, 3 * k + 1), rand_line(), '1, 0, k);
+    wait_idle(20000);
+    for (int k = 0; k < 200; k += 4) begin
+      corrupt(degraded_line(2, 3 * k + 1), k, 100 + k);
+      corrupt(degraded_line(2, 3 * k + 1), 200, WORD_W + k);
+    end
+    for (int k = 0; k < 200; k++)
+    host_send(0, degraded_line(2, 3 * k + 1), '0, '0, 4 + k / TAGS, k % TAGS);
+    wait_idle(20000);
+    check("degraded_writeback_refill",
+          errors == 0 && carve_writes_seen > wr_before && fills_seen >= 200, $sformatf(
+          "errors %0d, check-column writes %0d, fills %0d",
+          errors,
+          carve_writes_seen - wr_before,
+          fills_seen
+          ));
+
+    $display("pc: a fill whose first read is uncorrectable is repeated, and its reads replay");
+    replays_seen  = 0;
+    poison_before = poison_events;
+    for (int k = 0; k < 4; k++) begin
+      stored_t flip;
+      la = degraded_line(2, 12000 + 21 * k);
+
+      // Invert every check bit of the column once, which the full code always finds uncorrectable
+      flip = '0;
+      flip[CCOL_PAYLOAD_W+:INLINE_W] = '1;
+      flip[AXI_DATA_W+:BASE_ROWS] = '1;
+      flip_once[key_of(expected_column(la, 3, DEGRADED_SLOT[2]))] = flip;
+      host_send(0, la, '0, '0, 6, k);
+    end
+    wait_idle(5000);
+    check("degraded_fill_repeat",
+          errors == 0 && replays_seen > 0 && poison_events == poison_before + 4 &&
+          flip_once.size() == 0,
+          $sformatf(
+          "errors %0d, read replays %0d, poison events %0d",
+          errors,
+          replays_seen,
+          poison_events - poison_before
+          ));
+
+    $display("pc: scrubs and maintenance reads of degraded lines");
+    la = degraded_line(0, 37 * 20);
+    corrupt(la, 77, -1);
+    wr_before  = wr_seen;
+    rsp_before = scrub_rsp_seen;
+    maint_send(REQ_SCRUB, la, 20, '0);
+    wait_idle(5000);
+    ce_before = ce_events;
+    maint_send(REQ_MAINT_RD, la, 21, '0);
+    host_send(0, la, '0, '0, 5, 1);
+    wait_idle(5000);
+    check("degraded_scrub",
+          errors == 0 && wr_seen == wr_before + 1 && scrub_rsp_seen == rsp_before + 1 &&
+          ce_events == ce_before,
+          $sformatf(
+          "errors %0d, writes %0d, CE events after the scrub %0d",
+          errors,
+          wr_seen - wr_before,
+          ce_events - ce_before
+          ));
+
+    $display("pc: a degraded line written poisoned, beside a line of the same check column");
+    la = degraded_line(0, 37 * 30);
+    host_send(1, la, rand_line(), '1, 0, 0);
+    host_send(1, degraded_line(0, 37 * 30 + 1024), rand_line(), '1, 0, 1);
+    wait_idle(5000);
+
+    // Three failed base check bits of word 0 exceed the 2 bits that class 1 corrects, whatever the data
+    corrupt(la, AXI_DATA_W + 0, AXI_DATA_W + 1);
+    corrupt(la, AXI_DATA_W + 2, -1);
+    ref_bad[key_of(la)] = 1;
+    err_before = slverr_seen;
+    host_send(1, la, rand_line(), 64'h0000_ffff_0000_0000, 0, 2);
+    host_send(0, la, '0, '0, 5, 2);
+    host_send(0, degraded_line(0, 37 * 30 + 1024), '0, '0, 5, 3);
+    wait_idle(5000);
+    check(
+        "degraded_poison",
+        errors == 0 && slverr_seen == err_before + 1 && last_event.kind == EVT_POISON, $sformatf(
+        "errors %0d, SLVERR %0d, last event %0d", errors, slverr_seen - err_before, last_event.kind
+        ));
+    host_send(1, la, rand_line(), '1, 0, 3);
+    host_send(0, la, '0, '0, 5, 4);
+    wait_idle(5000);
+    check("degraded_poison_repaired", errors == 0 && slverr_seen == err_before + 1, $sformatf(
+          "errors %0d", errors));
+
+    $display("pc: random traffic over degraded and profile-0 lines");
+    degraded_lines = 40;
+    reads_before = reads_done;
+    lookup_wait_max = 0;
+    traffic = traffic_on();
+    traffic_maint = 20;
+    flip_rate = 20;
+    run(20000);
+    traffic = 0;
+    wait_idle(20000);
+    check("degraded_random",
+          errors == 0 && model_errors == 0 && (reads_done - reads_before > 1000 || !traffic_on()) &&
+          carve_strays == 0,
+          $sformatf(
+          "errors %0d, violations %0d, reads %0d, fills %0d, read replays %0d, longest lookup wait %0d",
+          errors,
+          model_errors,
+          reads_done - reads_before,
+          fills_seen,
+          replays_seen,
+          lookup_wait_max
+          ));
+    traffic_maint = 0;
+    flip_rate = 0;
 
     $display("pc: PHY updates under traffic");
     traffic = 1;

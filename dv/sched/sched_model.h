@@ -83,6 +83,9 @@ struct Request {
   int new_profile = 0;
   int source = kSrcHost;
   int64_t created = 0;
+  bool pinned = false;
+  int line = -1;      // check-column line that the entry pins, or that a fill or writeback serves
+  uint32_t ccol = 0;  // {pinned, line, slot, class} as the request carries it
   int id() const { return port * 64 + tag; }
 };
 
@@ -139,6 +142,11 @@ struct Entry {
       return Need::kNone;
     }
     if (plain_write(k)) return write_issued ? Need::kNone : Need::kWrite;
+    if (k == kCbFill) {
+      if (reads_issued == 0) return Need::kRead;
+      if (reads_issued == 1 && reads_done == 1 && last_ue) return Need::kRead;
+      return Need::kNone;
+    }
     if (read_then_write(k)) {
       if (reads_issued == 0) return Need::kRead;
       if (reads_issued > reads_done) return Need::kNone;
@@ -150,7 +158,7 @@ struct Entry {
 };
 
 enum class AddrMode { kHot, kWide, kUniform, kStream, kMixed };
-enum class Pattern { kRandom, kDr2, kDr3, kPerfRandom, kPerfStream, kMaintAge };
+enum class Pattern { kRandom, kDr2, kDr3, kPerfRandom, kPerfStream, kMaintAge, kFillFull };
 
 struct StreamConfig {
   std::string name;
@@ -171,6 +179,13 @@ struct StreamConfig {
   int w_host_rd = 5, w_host_wr = 3, w_host_rmw = 2;
   int w_fill = 1, w_wb = 1;
   int w_scrub = 2, w_migrate = 1, w_maint_rd = 1, w_maint_wr = 1, w_raw_rd = 1, w_raw_wr = 1;
+
+  // Check-column lines: share of host and maintenance requests that pin one, lines in use, and the chance
+  // per cycle that an unpinned line is evicted
+  double pin_rate = 0;
+  int ccol_lines = 8;
+  double evict_rate = 0.05;
+  double fill_ue = 0.05;  // first read of a line's fill
 
   double ue_first = 0.05;
   double ue_second = 0.3;

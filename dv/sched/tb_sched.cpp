@@ -34,6 +34,7 @@ enum Group {
   kDirection,
   kMasking,
   kFields,
+  kCcol,
   kAssert,
   kGroups
 };
@@ -41,7 +42,7 @@ enum Group {
 const char* const kGroupNames[kGroups] = {"timing",     "bank state",       "line order",
                                           "completion", "retry and poison", "enqueue and occupancy",
                                           "age and progress bounds", "pick and direction", "hold, block and aux",
-                                          "command fields", "RTL assertions"};
+                                          "command fields", "check-column lines", "RTL assertions"};
 
 // An urgent entry needs at most three column phases (PRE, ACT, column: about 64 cycles each with
 // tFAW and turnaround), two decodes and a drain of 32 writes, so 512 cycles bound the oldest entry.
@@ -63,6 +64,15 @@ constexpr int64_t kResetCycles = 210;
 constexpr int64_t kDrainLimit = 30000;
 constexpr int kPrintLimit = 4;
 constexpr int kIdDelay = 8;
+// Check-column cache seen by the scheduler: slot accesses at depth D after the column command, a fill
+// landing 3 cycles after its slot access (the cycle of its rd_done here), and the flags of a line sampled
+// by the scheduler 3 cycles before the column command
+constexpr int64_t kSlotDepth = kRdDoneDelay - 3;
+constexpr int64_t kOkLag = 3;
+constexpr int64_t kReleaseDelay = kSlotDepth + 3;
+constexpr int64_t kFillEnterLimit = 4;
+constexpr int kCcolLines = 64;
+constexpr int64_t kNever = INT64_MAX / 4;
 
 std::string text(const char* format, ...) __attribute__((format(printf, 1, 2)));
 std::string text(const char* format, ...) {
@@ -88,6 +98,9 @@ struct Outputs {
   bool retry = false, poison = false;
   uint32_t addr = 0;
   int host_free = 0;
+  int unpin_valid = 0;
+  int unpin_line[2] = {};
+  uint32_t ccol = 0;
   uint64_t bank_pending = 0;
   bool empty = false, inflight = false;
   uint64_t open = 0, act_ok = 0, pre_ok = 0, rd_ok = 0, wr_ok = 0, refpb_ok = 0;
@@ -120,6 +133,24 @@ struct ReadReturn {
   int index;
   bool ue;
   bool ce;
+  bool held;
+};
+
+// Check-column line as the cache reports it
+struct CcolLine {
+  enum State { kAbsent, kFilling, kPresent } state = kAbsent;
+  int pins = 0;
+  int64_t read_ok_from = kNever;
+  int64_t write_ok_from = kNever;
+  int64_t landed_at = kNever;
+  bool dirty = false;
+};
+
+struct UnpinExpect {
+  int64_t cycle;
+  int slot;
+  int line;
+  int64_t seq;
 };
 
 struct SourceState {
@@ -149,6 +180,8 @@ struct CycleRecord {
   int64_t comp[kSources] = {};
   int64_t host_done = 0;
   int64_t host_freed = 0;
+  uint64_t read_ok = 0;
+  uint64_t write_ok = 0;
 };
 
 struct Figures {
@@ -158,6 +191,8 @@ struct Figures {
   int64_t max_wait = 0, max_oldest = 0, max_turn = 0, max_maint_wait = 0, max_aux_wait = 0;
   int64_t window_cycles = 0, window_columns = 0;
   int64_t unused_acts = 0, chained = 0, chained_forwards = 0, drain_cycles = 0, max_bound_use = 0;
+  int64_t pinned = 0, pinned_reads = 0, pinned_writes = 0, held_replays = 0, fill_retries = 0, unpins = 0;
+  int64_t evictions = 0, wb_then_fill = 0, ok_waits = 0, fill_full = 0;
 };
 
 class Bench {
@@ -213,8 +248,14 @@ class Bench {
   bool make_host(int64_t t, Request& r);
   bool make_cb(int64_t t, Request& r);
   bool make_maint(int64_t t, Request& r);
+  void pin(int64_t t, Request& r);
+  uint32_t line_addr(int line) const;
+  void update_lines(int64_t t);
+  bool ok_run(const Entry& e, Need n, int64_t from, int64_t to) const;
+  void check_unpins(int64_t t, const Outputs& o);
   void plan_sources(int64_t t);
   void plan_pulses(int64_t t, bool traffic);
+  void present_lines(int64_t t, bool traffic);
   AuxRequest plan_aux(int64_t t, const Outputs& o, bool traffic);
   void aux_accepted(int64_t t, const AuxRequest& req);
 
@@ -245,7 +286,7 @@ class Bench {
   void apply_inputs(int64_t t);
   void enqueue(int64_t t, const Request& r);
   int64_t forward_source(int64_t target) const;
-  void complete(Entry& e, int64_t t);
+  void complete(Entry& e, int64_t t, bool decoded = false);
   void cycle_checks(int64_t t, const Outputs& o);
   void check_status(int64_t t, const Outputs& o);
   bool stall_all(int64_t t) const;
@@ -342,6 +383,16 @@ class Bench {
   int64_t aux_wait_ = 0;
   int ready_low_[kSources] = {};
   int64_t maint_wait_ = 0;
+
+  // Check-column lines
+  std::array<CcolLine, kCcolLines> lines_{};
+  std::deque<Request> cb_fifo_;
+  std::vector<UnpinExpect> unpin_due_;
+  std::vector<std::pair<int64_t, int>> release_due_;
+  int ff_line_ = -1;
+  bool ff_hold_ = false;
+  int64_t ff_released_ = -1;
+  int64_t ff_taken_ = -1;
 
   int64_t checks_[kGroups] = {};
   int64_t fails_[kGroups] = {};
@@ -466,7 +517,7 @@ bool Bench::make_host(int64_t t, Request& r) {
       r.addr = make_addr(wide_rows_[b], b, int(rng_.range(0, 15)));
     }
   } else if (cfg_.pattern == Pattern::kPerfRandom || cfg_.pattern == Pattern::kPerfStream ||
-             cfg_.pattern == Pattern::kMaintAge) {
+             cfg_.pattern == Pattern::kMaintAge || cfg_.pattern == Pattern::kFillFull) {
     r.kind = kHostRd;
   }
   if (r.kind < 0) return false;
@@ -489,6 +540,7 @@ bool Bench::make_host(int64_t t, Request& r) {
   if (slot >= 0) buf_queue_.push({t + rng_.range(0, cfg_.data_delay_max), slot});
   if (cfg_.pattern == Pattern::kDr2 && r.kind == kHostRmw) dr2_left_--;
   if (cfg_.pattern == Pattern::kDr3 && dr3_step_ > 0) dr3_step_ = dr3_step_ == 1 ? 2 : 0;
+  pin(t, r);
   return true;
 }
 
@@ -534,6 +586,82 @@ bool Bench::make_maint(int64_t t, Request& r) {
   r.profile = int(rng_.range(0, 7));
   r.new_profile = int(rng_.range(0, 7));
   if (reports_buffer(r.kind)) buf_queue_.push({t + rng_.range(0, cfg_.data_delay_max), slot});
+  if (r.kind != kRawRd && r.kind != kRawWr) pin(t, r);
+  return true;
+}
+
+uint32_t Bench::line_addr(int line) const { return make_addr(16300 + line, (line * 7 + 3) % kBanks, line % 16); }
+
+// Pin a check-column line at the lookup, and queue its fill when the cache does not hold it
+void Bench::pin(int64_t t, Request& r) {
+  if (cfg_.pattern == Pattern::kFillFull) {
+    r.line = ff_line_;
+  } else if (cfg_.pin_rate > 0 && rng_.chance(cfg_.pin_rate)) {
+    r.line = int(rng_.range(0, cfg_.ccol_lines - 1));
+  }
+  if (r.line < 0) return;
+  r.pinned = true;
+  r.ccol = (1u << 10) | (uint32_t(r.line) << 4) | (uint32_t(rng_.range(0, 3)) << 2) | uint32_t(rng_.range(1, 3));
+  CcolLine& l = lines_[r.line];
+  l.pins++;
+  fig_.pinned++;
+  if (l.state != CcolLine::kAbsent) return;
+  l.state = CcolLine::kFilling;
+  Request fill;
+  fill.source = kSrcCb;
+  fill.created = t;
+  fill.kind = kCbFill;
+  fill.addr = line_addr(r.line);
+  fill.line = r.line;
+  fill.buf = int(rng_.range(0, kMergeSlots - 1));
+  fill.profile = 7;
+  fill.new_profile = 7;
+  cb_fifo_.push_back(fill);
+}
+
+// Apply released pins, evict idle lines and drive the flags of this cycle
+void Bench::update_lines(int64_t t) {
+  for (auto it = release_due_.begin(); it != release_due_.end();) {
+    if (it->first <= t) {
+      lines_[it->second].pins--;
+      it = release_due_.erase(it);
+    } else {
+      ++it;
+    }
+  }
+  uint64_t read_ok = 0, write_ok = 0;
+  for (int n = 0; n < kCcolLines; n++) {
+    CcolLine& l = lines_[n];
+    if (l.state == CcolLine::kPresent && l.pins == 0 && cfg_.evict_rate > 0 && rng_.chance(cfg_.evict_rate)) {
+      fig_.evictions++;
+      if (l.dirty) {
+        Request wb;
+        wb.source = kSrcCb;
+        wb.created = t;
+        wb.kind = kCbWb;
+        wb.addr = line_addr(n);
+        wb.line = n;
+        wb.buf = int(rng_.range(0, kMergeSlots - 1));
+        wb.profile = 7;
+        wb.new_profile = 7;
+        cb_fifo_.push_back(wb);
+      }
+      l = CcolLine{};
+    }
+    if (t >= l.read_ok_from) read_ok |= one(n);
+    if (t >= l.write_ok_from) write_ok |= one(n);
+  }
+  rec_[t].read_ok = read_ok;
+  rec_[t].write_ok = write_ok;
+}
+
+// Tell whether the flag that an entry's next column needs was high in every cycle of a window
+bool Bench::ok_run(const Entry& e, Need n, int64_t from, int64_t to) const {
+  if (!e.req.pinned || (n != Need::kRead && n != Need::kWrite)) return true;
+  for (int64_t c = std::max<int64_t>(from, 0); c <= to; c++) {
+    const uint64_t flags = n == Need::kRead ? rec_[c].read_ok : rec_[c].write_ok;
+    if (!bit(flags, e.req.line)) return false;
+  }
   return true;
 }
 
@@ -560,6 +688,37 @@ void Bench::plan_sources(int64_t t) {
   if (!src_[kSrcCb].valid && rng_.chance(cfg_.cb_rate)) src_[kSrcCb].valid = make_cb(t, src_[kSrcCb].req);
   if (!src_[kSrcMaint].valid && rng_.chance(cfg_.maint_rate))
     src_[kSrcMaint].valid = make_maint(t, src_[kSrcMaint].req);
+}
+
+// Present the fills and writebacks of the lines ahead of other check-column requests, also while the
+// queue drains, and hold a fill back until the host entries are full when the pattern asks for it
+void Bench::present_lines(int64_t t, bool traffic) {
+  if (cfg_.pattern == Pattern::kFillFull) {
+    if (ff_line_ < 0 || (ff_taken_ >= 0 && t >= ff_taken_ + 400)) {
+      const int next = (ff_line_ + 1) % kCcolLines;
+      if (lines_[next].state == CcolLine::kAbsent) {
+        ff_line_ = next;
+        ff_hold_ = true;
+        ff_released_ = -1;
+        ff_taken_ = -1;
+      }
+    }
+    if (ff_hold_ && !traffic) ff_hold_ = false;
+    if (ff_hold_ && live_count_[kSrcHost] == kHostSlots && !cb_fifo_.empty()) {
+      ff_hold_ = false;
+      ff_released_ = t;
+    }
+  }
+  if (!src_[kSrcCb].valid && !cb_fifo_.empty() && !ff_hold_) {
+    const int id = alloc_id();
+    if (id >= 0) {
+      src_[kSrcCb].req = cb_fifo_.front();
+      src_[kSrcCb].req.port = id / 64;
+      src_[kSrcCb].req.tag = id % 64;
+      src_[kSrcCb].valid = true;
+      cb_fifo_.pop_front();
+    }
+  }
 }
 
 void Bench::plan_pulses(int64_t t, bool traffic) {
@@ -732,6 +891,10 @@ Outputs Bench::sample() {
   o.poison = top_->info_poison_o;
   o.addr = top_->info_addr_o;
   o.host_free = top_->host_free_o;
+  o.unpin_valid = top_->unpin_valid_o;
+  o.unpin_line[0] = top_->unpin_line0_o;
+  o.unpin_line[1] = top_->unpin_line1_o;
+  o.ccol = top_->info_ccol_o;
   o.bank_pending = top_->bank_pending_o;
   o.empty = top_->empty_o;
   o.inflight = top_->inflight_o;
@@ -771,6 +934,7 @@ void Bench::drive(const AuxRequest& aux) {
   top_->host_buf_i = h.buf;
   top_->host_profile_i = h.profile;
   top_->host_new_profile_i = h.new_profile;
+  top_->host_ccol_i = h.ccol;
 
   const Request& c = src_[kSrcCb].req;
   top_->cb_valid_i = src_[kSrcCb].valid;
@@ -791,6 +955,7 @@ void Bench::drive(const AuxRequest& aux) {
   top_->maint_buf_i = m.buf;
   top_->maint_profile_i = m.profile;
   top_->maint_new_profile_i = m.new_profile;
+  top_->maint_ccol_i = m.ccol;
 
   top_->buf_ready_valid_i = drive_buf_;
   top_->buf_ready_idx_i = drive_buf_ ? drive_buf_idx_ : 0;
@@ -798,7 +963,10 @@ void Bench::drive(const AuxRequest& aux) {
   top_->rd_done_entry_i = drive_rd_ ? drive_rd_item_.index : 0;
   top_->rd_done_ue_i = drive_rd_ && drive_rd_item_.ue;
   top_->rd_done_ce_i = drive_rd_ && drive_rd_item_.ce;
+  top_->rd_done_held_i = drive_rd_ && drive_rd_item_.held;
   top_->pool_free_i = drive_pool_;
+  top_->ccol_read_ok_i = size_t(now_) < rec_.size() ? rec_[now_].read_ok : 0;
+  top_->ccol_write_ok_i = size_t(now_) < rec_.size() ? rec_[now_].write_ok : 0;
 
   top_->aux_valid_i = aux.valid;
   top_->aux_cmd_i = aux.valid ? aux.cmd : 0;
@@ -819,6 +987,9 @@ void Bench::probe_ready(int64_t t, const Outputs& o) {
   const auto saved_pool = top_->pool_free_i, saved_hold = top_->hold_i;
   const auto saved_block = top_->block_bank_i;
   const auto saved_aux = top_->aux_valid_i;
+  const auto saved_read_ok = top_->ccol_read_ok_i, saved_write_ok = top_->ccol_write_ok_i;
+  top_->ccol_read_ok_i = ~saved_read_ok;
+  top_->ccol_write_ok_i = ~saved_write_ok;
 
   top_->host_valid_i = !saved_host;
   top_->cb_valid_i = !saved_cb;
@@ -853,6 +1024,8 @@ void Bench::probe_ready(int64_t t, const Outputs& o) {
   top_->hold_i = saved_hold;
   top_->block_bank_i = saved_block;
   top_->aux_valid_i = saved_aux;
+  top_->ccol_read_ok_i = saved_read_ok;
+  top_->ccol_write_ok_i = saved_write_ok;
   top_->eval();
 
   const bool same = host == o.ready[kSrcHost] && cb == o.ready[kSrcCb] && maint == o.ready[kSrcMaint];
@@ -906,6 +1079,7 @@ int64_t Bench::forward_source(int64_t target) const {
 }
 
 bool Bench::eligible(const Entry& e, Need n, int64_t t, bool strict) const {
+  if (!ok_run(e, n, t - kOkLag, t)) return false;
   switch (n) {
     case Need::kRead:
       if (!deps_done(e, t, strict)) return false;
@@ -934,6 +1108,7 @@ bool Bench::row_eligible(const Entry& e, int64_t t) const {
   const Need n = e.need();
   if (n != Need::kRead && n != Need::kWrite) return false;
   if (!deps_done(e, t, false)) return false;
+  if (!ok_run(e, n, t - 1, t - 1)) return false;
   if (n == Need::kRead) return e.reads_issued == 0 || e.last_read_done <= t - 1;
   if (needs_buffer(e.req.kind) && e.data_ready > t - 1) return false;
   return !read_then_write(e.req.kind) || e.last_read_done <= t - 1;
@@ -973,6 +1148,8 @@ void Bench::compute_runs(int64_t t, const Outputs& o) {
     }
     e.ready_run_prev = e.ready_run;
     e.ready_run = ready ? e.ready_run + 1 : 0;
+    if (e.req.pinned && (n == Need::kRead || n == Need::kWrite) && deps_done(e, t, true) && !ok_run(e, n, t, t))
+      fig_.ok_waits++;
     if (is_host_write(e.req.kind) && n == Need::kWrite && elig) {
       r.issuable_writes++;
       r.write_ready = r.write_ready || ready;
@@ -1228,6 +1405,24 @@ void Bench::process_column(int64_t t, const Outputs& o) {
   }
   pass(kCompletion);
 
+  // Check the line reference and the flag that the column needed when the scheduler sampled it
+  expect(kCcol, o.ccol == e.req.ccol, t, [&] {
+    return text("expected check-column reference %03x with %s of seq %lld, seen %03x", e.req.ccol, col_name(o.col_cmd),
+                (long long)e.seq, o.ccol);
+  });
+  if (e.req.pinned) {
+    const uint64_t flags = read ? rec_[t - kOkLag].read_ok : rec_[t - kOkLag].write_ok;
+    expect(kCcol, bit(flags, e.req.line), t, [&] {
+      return text("expected %s of seq %lld (%s) only after %s of line %d was high in cycle %lld, seen it low",
+                  col_name(o.col_cmd), (long long)e.seq, kind_name(k), read ? "read_ok" : "write_ok", e.req.line,
+                  (long long)(t - kOkLag));
+    });
+    if (read) fig_.pinned_reads++;
+    else fig_.pinned_writes++;
+    if (!read) lines_[e.req.line].dirty = true;
+  }
+  if (k == kCbFill && e.req.line >= 0) lines_[e.req.line].read_ok_from = t + 3;
+
   // Check that the older entry of the line is complete
   for (int64_t s : {e.target_near}) {
     if (s < 0) continue;
@@ -1272,19 +1467,22 @@ void Bench::process_column(int64_t t, const Outputs& o) {
     if (e.reads_issued == 0) {
       expect(kRetry, !o.retry, t,
              [&] { return text("expected retry 0 on the first read of seq %lld (%s), seen 1", (long long)e.seq, kind_name(k)); });
-    } else if (k == kHostRd) {
-      expect(kRetry, o.retry, t,
-             [&] { return text("expected retry 1 on the second read of host read seq %lld, seen 0", (long long)e.seq); });
-      fig_.host_retries++;
+    } else if (k == kHostRd || k == kCbFill) {
+      expect(kRetry, o.retry, t, [&] {
+        return text("expected retry 1 on the second read of %s seq %lld, seen 0", kind_name(k), (long long)e.seq);
+      });
+      if (k == kHostRd) fig_.host_retries++;
+      else fig_.fill_retries++;
     } else {
       pass(kRetry);
       fig_.repeats++;
     }
     e.reads_issued++;
     e.last_read_issue = t;
-    const bool ue = rng_.chance(e.reads_issued == 1 ? cfg_.ue_first : cfg_.ue_second);
+    const bool line_fill = k == kCbFill && e.req.line >= 0 && e.reads_issued == 1;
+    const bool ue = rng_.chance(line_fill ? cfg_.fill_ue : e.reads_issued == 1 ? cfg_.ue_first : cfg_.ue_second);
     const bool ce = rng_.chance(cfg_.ce);
-    rd_queue_.push_back({t + kRdDoneDelay, e.seq, o.entry, ue, ce});
+    rd_queue_.push_back({t + kRdDoneDelay, e.seq, o.entry, ue, ce, false});
     inflight_++;
     return;
   }
@@ -1354,6 +1552,10 @@ void Bench::process_forward(int64_t t, const Outputs& o) {
     return;
   }
   const Entry& write = entries_[w];
+  expect(kCcol, o.ccol == r.req.ccol, t, [&] {
+    return text("expected check-column reference %03x with the forward to seq %lld, seen %03x", r.req.ccol,
+                (long long)r.seq, o.ccol);
+  });
   expect(kFields, o.buf == write.req.buf && o.addr == r.req.addr, t, [&] {
     return text("expected forward of seq %lld from buf %d %s, seen buf %d %s", (long long)r.seq, write.req.buf,
                 line_text(r.req.addr).c_str(), o.buf, line_text(o.addr).c_str());
@@ -1561,7 +1763,16 @@ void Bench::apply_inputs(int64_t t) {
     }
   }
   if (drive_pool_) credit_++;
-  if (drive_rd_) {
+  if (drive_rd_ && drive_rd_item_.held) {
+    // Repeat a read whose check column was not held, without counting a decode
+    const ReadReturn& r = drive_rd_item_;
+    Entry& e = entries_[r.seq];
+    inflight_--;
+    e.reads_issued--;
+    e.last_read_done = t;
+    if (e.req.kind == kHostRd) credit_++;
+    fig_.held_replays++;
+  } else if (drive_rd_) {
     const ReadReturn& r = drive_rd_item_;
     Entry& e = entries_[r.seq];
     inflight_--;
@@ -1575,22 +1786,35 @@ void Bench::apply_inputs(int64_t t) {
       if (e.reads_done == 1 && r.ue) {
         credit_++;
       } else {
-        complete(e, t);
+        complete(e, t, true);
         pool_queue_.push(t + rng_.range(1, cfg_.pool_delay_max));
       }
     } else if (read_then_write(k)) {
       if (e.reads_done == 1 && r.ue) {
       } else if (k == kScrub && !r.ue && !r.ce) {
         fig_.clean_scrubs++;
-        complete(e, t);
+        complete(e, t, true);
       } else if (k == kScrub && r.ue) {
         fig_.failed_scrubs++;
-        complete(e, t);
+        complete(e, t, true);
       } else {
         e.write_needed = true;
       }
+    } else if (k == kCbFill) {
+      // Drop a fill whose first read is uncorrectable until it is read again, else land it
+      CcolLine* l = e.req.line >= 0 ? &lines_[e.req.line] : nullptr;
+      if (e.reads_done == 1 && r.ue) {
+        if (l) l->read_ok_from = kNever;
+      } else {
+        if (l) {
+          l->state = CcolLine::kPresent;
+          l->landed_at = t;
+          l->write_ok_from = t + 1;
+        }
+        complete(e, t, true);
+      }
     } else {
-      complete(e, t);
+      complete(e, t, true);
     }
   }
 }
@@ -1619,6 +1843,7 @@ void Bench::enqueue(int64_t t, const Request& r) {
       e.forward_from = near >= 0 ? near : far;
     }
   }
+  if (r.kind == kCbFill && e.target_far >= 0 && entries_[e.target_far].req.kind == kCbWb) fig_.wb_then_fill++;
   if (e.target_near >= 0 && entries_[e.target_near].req.kind == kHostRd &&
       entries_[e.target_near].forward != Forward::kNo && forward_source(e.target_near) >= 0)
     fig_.chained++;
@@ -1648,11 +1873,12 @@ void Bench::enqueue(int64_t t, const Request& r) {
   if (cfg_.pattern == Pattern::kDr3 && r.addr == dr3_line_ && r.kind == kHostRd) dr3_reads_.push_back(e.seq);
 }
 
-void Bench::complete(Entry& e, int64_t t) {
+void Bench::complete(Entry& e, int64_t t, bool decoded) {
   if (e.complete) {
     fail(kCompletion, t, text("expected seq %lld to complete once, seen it complete again", (long long)e.seq));
     return;
   }
+  if (e.req.pinned) unpin_due_.push_back({decoded ? t + 1 : t, decoded ? 1 : 0, e.req.line, e.seq});
   e.complete = true;
   e.complete_cycle = t;
   live_.erase(std::find(live_.begin(), live_.end(), e.seq));
@@ -1848,6 +2074,7 @@ void Bench::cycle(bool traffic) {
   rec_.emplace_back();
   Outputs o = sample();
 
+  present_lines(t, traffic);
   if (traffic) plan_sources(t);
   for (auto it = id_release_.begin(); it != id_release_.end();) {
     if (it->first <= t) {
@@ -1873,10 +2100,16 @@ void Bench::cycle(bool traffic) {
   if (drive_rd_) {
     drive_rd_item_ = rd_queue_.front();
     rd_queue_.pop_front();
+    // Answer held for a pinned read whose slot access came before its line's fill landed
+    const Entry& e = entries_[drive_rd_item_.seq];
+    if (e.req.pinned && e.reads_issued > e.reads_done) {
+      drive_rd_item_.held = !(lines_[e.req.line].landed_at <= e.last_read_issue + kSlotDepth);
+    }
   }
   drive_pool_ = !pool_queue_.empty() && pool_queue_.top() <= t;
   if (drive_pool_) pool_queue_.pop();
 
+  update_lines(t);
   plan_pulses(t, traffic);
   aux_req_ = plan_aux(t, o, traffic);
   drive(aux_req_);
@@ -1910,6 +2143,16 @@ void Bench::cycle(bool traffic) {
 
   bool accepted[kSources] = {};
   check_enqueue(t, o, accepted);
+  if (accepted[kSrcCb] && cfg_.pattern == Pattern::kFillFull && ff_released_ >= 0 && ff_taken_ < 0 &&
+      src_[kSrcCb].req.kind == kCbFill && src_[kSrcCb].req.line == ff_line_) {
+    ff_taken_ = t;
+    fig_.fill_full++;
+    expect(kEnqueue, t - ff_released_ <= kFillEnterLimit, t, [&] {
+      return text("expected the fill of line %d to enter within %lld cycles while %d host entries were queued, seen "
+                  "%lld cycles",
+                  ff_line_, (long long)kFillEnterLimit, kHostSlots, (long long)(t - ff_released_));
+    });
+  }
   if (t >= cfg_.trace_from && t <= cfg_.trace_to) trace(t, o, accepted);
   apply_inputs(t);
   for (int s = 0; s < kSources; s++) {
@@ -1919,9 +2162,43 @@ void Bench::cycle(bool traffic) {
     r.accepted = true;
   }
   cycle_checks(t, o);
+  check_unpins(t, o);
 
   tick();
   now_++;
+}
+
+// Compare the pin releases with the entries that held a pin and completed
+void Bench::check_unpins(int64_t t, const Outputs& o) {
+  for (int k = 0; k < 2; k++) {
+    const bool seen = (o.unpin_valid >> k) & 1;
+    auto it = std::find_if(unpin_due_.begin(), unpin_due_.end(),
+                           [&](const UnpinExpect& u) { return u.cycle == t && u.slot == k; });
+    if (it == unpin_due_.end()) {
+      expect(kCcol, !seen, t, [&] {
+        return text("expected no pin release on slot %d, seen one for line %d", k, o.unpin_line[k]);
+      });
+      continue;
+    }
+    const UnpinExpect u = *it;
+    unpin_due_.erase(it);
+    expect(kCcol, seen && o.unpin_line[k] == u.line, t, [&] {
+      return text("expected the release of line %d on slot %d for %s seq %lld, seen %s", u.line, k,
+                  kind_name(entries_[u.seq].req.kind), (long long)u.seq,
+                  seen ? text("line %d", o.unpin_line[k]).c_str() : "none");
+    });
+    fig_.unpins++;
+    release_due_.push_back({t + kReleaseDelay, u.line});
+  }
+  for (auto it = unpin_due_.begin(); it != unpin_due_.end();) {
+    if (it->cycle < t) {
+      fail(kCcol, t, text("expected the release of line %d in cycle %lld for seq %lld, seen none", it->line,
+                          (long long)it->cycle, (long long)it->seq));
+      it = unpin_due_.erase(it);
+    } else {
+      ++it;
+    }
+  }
 }
 
 void Bench::trace(int64_t t, const Outputs& o, bool accepted[kSources]) {
@@ -1987,6 +2264,9 @@ void Bench::final_checks() {
       fails_[kCompletion]++;
     }
   }
+  expect(kCcol, cb_fifo_.empty(), t, [&] {
+    return text("expected every fill and writeback of the lines presented, seen %zu waiting", cb_fifo_.size());
+  });
   for (int s = 0; s < kSources; s++) {
     expect(kEnqueue, !src_[s].valid, t, [&] {
       return text("expected the %s request (%s) accepted before the end, seen it still waiting",
@@ -2008,6 +2288,28 @@ void Bench::final_checks() {
       return text("expected line %s to hold version %lld at the end, seen version %lld", line_text(kv.first).c_str(),
                   (long long)kv.second, (long long)stored);
     });
+  }
+  for (const UnpinExpect& u : unpin_due_) {
+    fail(kCcol, t, text("expected the release of line %d in cycle %lld for seq %lld, seen none by the end", u.line,
+                        (long long)u.cycle, (long long)u.seq));
+  }
+  int pins = 0;
+  for (const CcolLine& l : lines_) pins += l.pins;
+  expect(kCcol, pins == int(release_due_.size()), t, [&] {
+    return text("expected every pin released by the end, seen %d pins and %zu releases on their way", pins,
+                release_due_.size());
+  });
+  if (cfg_.pin_rate > 0) {
+    expect(kCcol, fig_.pinned_reads > 0 && fig_.pinned_writes > 0 && fig_.held_replays > 0 && fig_.ok_waits > 0, t, [&] {
+      return text("expected pinned reads, pinned writes, held replays and waits on the line flags, seen %lld, %lld, "
+                  "%lld and %lld",
+                  (long long)fig_.pinned_reads, (long long)fig_.pinned_writes, (long long)fig_.held_replays,
+                  (long long)fig_.ok_waits);
+    });
+  }
+  if (cfg_.pattern == Pattern::kFillFull) {
+    expect(kEnqueue, fig_.fill_full > 0, t,
+           [&] { return std::string("expected a fill to enter behind 52 queued host entries, seen none"); });
   }
   const int errors = context_->errorCount();
   expect(kAssert, errors == 0, t, [&] { return text("expected no RTL assertion failure, seen %d", errors); });
@@ -2076,7 +2378,7 @@ void Bench::run() {
   while (now_ < drain_end && settle < 16) {
     cycle(false);
     const bool quiet = live_.empty() && rd_queue_.empty() && pool_queue_.empty() && buf_queue_.empty() &&
-                       !src_[0].valid && !src_[1].valid && !src_[2].valid;
+                       cb_fifo_.empty() && !src_[0].valid && !src_[1].valid && !src_[2].valid;
     settle = quiet ? settle + 1 : 0;
   }
   final_checks();
@@ -2106,6 +2408,13 @@ void Bench::report() {
               "due, %lld activations closed without a column command, %d 32-write episodes, %d write-and-read pairs\n",
               cfg_.name.c_str(), (long long)fig_.chained, (long long)fig_.chained_forwards,
               (long long)fig_.drain_cycles, (long long)fig_.unused_acts, dr2_episodes_, dr3_pairs_);
+  std::printf("  %s: %lld pinned entries (%lld reads and %lld writes issued), %lld cycles of pinned entries waiting on a "
+              "line flag, %lld held replays, %lld repeated fills, %lld pin releases, %lld evictions, %lld fills behind "
+              "a writeback of their column, %lld fills entered behind a full host part\n",
+              cfg_.name.c_str(), (long long)fig_.pinned, (long long)fig_.pinned_reads, (long long)fig_.pinned_writes,
+              (long long)fig_.ok_waits, (long long)fig_.held_replays, (long long)fig_.fill_retries,
+              (long long)fig_.unpins, (long long)fig_.evictions, (long long)fig_.wb_then_fill,
+              (long long)fig_.fill_full);
   std::printf("  %s: %lld RD and WR pairs put their data bursts in one cycle\n", cfg_.name.c_str(),
               (long long)timing_.burst_overlaps());
   std::printf("  %s: aux PRE %lld REFPB %lld PREA %lld REFAB %lld PDE %lld SRE %lld\n", cfg_.name.c_str(),
@@ -2241,6 +2550,36 @@ std::vector<StreamConfig> streams(uint64_t seed) {
   perf_stream.ce = 0;
   perf_stream.pool_delay_max = 4;
   perf_stream.measure_from = 2000;
+
+  StreamConfig& ccol = add("ccol_lines");
+  ccol.pin_rate = 0.5;
+  ccol.ccol_lines = 8;
+  ccol.hot_rows = 1;
+  ccol.evict_rate = 0.05;
+  ccol.cb_rate = 0.02;
+  ccol.maint_rate = 0.06;
+  ccol.ue_first = 0.1;
+  ccol.fill_ue = 0.5;
+
+  StreamConfig& ccol_wide = add("ccol_lines_wide");
+  ccol_wide.mode = AddrMode::kMixed;
+  ccol_wide.host_rate = 0.8;
+  ccol_wide.pin_rate = 0.3;
+  ccol_wide.ccol_lines = 24;
+  ccol_wide.evict_rate = 0.01;
+  ccol_wide.cb_rate = 0.01;
+  ccol_wide.ue_first = 0.05;
+  ccol_wide.fill_ue = 0.2;
+
+  StreamConfig& fill_full = add("ccol_fill_full");
+  fill_full.pattern = Pattern::kFillFull;
+  fill_full.mode = AddrMode::kUniform;
+  fill_full.host_rate = 1.0;
+  fill_full.cb_rate = 0;
+  fill_full.maint_rate = 0;
+  fill_full.evict_rate = 0.2;
+  fill_full.ue_first = 0.05;
+  fill_full.fill_ue = 0.3;
   return list;
 }
 

@@ -16,6 +16,7 @@ module tb_sched_top
     input  logic [MERGE_W-1:0]   host_buf_i,
     input  logic [2:0]           host_profile_i,
     input  logic [2:0]           host_new_profile_i,
+    input  logic [10:0]          host_ccol_i,
     output logic                 host_ready_o,
 
     input  logic                 cb_valid_i,
@@ -36,6 +37,7 @@ module tb_sched_top
     input  logic [MERGE_W-1:0]   maint_buf_i,
     input  logic [2:0]           maint_profile_i,
     input  logic [2:0]           maint_new_profile_i,
+    input  logic [10:0]          maint_ccol_i,
     output logic                 maint_ready_o,
 
     input  logic                 buf_ready_valid_i,
@@ -44,7 +46,13 @@ module tb_sched_top
     input  logic [ENTRY_W-1:0]   rd_done_entry_i,
     input  logic                 rd_done_ue_i,
     input  logic                 rd_done_ce_i,
+    input  logic                 rd_done_held_i,
     input  logic                 pool_free_i,
+    input  logic [CCOL_LINES-1:0] ccol_read_ok_i,
+    input  logic [CCOL_LINES-1:0] ccol_write_ok_i,
+    output logic [1:0]           unpin_valid_o,
+    output logic [CCOL_LINE_W-1:0] unpin_line0_o,
+    output logic [CCOL_LINE_W-1:0] unpin_line1_o,
 
     input  logic                 aux_valid_i,
     input  logic [3:0]           aux_cmd_i,
@@ -69,6 +77,7 @@ module tb_sched_top
     output logic                 info_retry_o,
     output logic                 info_poison_o,
     output logic [PC_LINE_W-1:0] info_addr_o,
+    output logic [10:0]          info_ccol_o,
     output logic [1:0]           host_free_o,
     output logic [NUM_BANKS-1:0] bank_pending_o,
     output logic                 empty_o,
@@ -109,7 +118,7 @@ module tb_sched_top
           buf_idx: host_buf_i,
           profile: host_profile_i,
           new_profile: host_new_profile_i,
-          ccol: '0
+          ccol: ccol_ref_t'(host_ccol_i)
       };
 
   assign cb_req = '{
@@ -131,10 +140,10 @@ module tb_sched_top
           buf_idx: maint_buf_i,
           profile: maint_profile_i,
           new_profile: maint_new_profile_i,
-          ccol: '0
+          ccol: ccol_ref_t'(maint_ccol_i)
       };
 
-  assign rd_done = '{entry: rd_done_entry_i, ue: rd_done_ue_i, ce: rd_done_ce_i, held: 1'b0};
+  assign rd_done = '{entry: rd_done_entry_i, ue: rd_done_ue_i, ce: rd_done_ce_i, held: rd_done_held_i};
   assign aux = '{cmd: row_cmd_e'(aux_cmd_i), bank: aux_bank_i, row: aux_row_i};
 
   lk_sched u_sched (
@@ -151,10 +160,10 @@ module tb_sched_top
       .maint_valid_i    (maint_valid_i),
       .maint_req_i      (maint_req),
       .maint_ready_o    (maint_ready_o),
-      .ccol_read_ok_i   ('0),
-      .ccol_write_ok_i  ('0),
-      .ccol_unpin_valid_o(),
-      .ccol_unpin_line_o(),
+      .ccol_read_ok_i   (ccol_read_ok_i),
+      .ccol_write_ok_i  (ccol_write_ok_i),
+      .ccol_unpin_valid_o(unpin_valid_o),
+      .ccol_unpin_line_o({unpin_line1_o, unpin_line0_o}),
       .buf_ready_valid_i(buf_ready_valid_i),
       .buf_ready_idx_i  (buf_ready_idx_i),
       .rd_done_valid_i  (rd_done_valid_i),
@@ -202,6 +211,7 @@ module tb_sched_top
   assign info_retry_o   = col_info.retry;
   assign info_poison_o  = col_info.poison;
   assign info_addr_o    = col_info.addr;
+  assign info_ccol_o    = col_info.ccol;
 
   assign tim_open_o     = status.open;
   assign tim_act_ok_o   = status.act_ok;

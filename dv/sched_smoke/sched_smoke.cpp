@@ -638,6 +638,8 @@ class Bench {
         pool_frees_.push_back(now_ + 1 + Rand(s_.pool_delay));
         Complete(id);
       }
+    } else if (r.kind == CB_FILL) {
+      if (!(ue && first)) Complete(id);
     } else if (IsRmwKind(r.kind)) {
       if (ue && first) return;
       if (r.kind == SCRUB && (ue || !ce)) {

@@ -127,5 +127,38 @@ package lk_cbcache_pkg;
     endcase
   endfunction
 
+  // Place the check column of a data line in its region's carve-out slot, which starts at slot_row
+  function automatic pc_addr_t cb_carve_addr(input pc_addr_t addr, input logic [ROW_W-1:0] slot_row,
+                                             input slot_class_t line_class);
+    pc_addr_t column;
+    column    = addr;
+    column.bg = addr.bg ^ BG_W'(1);
+    case (line_class)
+      2'd1: begin
+        column.row = slot_row + ROW_W'(addr.row[3:2]);
+        column.col = {addr.col[3:2], addr.row[1:0]};
+      end
+      2'd2: begin
+        column.row = slot_row + ROW_W'(addr.row[3:1]);
+        column.col = {addr.col[3:1], addr.row[0]};
+      end
+      default: begin
+        column.row = slot_row + ROW_W'(addr.row[3:0]);
+        column.col = addr.col;
+      end
+    endcase
+    return column;
+  endfunction
+
+  // Position of a data line's slot within its check column
+  function automatic cb_slot_t cb_carve_slot(input cb_slot_t col_low,
+                                             input slot_class_t line_class);
+    case (line_class)
+      2'd1: return col_low;
+      2'd2: return {1'b0, col_low[0]};
+      default: return '0;
+    endcase
+  endfunction
+
   /* verilator lint_on UNUSEDPARAM */
 endpackage

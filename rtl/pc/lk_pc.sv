@@ -1,6 +1,7 @@
 // Pseudo-channel
 module lk_pc
   import lk_pkg::*;
+  import lk_cbcache_pkg::*;
 (
     input  logic                           clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -13,6 +14,7 @@ module lk_pc
     input  sched_cfg_t                     sched_cfg_i,
     input  refresh_cfg_t                   refresh_cfg_i,
     input  power_cfg_t                     power_cfg_i,
+    input  map_cfg_t                       map_cfg_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The random-error count e serves row selection only
     input  ecc_cfg_t                       ecc_cfg_i,
@@ -61,161 +63,201 @@ module lk_pc
   `include "lk_assert.svh"
 
   // Scheduler
-  logic                                                         sched_host_valid;
-  sched_req_t                                                   sched_host_req;
-  logic                                                         sched_host_ready;
-  logic                                                         sched_maint_valid;
-  sched_req_t                                                   sched_maint_req;
-  logic                                                         sched_maint_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Check-column requests start with the check-column cache
-  logic                                                         sched_cb_ready;
-  logic                      [               1:0]               ccol_unpin_valid;
-  logic                      [               1:0][CCOL_LINE_W-1:0] ccol_unpin_line;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                         buf_ready_valid;
-  logic                      [       MERGE_W-1:0]               buf_ready_idx;
-  logic                                                         rd_done_valid;
-  rd_done_t                                                     rd_done;
-  logic                                                         pool_free;
-  logic                                                         aux_valid;
-  aux_row_t                                                     aux;
-  logic                                                         aux_ready;
-  logic                      [     NUM_BANKS-1:0]               block_bank;
-  logic                                                         hold;
-  row_cmd_t                                                     row_cmd;
-  col_cmd_t                                                     col_cmd;
-  col_info_t                                                    col_info;
-  logic                      [               1:0]               host_free;
-  logic                      [     NUM_BANKS-1:0]               bank_pending;
-  logic                                                         sched_empty;
-  logic                                                         sched_inflight;
-  tim_status_t                                                  tim;
-  lk_sched_pkg::bank_ready_t                                    tim_early;
-  timing_t                                                      timing;
+  logic                                           sched_host_valid;
+  sched_req_t                                     sched_host_req;
+  logic                                           sched_host_ready;
+  logic                                           sched_maint_valid;
+  sched_req_t                                     sched_maint_req;
+  logic                                           sched_maint_ready;
+  logic                                           sched_cb_ready;
+  logic                      [CB_UNPIN_PORTS-1:0] ccol_unpin_valid;
+  cb_line_t                  [CB_UNPIN_PORTS-1:0] ccol_unpin_line;
+  logic                                           buf_ready_valid;
+  logic                      [       MERGE_W-1:0] buf_ready_idx;
+  logic                                           rd_done_valid;
+  rd_done_t                                       rd_done;
+  logic                                           pool_free;
+  logic                                           aux_valid;
+  aux_row_t                                       aux;
+  logic                                           aux_ready;
+  logic                      [     NUM_BANKS-1:0] block_bank;
+  logic                                           hold;
+  row_cmd_t                                       row_cmd;
+  col_cmd_t                                       col_cmd;
+  col_info_t                                      col_info;
+  logic                      [               1:0] host_free;
+  logic                      [     NUM_BANKS-1:0] bank_pending;
+  logic                                           sched_empty;
+  logic                                           sched_inflight;
+  tim_status_t                                    tim;
+  lk_sched_pkg::bank_ready_t                      tim_early;
+  timing_t                                        timing;
 
   // Refresh, power, PHY interface and timing apply
-  logic                                                         ref_enable;
-  logic                      [     NUM_BANKS-1:0]               ref_pending;
-  logic                                                         ref_credit_ok;
-  logic                                                         ref_req_valid;
-  aux_row_t                                                     ref_req;
-  logic                                                         ref_req_ready;
-  logic                      [     NUM_BANKS-1:0]               ref_block;
-  logic                                                         ref_urgent;
-  logic                                                         ref_need;
-  logic                                                         pwr_enable;
-  logic                                                         pwr_wake;
-  logic                                                         pwr_queue_empty;
-  logic                                                         pwr_req_valid;
-  aux_row_t                                                     pwr_req;
-  logic                                                         pwr_req_ready;
-  logic                                                         pwr_block;
-  power_state_e                                                 pwr_state;
-  logic                                                         phy_init_done;
-  logic                                                         phy_rvalid;
-  logic                                                         phy_hold;
-  logic                                                         phy_pull_in;
-  logic                                                         quiesce_req;
-  logic                                                         quiesce_ack;
-  logic                                                         rd_valid;
-  logic                      [    AXI_DATA_W-1:0]               rd_data;
-  logic                      [    SIDEBAND_W-1:0]               rd_sb;
-  logic                                                         init_started_q;
-  logic                                                         app_block_all;
-  logic                                                         app_req_valid;
-  aux_row_t                                                     app_req;
-  logic                                                         app_req_ready;
-  logic                                                         app_busy;
-  logic                                                         sel_pwr;
-  logic                                                         sel_ref;
-  logic                                                         sel_app;
-  logic                                                         aux_take;
+  logic                                           ref_enable;
+  logic                      [     NUM_BANKS-1:0] ref_pending;
+  logic                                           ref_credit_ok;
+  logic                                           ref_req_valid;
+  aux_row_t                                       ref_req;
+  logic                                           ref_req_ready;
+  logic                      [     NUM_BANKS-1:0] ref_block;
+  logic                                           ref_urgent;
+  logic                                           ref_need;
+  logic                                           pwr_enable;
+  logic                                           pwr_wake;
+  logic                                           pwr_queue_empty;
+  logic                                           pwr_req_valid;
+  aux_row_t                                       pwr_req;
+  logic                                           pwr_req_ready;
+  logic                                           pwr_block;
+  power_state_e                                   pwr_state;
+  logic                                           phy_init_done;
+  logic                                           phy_rvalid;
+  logic                                           phy_hold;
+  logic                                           phy_pull_in;
+  logic                                           quiesce_req;
+  logic                                           quiesce_ack;
+  logic                                           rd_valid;
+  logic                      [    AXI_DATA_W-1:0] rd_data;
+  logic                      [    SIDEBAND_W-1:0] rd_sb;
+  logic                                           init_started_q;
+  logic                                           app_block_all;
+  logic                                           app_req_valid;
+  aux_row_t                                       app_req;
+  logic                                           app_req_ready;
+  logic                                           app_busy;
+  logic                                           sel_pwr;
+  logic                                           sel_ref;
+  logic                                           sel_app;
+  logic                                           aux_take;
+
+  // Check-column lookup, cache and slot path
+  slot_class_t               [  NUM_PROFILES-1:0] profile_class;
+  logic                      [         ROW_W-1:0] carve_row;
+  logic                                           host_lookup_valid;
+  pc_addr_t                                       host_lookup_addr;
+  slot_class_t                                    host_lookup_class;
+  logic                                           host_lookup_fire;
+  logic                                           maint_lookup_valid;
+  pc_addr_t                                       maint_lookup_addr;
+  slot_class_t                                    maint_lookup_class;
+  logic                                           maint_lookup_fire;
+  logic                                           maint_region_re;
+  region_t                                        maint_region_idx;
+  region_entry_t                                  maint_region;
+  logic                                           lookup_valid;
+  pc_addr_t                                       lookup_addr;
+  slot_class_t                                    lookup_class;
+  logic                                           lookup_ready;
+  cb_line_t                                       lookup_line;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Whether a lookup hit serves only the cache's own bench
+  logic                                           lookup_hit;
+  // The flush runs only from the cache's own bench until a safe point asks for it
+  logic                                           cb_flush_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           cb_req_valid;
+  sched_req_t                                     cb_req;
+  logic                      [      CB_LINES-1:0] cb_read_ok;
+  logic                      [      CB_LINES-1:0] cb_write_ok;
+  logic                                           fill_issue_valid;
+  logic                                           fill_valid;
+  cb_line_t                                       fill_line;
+  logic                                           fill_retry;
+  logic                                           fill_ue;
+  logic                      [CCOL_PAYLOAD_W-1:0] fill_data;
+  logic                                           access_valid;
+  logic                                           access_write;
+  cb_line_t                                       access_line;
+  cb_slot_t                                       access_slot;
+  cb_slot_data_t                                  access_wdata;
+  logic                                           access_poison;
+  logic                                           access_held;
+  cb_slot_data_t                                  access_rdata;
+  logic                                           access_poison_out;
+  logic                                           wb_read_valid;
+  logic                      [CCOL_PAYLOAD_W-1:0] wb_read_data;
+  logic                      [CB_UNPIN_PORTS-1:0] cb_unpin_valid;
+  cb_line_t                  [CB_UNPIN_PORTS-1:0] cb_unpin_line;
+  logic                                           cb_idle;
+  logic                                           slot_idle;
 
   // Datapath
-  logic                      [  NUM_PROFILES-1:0]               inline_any_q;
-  logic                                                         slot_alloc;
-  logic                      [         WDS_W-1:0]               slot;
-  logic                                                         slot_ok;
-  logic                                                         wds_wr_valid;
-  logic                      [         WDS_W-1:0]               wds_wr_slot;
-  wdata_t                                                       wds_rdata;
-  logic                                                         host_empty;
-  logic                                                         host_pending;
-  logic                                                         sweep_done;
-  logic                                                         fwd_valid;
-  logic                      [        PORT_W-1:0]               fwd_port;
-  logic                      [         TAG_W-1:0]               fwd_tag;
-  logic                      [    AXI_DATA_W-1:0]               fwd_data;
-  logic                                                         wds_empty;
-  logic                      [    AXI_DATA_W-1:0]               merge_rdata;
-  logic                                                         merge_poison;
-  logic                      [    SIDEBAND_W-1:0]               raw_sb;
-  logic                                                         merge_ready_valid;
-  logic                      [       MERGE_W-1:0]               merge_ready_idx;
-  logic                                                         pool_wr_valid;
-  logic                      [        PORT_W-1:0]               pool_wr_port;
-  logic                      [         TAG_W-1:0]               pool_wr_tag;
-  axi_resp_e                                                    pool_wr_resp;
-  logic                      [    AXI_DATA_W-1:0]               pool_wr_data;
-  logic                                                         dec_pool_valid;
-  logic                      [        PORT_W-1:0]               dec_pool_port;
-  logic                      [         TAG_W-1:0]               dec_pool_tag;
-  axi_resp_e                                                    dec_pool_resp;
-  logic                      [    AXI_DATA_W-1:0]               dec_pool_data;
-  logic                                                         pool_busy_next;
-  logic                                                         pool_empty;
-  logic                                                         dec_wr_valid;
-  req_kind_e                                                    dec_wr_kind;
-  logic                      [       MERGE_W-1:0]               dec_wr_idx;
-  logic                      [    AXI_DATA_W-1:0]               dec_wr_data;
-  logic                                                         dec_wr_ue;
-  logic                                                         dec_wr_ce;
-  logic                                                         dec_wr_final;
-  logic                                                         rd_empty;
-  logic                                                         idle_q;
+  logic                                           slot_alloc;
+  logic                      [         WDS_W-1:0] slot;
+  logic                                           slot_ok;
+  logic                                           wds_wr_valid;
+  logic                      [         WDS_W-1:0] wds_wr_slot;
+  wdata_t                                         wds_rdata;
+  logic                                           host_empty;
+  logic                                           host_pending;
+  logic                                           sweep_done;
+  logic                                           fwd_valid;
+  logic                      [        PORT_W-1:0] fwd_port;
+  logic                      [         TAG_W-1:0] fwd_tag;
+  logic                      [    AXI_DATA_W-1:0] fwd_data;
+  logic                                           wds_empty;
+  logic                      [    AXI_DATA_W-1:0] merge_rdata;
+  logic                                           merge_poison;
+  logic                      [    SIDEBAND_W-1:0] raw_sb;
+  logic                                           merge_ready_valid;
+  logic                      [       MERGE_W-1:0] merge_ready_idx;
+  logic                                           pool_wr_valid;
+  logic                      [        PORT_W-1:0] pool_wr_port;
+  logic                      [         TAG_W-1:0] pool_wr_tag;
+  axi_resp_e                                      pool_wr_resp;
+  logic                      [    AXI_DATA_W-1:0] pool_wr_data;
+  logic                                           dec_pool_valid;
+  logic                      [        PORT_W-1:0] dec_pool_port;
+  logic                      [         TAG_W-1:0] dec_pool_tag;
+  axi_resp_e                                      dec_pool_resp;
+  logic                      [    AXI_DATA_W-1:0] dec_pool_data;
+  logic                                           pool_busy_next;
+  logic                                           pool_empty;
+  logic                                           dec_wr_valid;
+  req_kind_e                                      dec_wr_kind;
+  logic                      [       MERGE_W-1:0] dec_wr_idx;
+  logic                      [    AXI_DATA_W-1:0] dec_wr_data;
+  logic                                           dec_wr_ue;
+  logic                                           dec_wr_ce;
+  logic                                           dec_wr_final;
+  logic                                           rd_empty;
+  logic                                           idle_q;
 
   // Codec
-  logic                                                         enc_valid_in;
-  codec_mode_e                                                  enc_mode;
-  profile_id_t                                                  enc_profile;
-  logic                      [WORDS_PER_LINE-1:0]               enc_poison;
-  logic                      [    AXI_DATA_W-1:0]               enc_data_in;
-  logic                      [    SIDEBAND_W-1:0]               enc_sideband_in;
-  col_info_t                                                    enc_user_in;
-  logic                                                         enc_valid_out;
-  logic                      [    AXI_DATA_W-1:0]               enc_data_out;
-  logic                      [    SIDEBAND_W-1:0]               enc_sideband_out;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Inline slots go to the check-column cache once it exists
-  logic                      [WORDS_PER_LINE-1:0][INLINE_W-1:0] enc_slot_out;
-  // The encoder returns the column information, of which only the address is checked
-  col_info_t                                                    enc_user_out;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                         dec_valid_in;
-  codec_mode_e                                                  dec_mode;
-  profile_id_t                                                  dec_profile;
-  logic                      [    AXI_DATA_W-1:0]               dec_data_in;
-  logic                      [    SIDEBAND_W-1:0]               dec_sideband_in;
-  col_info_t                                                    dec_user_in;
-  logic                                                         dec_valid_out;
-  logic                      [    AXI_DATA_W-1:0]               dec_data_out;
-  logic                      [    SIDEBAND_W-1:0]               dec_sideband_out;
-  dec_status_t               [WORDS_PER_LINE-1:0]               dec_status_out;
-  col_info_t                                                    dec_user_out;
+  logic                                           enc_valid_in;
+  codec_mode_e                                    enc_mode;
+  profile_id_t                                    enc_profile;
+  logic                      [WORDS_PER_LINE-1:0] enc_poison;
+  logic                      [    AXI_DATA_W-1:0] enc_data_in;
+  logic                      [    SIDEBAND_W-1:0] enc_sideband_in;
+  col_info_t                                      enc_user_in;
+  logic                                           enc_valid_out;
+  logic                      [    AXI_DATA_W-1:0] enc_data_out;
+  logic                      [    SIDEBAND_W-1:0] enc_sideband_out;
+  cb_slot_data_t                                  enc_slot_out;
+  col_info_t                                      enc_user_out;
+  logic                                           dec_valid_in;
+  codec_mode_e                                    dec_mode;
+  profile_id_t                                    dec_profile;
+  logic                      [    AXI_DATA_W-1:0] dec_data_in;
+  logic                      [    SIDEBAND_W-1:0] dec_sideband_in;
+  cb_slot_data_t                                  dec_slot_in;
+  col_info_t                                      dec_user_in;
+  logic                                           dec_valid_out;
+  logic                      [    AXI_DATA_W-1:0] dec_data_out;
+  logic                      [    SIDEBAND_W-1:0] dec_sideband_out;
+  dec_status_t               [WORDS_PER_LINE-1:0] dec_status_out;
+  col_info_t                                      dec_user_out;
 
-  // Mark the profiles that need inline slots, which the check-column cache would serve
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inline_any_q   <= '0;
       init_started_q <= 1'b0;
       idle_q         <= 1'b0;
     end else begin
-      for (int p = 0; p < NUM_PROFILES; p++) begin
-        inline_any_q[p] <= |ecc_cfg_i.masks[p][NUM_ROWS-1:BASE_ROWS];
-      end
       if (init_start_i) init_started_q <= 1'b1;
-      idle_q <= sched_empty && !sched_inflight && host_empty && pool_empty && wds_empty && rd_empty;
+      idle_q <= sched_empty && !sched_inflight && host_empty && pool_empty && wds_empty && rd_empty &&
+          cb_idle && slot_idle;
     end
   end
 
@@ -229,13 +271,22 @@ module lk_pc
       .region_wr_valid_i (region_wr_valid_i),
       .region_wr_idx_i   (region_wr_idx_i),
       .region_wr_i       (region_wr_i),
+      .maint_region_re_i (maint_region_re),
+      .maint_region_idx_i(maint_region_idx),
+      .maint_region_o    (maint_region),
       .migr_i            (migr_i),
-      .inline_any_i      (inline_any_q),
+      .slot_class_i      (profile_class),
+      .carve_row_i       (carve_row),
       .slot_alloc_o      (slot_alloc),
       .slot_i            (slot),
       .slot_ok_i         (slot_ok),
       .wds_wr_valid_o    (wds_wr_valid),
       .wds_wr_slot_o     (wds_wr_slot),
+      .lookup_valid_o    (host_lookup_valid),
+      .lookup_addr_o     (host_lookup_addr),
+      .lookup_class_o    (host_lookup_class),
+      .lookup_fire_i     (host_lookup_fire),
+      .lookup_line_i     (lookup_line),
       .sched_valid_o     (sched_host_valid),
       .sched_req_o       (sched_host_req),
       .sched_ready_i     (sched_host_ready),
@@ -272,7 +323,16 @@ module lk_pc
   lk_pc_merge u_merge (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .inline_any_i     (inline_any_q),
+      .slot_class_i     (profile_class),
+      .carve_row_i      (carve_row),
+      .region_re_o      (maint_region_re),
+      .region_idx_o     (maint_region_idx),
+      .region_i         (maint_region),
+      .lookup_valid_o   (maint_lookup_valid),
+      .lookup_addr_o    (maint_lookup_addr),
+      .lookup_class_o   (maint_lookup_class),
+      .lookup_fire_i    (maint_lookup_fire),
+      .lookup_line_i    (lookup_line),
       .maint_req_valid_i(maint_req_valid_i),
       .maint_req_i      (maint_req_i),
       .maint_wdata_i    (maint_wdata_i),
@@ -303,42 +363,42 @@ module lk_pc
 
   // Scheduler and bank timing
   lk_sched u_sched (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .cfg_i            (sched_cfg_i),
-      .timing_i         (timing),
-      .host_valid_i     (sched_host_valid),
-      .host_req_i       (sched_host_req),
-      .host_ready_o     (sched_host_ready),
-      .cb_valid_i       (1'b0),
-      .cb_req_i         ('0),
-      .cb_ready_o       (sched_cb_ready),
-      .maint_valid_i    (sched_maint_valid),
-      .maint_req_i      (sched_maint_req),
-      .maint_ready_o    (sched_maint_ready),
-      .ccol_read_ok_i   ('0),
-      .ccol_write_ok_i  ('0),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (sched_cfg_i),
+      .timing_i          (timing),
+      .host_valid_i      (sched_host_valid),
+      .host_req_i        (sched_host_req),
+      .host_ready_o      (sched_host_ready),
+      .cb_valid_i        (cb_req_valid),
+      .cb_req_i          (cb_req),
+      .cb_ready_o        (sched_cb_ready),
+      .maint_valid_i     (sched_maint_valid),
+      .maint_req_i       (sched_maint_req),
+      .maint_ready_o     (sched_maint_ready),
+      .ccol_read_ok_i    (cb_read_ok),
+      .ccol_write_ok_i   (cb_write_ok),
       .ccol_unpin_valid_o(ccol_unpin_valid),
-      .ccol_unpin_line_o(ccol_unpin_line),
-      .buf_ready_valid_i(buf_ready_valid),
-      .buf_ready_idx_i  (buf_ready_idx),
-      .rd_done_valid_i  (rd_done_valid),
-      .rd_done_i        (rd_done),
-      .pool_free_i      (pool_free),
-      .tim_i            (tim),
-      .tim_early_i      (tim_early),
-      .aux_valid_i      (aux_valid),
-      .aux_i            (aux),
-      .aux_ready_o      (aux_ready),
-      .block_bank_i     (block_bank),
-      .hold_i           (hold),
-      .row_cmd_o        (row_cmd),
-      .col_cmd_o        (col_cmd),
-      .col_info_o       (col_info),
-      .host_free_o      (host_free),
-      .bank_pending_o   (bank_pending),
-      .empty_o          (sched_empty),
-      .inflight_o       (sched_inflight)
+      .ccol_unpin_line_o (ccol_unpin_line),
+      .buf_ready_valid_i (buf_ready_valid),
+      .buf_ready_idx_i   (buf_ready_idx),
+      .rd_done_valid_i   (rd_done_valid),
+      .rd_done_i         (rd_done),
+      .pool_free_i       (pool_free),
+      .tim_i             (tim),
+      .tim_early_i       (tim_early),
+      .aux_valid_i       (aux_valid),
+      .aux_i             (aux),
+      .aux_ready_o       (aux_ready),
+      .block_bank_i      (block_bank),
+      .hold_i            (hold),
+      .row_cmd_o         (row_cmd),
+      .col_cmd_o         (col_cmd),
+      .col_info_o        (col_info),
+      .host_free_o       (host_free),
+      .bank_pending_o    (bank_pending),
+      .empty_o           (sched_empty),
+      .inflight_o        (sched_inflight)
   );
 
   lk_timing u_timing (
@@ -394,8 +454,10 @@ module lk_pc
 
   // Power
   assign pwr_enable = phy_init_done && !app_busy;
-  assign pwr_wake = host_pending || maint_req_valid_i || ref_need || ref_urgent || phy_pull_in;
-  assign pwr_queue_empty = sched_empty && !sched_inflight && host_empty && wds_empty && rd_empty;
+  assign pwr_wake = host_pending || maint_req_valid_i || cb_req_valid || ref_need || ref_urgent ||
+      phy_pull_in;
+  assign pwr_queue_empty = sched_empty && !sched_inflight && host_empty && wds_empty && rd_empty &&
+      cb_idle && slot_idle;
 
   lk_power u_power (
       .clk_i        (clk_i),
@@ -425,7 +487,7 @@ module lk_pc
       .init_done_i   (phy_init_done),
       .tim_i         (tim),
       .issued_i      (row_cmd),
-      .reads_idle_i  (!sched_inflight && rd_empty),
+      .reads_idle_i  (!sched_inflight && rd_empty && slot_idle),
       .power_active_i(pwr_state == PWR_ACTIVE && !pwr_block),
       .quiesce_req_o (quiesce_req),
       .quiesce_ack_i (quiesce_ack),
@@ -482,6 +544,7 @@ module lk_pc
       .merge_rdata_i (merge_rdata),
       .merge_poison_i(merge_poison),
       .raw_sb_i      (raw_sb),
+      .wb_data_i     (wb_read_data),
       .enc_valid_o   (enc_valid_in),
       .enc_mode_o    (enc_mode),
       .enc_profile_o (enc_profile),
@@ -507,7 +570,11 @@ module lk_pc
       .dec_profile_o    (dec_profile),
       .dec_data_o       (dec_data_in),
       .dec_sideband_o   (dec_sideband_in),
+      .dec_slot_o       (dec_slot_in),
       .dec_user_o       (dec_user_in),
+      .slot_held_i      (access_held),
+      .slot_rdata_i     (access_rdata),
+      .slot_poison_i    (access_poison_out),
       .dec_valid_i      (dec_valid_out),
       .dec_data_i       (dec_data_out),
       .dec_sideband_i   (dec_sideband_out),
@@ -528,11 +595,105 @@ module lk_pc
       .merge_wr_ue_o    (dec_wr_ue),
       .merge_wr_ce_o    (dec_wr_ce),
       .merge_wr_final_o (dec_wr_final),
+      .fill_valid_o     (fill_valid),
+      .fill_line_o      (fill_line),
+      .fill_retry_o     (fill_retry),
+      .fill_ue_o        (fill_ue),
+      .fill_data_o      (fill_data),
       .maint_rsp_valid_o(maint_rsp_valid_o),
       .maint_rsp_o      (maint_rsp_o),
       .ecc_event_valid_o(ecc_event_valid_o),
       .ecc_event_o      (ecc_event_o),
       .empty_o          (rd_empty)
+  );
+
+  // Check-column lookup for the host and maintenance intakes
+  lk_pc_ccol u_ccol (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .profile_mask_i(ecc_cfg_i.masks),
+      .map_cfg_i     (map_cfg_i),
+      .slot_class_o  (profile_class),
+      .carve_row_o   (carve_row),
+      .host_valid_i  (host_lookup_valid),
+      .host_addr_i   (host_lookup_addr),
+      .host_class_i  (host_lookup_class),
+      .host_fire_o   (host_lookup_fire),
+      .maint_valid_i (maint_lookup_valid),
+      .maint_addr_i  (maint_lookup_addr),
+      .maint_class_i (maint_lookup_class),
+      .maint_fire_o  (maint_lookup_fire),
+      .lookup_valid_o(lookup_valid),
+      .lookup_addr_o (lookup_addr),
+      .lookup_class_o(lookup_class),
+      .lookup_ready_i(lookup_ready)
+  );
+
+  // Report fill reads and writeback writes at their column issue
+  assign fill_issue_valid = col_cmd.cmd inside {COL_RD, COL_RDA} && col_info.kind == REQ_CB_FILL;
+  assign wb_read_valid = col_cmd.cmd inside {COL_WR, COL_WRA} && col_info.kind == REQ_CB_WB;
+
+  lk_cbcache u_cbcache (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lookup_valid_i    (lookup_valid),
+      .lookup_addr_i     (lookup_addr),
+      .lookup_class_i    (lookup_class),
+      .lookup_ready_o    (lookup_ready),
+      .lookup_line_o     (lookup_line),
+      .lookup_hit_o      (lookup_hit),
+      .cb_req_valid_o    (cb_req_valid),
+      .cb_req_o          (cb_req),
+      .cb_req_ready_i    (sched_cb_ready),
+      .read_ok_o         (cb_read_ok),
+      .write_ok_o        (cb_write_ok),
+      .fill_issue_valid_i(fill_issue_valid),
+      .fill_issue_line_i (cb_line_t'(col_info.tag)),
+      .fill_valid_i      (fill_valid),
+      .fill_line_i       (fill_line),
+      .fill_retry_i      (fill_retry),
+      .fill_ue_i         (fill_ue),
+      .fill_data_i       (fill_data),
+      .access_valid_i    (access_valid),
+      .access_write_i    (access_write),
+      .access_line_i     (access_line),
+      .access_slot_i     (access_slot),
+      .access_wdata_i    (access_wdata),
+      .access_poison_i   (access_poison),
+      .access_held_o     (access_held),
+      .access_rdata_o    (access_rdata),
+      .access_poison_o   (access_poison_out),
+      .wb_read_valid_i   (wb_read_valid),
+      .wb_read_line_i    (cb_line_t'(col_info.tag)),
+      .wb_read_data_o    (wb_read_data),
+      .unpin_valid_i     (cb_unpin_valid),
+      .unpin_line_i      (cb_unpin_line),
+      .flush_i           (1'b0),
+      .flush_done_o      (cb_flush_done),
+      .idle_o            (cb_idle)
+  );
+
+  // Slot reads, slot writes and pin releases at depth CMD_DELAY + RL after their column command
+  lk_pc_slot u_slot (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rl_i           (timing.rl),
+      .col_cmd_i      (col_cmd),
+      .col_info_i     (col_info),
+      .enc_user_i     (enc_user_out),
+      .enc_valid_i    (enc_valid_out),
+      .enc_slot_i     (enc_slot_out),
+      .unpin_valid_i  (ccol_unpin_valid),
+      .unpin_line_i   (ccol_unpin_line),
+      .access_valid_o (access_valid),
+      .access_write_o (access_write),
+      .access_line_o  (access_line),
+      .access_slot_o  (access_slot),
+      .access_wdata_o (access_wdata),
+      .access_poison_o(access_poison),
+      .unpin_valid_o  (cb_unpin_valid),
+      .unpin_line_o   (cb_unpin_line),
+      .idle_o         (slot_idle)
   );
 
   lk_ols_codec #(
@@ -558,7 +719,7 @@ module lk_pc
       .dec_profile_i (dec_profile),
       .dec_data_i    (dec_data_in),
       .dec_sideband_i(dec_sideband_in),
-      .dec_slot_i    ('0),
+      .dec_slot_i    (dec_slot_in),
       .dec_user_i    (dec_user_in),
       .dec_valid_o   (dec_valid_out),
       .dec_data_o    (dec_data_out),

@@ -1,6 +1,7 @@
 // Host request intake
 module lk_pc_host_in
   import lk_pkg::*;
+  import lk_cbcache_pkg::*;
 (
     input  logic                             clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -16,13 +17,22 @@ module lk_pc_host_in
     input  logic                             region_wr_valid_i,
     input  region_t                          region_wr_idx_i,
     input  region_entry_t                    region_wr_i,
+    input  logic                             maint_region_re_i,
+    input  region_t                          maint_region_idx_i,
+    output region_entry_t                    maint_region_o,
     input  migr_state_t                      migr_i,
-    input  logic          [NUM_PROFILES-1:0] inline_any_i,
+    input  slot_class_t   [NUM_PROFILES-1:0] slot_class_i,
+    input  logic          [       ROW_W-1:0] carve_row_i,
     output logic                             slot_alloc_o,
     input  logic          [       WDS_W-1:0] slot_i,
     input  logic                             slot_ok_i,
     output logic                             wds_wr_valid_o,
     output logic          [       WDS_W-1:0] wds_wr_slot_o,
+    output logic                             lookup_valid_o,
+    output pc_addr_t                         lookup_addr_o,
+    output slot_class_t                      lookup_class_o,
+    input  logic                             lookup_fire_i,
+    input  cb_line_t                         lookup_line_i,
     output logic                             sched_valid_o,
     output sched_req_t                       sched_req_o,
     input  logic                             sched_ready_i,
@@ -34,24 +44,37 @@ module lk_pc_host_in
 );
   `include "lk_assert.svh"
 
-  localparam int unsigned FIFO_PTR_W = $clog2(HOST_IN_DEPTH);
+  // Every host credit of the switch must find a place while a lookup waits
+  localparam int unsigned QUEUE_DEPTH = HOST_IN_DEPTH + HOST_SLOTS;
+  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned LINE_IN_REGION_W = PC_LINE_W - REGION_W;
   localparam int unsigned CREDIT_W = $clog2(HOST_IN_DEPTH + HOST_SLOTS + 1);
+  localparam int unsigned SLOT_FIELD_W = ROW_W - 2;
+
+  // A request with the check column that its lookup names
+  typedef struct packed {
+    sched_req_t req;
+    pc_addr_t   column;
+  } intake_t;
+
+  typedef logic [QUEUE_PTR_W-1:0] queue_ptr_t;
 
   logic                                 in_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The destination PC and the port's buffer index end at the switch
   host_req_t                            in_req_q;
+  // Carve-out slots past the row range cannot lie inside the carve-out
+  region_entry_t                        table_entry;
+  region_entry_t                        maint_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [           WDS_W-1:0] in_slot_q;
   logic                                 in_cleared_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The inline slot of a region is read once the check-column cache exists
-  region_entry_t                        table_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  profile_id_t                          table_profile;
+  logic                                 maint_cleared_q;
   profile_id_t                          bound_profile;
-  sched_req_t                           in_sched;
+  slot_class_t                          bound_class;
+  logic          [           ROW_W-1:0] slot_row;
+  intake_t                              in_entry;
 
   logic          [          REGION_W:0] sweep_q;
   logic                                 sweep_done;
@@ -59,17 +82,29 @@ module lk_pc_host_in
   region_t                              table_waddr;
   region_entry_t                        table_wdata;
 
-  sched_req_t    [   HOST_IN_DEPTH-1:0] fifo_q;
-  logic          [      FIFO_PTR_W-1:0] fifo_wptr_q;
-  logic          [      FIFO_PTR_W-1:0] fifo_rptr_q;
-  logic          [        FIFO_PTR_W:0] fifo_count_q;
-  logic                                 fifo_push;
-  logic                                 fifo_pop;
-  logic                                 fifo_empty;
+  intake_t       [     QUEUE_DEPTH-1:0] queue_q;
+  queue_ptr_t                           queue_wptr_q;
+  queue_ptr_t                           queue_rptr_q;
+  logic          [   QUEUE_COUNT_W-1:0] queue_count_q;
+  logic                                 queue_push;
+  logic                                 queue_pop;
+  logic                                 queue_empty;
 
-  sched_req_t                           head;
-  region_t                              head_region;
-  logic          [LINE_IN_REGION_W-1:0] head_line;
+  intake_t                              next;
+  logic                                 next_valid;
+  logic                                 next_lookup;
+  logic                                 next_direct;
+  logic                                 next_taken;
+
+  logic                                 look_valid_q;
+  intake_t                              look_q;
+  logic                                 look_pinned_q;
+  cb_line_t                             look_line_q;
+  logic                                 look_leave;
+  logic                                 look_load;
+
+  region_t                              next_region;
+  logic          [LINE_IN_REGION_W-1:0] next_line;
   logic                                 migrated;
 
   logic          [        CREDIT_W-1:0] credit_q;
@@ -94,93 +129,161 @@ module lk_pc_host_in
       .rdata_o(table_entry)
   );
 
-  assign table_profile = table_entry.profile;
+  // Keep a second copy for the maintenance intake, so that neither side waits for the read port
+  lk_ram_1r1w #(
+      .DEPTH(NUM_REGIONS),
+      .WIDTH($bits(region_entry_t))
+  ) u_region_maint (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (table_we),
+      .waddr_i(table_waddr),
+      .wdata_i(table_wdata),
+      .re_i   (maint_region_re_i),
+      .raddr_i(maint_region_idx_i),
+      .rdata_o(maint_entry)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (maint_region_re_i)
+      maint_cleared_q <= sweep_done || (maint_region_idx_i < sweep_q[REGION_W-1:0]);
+  end
+
+  assign maint_region_o = maint_cleared_q ? maint_entry : '0;
 
   // Take a store slot for a write as its descriptor arrives
-  assign slot_alloc_o  = host_req_valid_i && host_req_i.write;
+  assign slot_alloc_o = host_req_valid_i && host_req_i.write;
 
-  // Bind the registered request, with profile 0 for profiles that need inline slots
-  assign bound_profile = (in_cleared_q && !inline_any_i[table_profile]) ? table_profile : '0;
+  // Bind the registered request to its region's profile and check column
+  assign bound_profile = in_cleared_q ? table_entry.profile : '0;
+  assign bound_class = slot_class_i[bound_profile];
+  assign slot_row = carve_row_i + {table_entry.slot[SLOT_FIELD_W-1:0], 2'b00};
 
   always_comb begin
-    in_sched = '0;
-    in_sched.kind = !in_req_q.write ? REQ_HOST_RD : in_req_q.full ? REQ_HOST_WR : REQ_HOST_RMW;
-    in_sched.addr = in_req_q.addr;
-    in_sched.port = in_req_q.port;
-    in_sched.tag = in_req_q.tag;
-    in_sched.buf_idx = in_req_q.write ? MERGE_W'(in_slot_q) : '0;
-    in_sched.profile = bound_profile;
-    in_sched.new_profile = bound_profile;
+    in_entry = '0;
+    in_entry.req.kind = !in_req_q.write ? REQ_HOST_RD : in_req_q.full ? REQ_HOST_WR : REQ_HOST_RMW;
+    in_entry.req.addr = in_req_q.addr;
+    in_entry.req.port = in_req_q.port;
+    in_entry.req.tag = in_req_q.tag;
+    in_entry.req.buf_idx = in_req_q.write ? MERGE_W'(in_slot_q) : '0;
+    in_entry.req.profile = bound_profile;
+    in_entry.req.new_profile = bound_profile;
+    if (bound_class != 2'd0) begin
+      in_entry.req.ccol.slot = cb_carve_slot(in_req_q.addr.col[1:0], bound_class);
+      in_entry.req.ccol.cls  = bound_class;
+      in_entry.column        = cb_carve_addr(in_req_q.addr, slot_row, bound_class);
+    end
   end
 
   // Store the write data of the registered descriptor
   assign wds_wr_valid_o = host_wdata_valid_i;
   assign wds_wr_slot_o = in_slot_q;
 
-  // Queue behind older requests or when the scheduler takes another source
-  assign fifo_empty = (fifo_count_q == '0);
-  assign head = fifo_empty ? in_sched : fifo_q[fifo_rptr_q];
-  assign fifo_push = in_valid_q && (!fifo_empty || !sched_ready_i);
-  assign fifo_pop = !fifo_empty && sched_ready_i;
+  // The oldest request not yet in the lookup register
+  assign queue_empty = (queue_count_q == '0);
+  assign next = queue_empty ? in_entry : queue_q[queue_rptr_q];
+  assign next_valid = in_valid_q || !queue_empty;
+  assign next_lookup = (next.req.ccol.cls != 2'd0);
+
+  // A request of a degraded region waits in the lookup register until its check column is pinned. The
+  // requests behind it queue, so that they enter the scheduler in arrival order.
+  assign look_leave = look_valid_q && sched_valid_o && sched_ready_i;
+  assign look_load = next_valid && next_lookup && (!look_valid_q || look_leave);
+  assign next_direct = !look_valid_q && next_valid && !next_lookup;
+  assign next_taken = look_load || (next_direct && sched_ready_i);
+  assign queue_push = in_valid_q && !(queue_empty && next_taken);
+  assign queue_pop = !queue_empty && next_taken;
+
+  assign lookup_valid_o = look_valid_q && !look_pinned_q;
+  assign lookup_addr_o = look_q.column;
+  assign lookup_class_o = look_q.req.ccol.cls;
 
   // Lines of a migrating region below the migration point use the new profile
-  assign head_region = head.addr.row[ROW_W-1:REGION_ROW_LSB];
-  assign head_line = {
-    head.addr.row[REGION_ROW_LSB-1:0], head.addr.sid, head.addr.bg, head.addr.ba, head.addr.col
+  assign next_region = next.req.addr.row[ROW_W-1:REGION_ROW_LSB];
+  assign next_line = {
+    next.req.addr.row[REGION_ROW_LSB-1:0],
+    next.req.addr.sid,
+    next.req.addr.bg,
+    next.req.addr.ba,
+    next.req.addr.col
   };
-  assign migrated = migr_i.active && (head_region == migr_i.region) && (head_line < migr_i.next_line);
+  assign migrated = migr_i.active && (next_region == migr_i.region) && (next_line < migr_i.next_line);
 
   always_comb begin
-    sched_req_o = head;
-    if (migrated && !inline_any_i[migr_i.new_profile]) begin
-      sched_req_o.profile     = migr_i.new_profile;
-      sched_req_o.new_profile = migr_i.new_profile;
+    if (look_valid_q) begin
+      sched_valid_o = look_pinned_q || lookup_fire_i;
+      sched_req_o = look_q.req;
+      sched_req_o.ccol.pinned = 1'b1;
+      sched_req_o.ccol.line = look_pinned_q ? look_line_q : lookup_line_i;
+    end else begin
+      sched_valid_o = next_direct;
+      sched_req_o   = next.req;
+      if (migrated && slot_class_i[migr_i.new_profile] == 2'd0) begin
+        sched_req_o.profile     = migr_i.new_profile;
+        sched_req_o.new_profile = migr_i.new_profile;
+      end
     end
   end
-
-  assign sched_valid_o = in_valid_q || !fifo_empty;
 
   // Return one host credit per cycle for every entry the scheduler frees
   assign host_credit_o = (credit_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_valid_q   <= 1'b0;
-      sweep_q      <= '0;
-      fifo_wptr_q  <= '0;
-      fifo_rptr_q  <= '0;
-      fifo_count_q <= '0;
-      credit_q     <= '0;
+      in_valid_q    <= 1'b0;
+      sweep_q       <= '0;
+      queue_wptr_q  <= '0;
+      queue_rptr_q  <= '0;
+      queue_count_q <= '0;
+      look_valid_q  <= 1'b0;
+      look_pinned_q <= 1'b0;
+      credit_q      <= '0;
     end else begin
       in_valid_q <= host_req_valid_i;
       if (!sweep_done && !region_wr_valid_i) sweep_q <= sweep_q + 1'b1;
-      fifo_wptr_q  <= fifo_wptr_q + FIFO_PTR_W'(fifo_push);
-      fifo_rptr_q  <= fifo_rptr_q + FIFO_PTR_W'(fifo_pop);
-      fifo_count_q <= fifo_count_q + (FIFO_PTR_W + 1)'(fifo_push) - (FIFO_PTR_W + 1)'(fifo_pop);
-      credit_q     <= credit_q + CREDIT_W'(host_free_i) - CREDIT_W'(credit_q != '0);
+      if (queue_push) begin
+        queue_wptr_q <= (queue_wptr_q == queue_ptr_t'(QUEUE_DEPTH - 1)) ? '0 : queue_wptr_q + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_rptr_q <= (queue_rptr_q == queue_ptr_t'(QUEUE_DEPTH - 1)) ? '0 : queue_rptr_q + 1'b1;
+      end
+      queue_count_q <= queue_count_q + QUEUE_COUNT_W'(queue_push) - QUEUE_COUNT_W'(queue_pop);
+      if (look_load) begin
+        look_valid_q  <= 1'b1;
+        look_pinned_q <= 1'b0;
+      end else if (look_leave) begin
+        look_valid_q <= 1'b0;
+      end else if (lookup_valid_o && lookup_fire_i) begin
+        look_pinned_q <= 1'b1;
+      end
+      credit_q <= credit_q + CREDIT_W'(host_free_i) - CREDIT_W'(credit_q != '0);
     end
   end
 
-  // Descriptor register and queue entries
+  // Descriptor register, queue entries and the lookup register
   always_ff @(posedge clk_i) begin
     if (host_req_valid_i) begin
       in_req_q <= host_req_i;
       in_slot_q <= slot_i;
       in_cleared_q <= sweep_done || (host_req_i.addr.row[ROW_W-1:REGION_ROW_LSB] < sweep_q[REGION_W-1:0]);
     end
-    if (fifo_push) fifo_q[fifo_wptr_q] <= in_sched;
+    if (queue_push) queue_q[queue_wptr_q] <= in_entry;
+    if (look_load) look_q <= next;
+    if (lookup_valid_o && lookup_fire_i) look_line_q <= lookup_line_i;
   end
 
   assign sweep_done_o = sweep_done;
-  assign empty_o      = !in_valid_q && fifo_empty;
+  assign empty_o      = !in_valid_q && queue_empty && !look_valid_q;
   assign pending_o    = host_req_valid_i || !empty_o;
 
   `LK_ASSERT_KNOWN(ReqValidKnown, host_req_valid_i)
   `LK_ASSERT_KNOWN(DataValidKnown, host_wdata_valid_i)
+  `LK_ASSERT_KNOWN(LookValidKnown, look_valid_q)
   `LK_ASSERT(WriteHasSlot, slot_alloc_o |-> slot_ok_i)
   `LK_ASSERT(DataFollowsWrite, host_wdata_valid_i == (in_valid_q && in_req_q.write))
-  `LK_ASSERT(FifoNotFull, fifo_push |-> fifo_count_q < (FIFO_PTR_W + 1)'(HOST_IN_DEPTH))
+  `LK_ASSERT(QueueNotFull, queue_push |-> queue_count_q < QUEUE_COUNT_W'(QUEUE_DEPTH))
   `LK_ASSERT(RegionWriteAfterSweep, region_wr_valid_i |-> sweep_done)
   `LK_ASSERT(CreditBounded, credit_q <= CREDIT_W'(HOST_IN_DEPTH + HOST_SLOTS))
-  `LK_ASSERT(InlineProfileUnsupported, in_valid_q && in_cleared_q |-> !inline_any_i[table_profile])
+  `LK_ASSERT(LookupBeforeEnqueue, look_leave |-> look_pinned_q || lookup_fire_i)
+  `LK_ASSERT(NoLookupWhilePinned, look_pinned_q |-> !lookup_fire_i || !lookup_valid_o)
 endmodule

@@ -1,70 +1,101 @@
 // Merge buffer and maintenance intake
 module lk_pc_merge
   import lk_pkg::*;
+  import lk_cbcache_pkg::*;
 (
-    input  logic                            clk_i,
+    input  logic                             clk_i,
     /* verilator lint_off SYNCASYNCNET */
     // The assertions' disable iff samples the reset that clears every flop asynchronously
-    input  logic                            rst_ni,
+    input  logic                             rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic         [NUM_PROFILES-1:0] inline_any_i,
-    input  logic                            maint_req_valid_i,
-    input  sched_req_t                      maint_req_i,
-    input  maint_wdata_t                    maint_wdata_i,
-    output logic                            maint_req_ready_o,
-    output logic                            sched_valid_o,
-    output sched_req_t                      sched_req_o,
-    input  logic                            sched_ready_i,
-    input  logic                            dec_wr_valid_i,
-    input  req_kind_e                       dec_wr_kind_i,
-    input  logic         [     MERGE_W-1:0] dec_wr_idx_i,
-    input  logic         [  AXI_DATA_W-1:0] dec_wr_data_i,
-    input  logic                            dec_wr_ue_i,
-    input  logic                            dec_wr_ce_i,
-    input  logic                            dec_wr_final_i,
+    input  slot_class_t   [NUM_PROFILES-1:0] slot_class_i,
+    input  logic          [       ROW_W-1:0] carve_row_i,
+    output logic                             region_re_o,
+    output region_t                          region_idx_o,
+    input  region_entry_t                    region_i,
+    output logic                             lookup_valid_o,
+    output pc_addr_t                         lookup_addr_o,
+    output slot_class_t                      lookup_class_o,
+    input  logic                             lookup_fire_i,
+    input  cb_line_t                         lookup_line_i,
+    input  logic                             maint_req_valid_i,
+    input  sched_req_t                       maint_req_i,
+    input  maint_wdata_t                     maint_wdata_i,
+    output logic                             maint_req_ready_o,
+    output logic                             sched_valid_o,
+    output sched_req_t                       sched_req_o,
+    input  logic                             sched_ready_i,
+    input  logic                             dec_wr_valid_i,
+    input  req_kind_e                        dec_wr_kind_i,
+    input  logic          [     MERGE_W-1:0] dec_wr_idx_i,
+    input  logic          [  AXI_DATA_W-1:0] dec_wr_data_i,
+    input  logic                             dec_wr_ue_i,
+    input  logic                             dec_wr_ce_i,
+    input  logic                             dec_wr_final_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the command code of the column slot and the buffer index of its information
-    input  col_cmd_t                        col_cmd_i,
-    input  col_info_t                       col_info_i,
+    input  col_cmd_t                         col_cmd_i,
+    input  col_info_t                        col_info_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic         [  AXI_DATA_W-1:0] rdata_o,
-    output logic                            poison_o,
-    output logic         [  SIDEBAND_W-1:0] raw_sb_o,
-    input  logic                            buf_ready_busy_i,
-    output logic                            buf_ready_valid_o,
-    output logic         [     MERGE_W-1:0] buf_ready_idx_o
+    output logic          [  AXI_DATA_W-1:0] rdata_o,
+    output logic                             poison_o,
+    output logic          [  SIDEBAND_W-1:0] raw_sb_o,
+    input  logic                             buf_ready_busy_i,
+    output logic                             buf_ready_valid_o,
+    output logic          [     MERGE_W-1:0] buf_ready_idx_o
 );
   `include "lk_assert.svh"
 
   localparam int unsigned MAINT_W = $clog2(MAINT_SLOTS);
 
+  localparam int unsigned SLOT_FIELD_W = ROW_W - 2;
+
   typedef logic [MAINT_W-1:0] maint_idx_t;
 
-  logic       [MAINT_SLOTS-1:0]                 idx_free_d;
-  logic       [MAINT_SLOTS-1:0]                 idx_free_q;
-  maint_idx_t                                   alloc_idx;
-  logic       [    MERGE_W-1:0]                 alloc_buf;
-  logic                                         alloc_ok;
-  logic       [MERGE_DEPTH-1:0]                 poison_d;
-  logic       [MERGE_DEPTH-1:0]                 poison_q;
-  logic       [MAINT_SLOTS-1:0][SIDEBAND_W-1:0] raw_q;
+  typedef enum logic [1:0] {
+    BIND_IDLE,
+    BIND_READ,
+    BIND_DONE
+  } bind_e;
 
-  logic                                         needs_idx;
-  logic                                         has_data;
-  logic                                         resources_ok;
-  logic                                         accept;
-  logic                                         data_write;
-  logic                                         write_issue;
-  logic                                         maint_write_issue;
-  logic                                         scrub_unwritten;
-  maint_idx_t                                   issue_idx;
-  maint_idx_t                                   dec_idx;
+  logic        [MAINT_SLOTS-1:0]                 idx_free_d;
+  logic        [MAINT_SLOTS-1:0]                 idx_free_q;
+  maint_idx_t                                    alloc_idx;
+  logic        [    MERGE_W-1:0]                 alloc_buf;
+  logic                                          alloc_ok;
+  logic        [MERGE_DEPTH-1:0]                 poison_d;
+  logic        [MERGE_DEPTH-1:0]                 poison_q;
+  logic        [MAINT_SLOTS-1:0][SIDEBAND_W-1:0] raw_q;
 
-  logic                                         we;
-  logic       [    MERGE_W-1:0]                 waddr;
-  logic       [ AXI_DATA_W-1:0]                 wdata;
-  logic                                         poison_out_q;
-  logic       [ SIDEBAND_W-1:0]                 raw_out_q;
+  bind_e                                         bind_q;
+  logic                                          bind_kind;
+  logic                                          bound;
+  profile_id_t                                   bound_profile_q;
+  slot_class_t                                   bound_class;
+  slot_class_t                                   bound_class_q;
+  cb_slot_t                                      bound_slot_q;
+  pc_addr_t                                      column_q;
+  logic                                          pinned_q;
+  cb_line_t                                      line_q;
+  logic                                          column_ok;
+  logic        [      ROW_W-1:0]                 slot_row;
+
+  logic                                          needs_idx;
+  logic                                          has_data;
+  logic                                          resources_ok;
+  logic                                          accept;
+  logic                                          data_write;
+  logic                                          write_issue;
+  logic                                          maint_write_issue;
+  logic                                          scrub_unwritten;
+  maint_idx_t                                    issue_idx;
+  maint_idx_t                                    dec_idx;
+
+  logic                                          we;
+  logic        [    MERGE_W-1:0]                 waddr;
+  logic        [ AXI_DATA_W-1:0]                 wdata;
+  logic                                          poison_out_q;
+  logic        [ SIDEBAND_W-1:0]                 raw_out_q;
 
   // Allocate the lowest free maintenance index
   always_comb begin
@@ -86,19 +117,74 @@ module lk_pc_merge
   assign has_data = maint_req_i.kind inside {REQ_MAINT_WR, REQ_RAW_WR};
   assign resources_ok = (!needs_idx || alloc_ok) &&
       (!has_data || (!dec_wr_valid_i && !buf_ready_busy_i));
-  assign sched_valid_o = maint_req_valid_i && resources_ok;
-  assign maint_req_ready_o = sched_ready_i && resources_ok;
+
+  // Scrubs and maintenance reads and writes decode under their region's profile, so they read the
+  // region table and, in a degraded region, pin their check column before they enter the queue
+  assign bind_kind = maint_req_i.kind inside {REQ_SCRUB, REQ_MAINT_RD, REQ_MAINT_WR};
+  assign bound = !bind_kind || bind_q == BIND_DONE;
+  assign column_ok = bound_class_q == 2'd0 || pinned_q || lookup_fire_i;
+  assign region_re_o = maint_req_valid_i && bind_kind && bind_q == BIND_IDLE;
+  assign region_idx_o = maint_req_i.addr.row[ROW_W-1:REGION_ROW_LSB];
+  assign bound_class = slot_class_i[region_i.profile];
+  assign slot_row = carve_row_i + {region_i.slot[SLOT_FIELD_W-1:0], 2'b00};
+
+  assign lookup_valid_o = maint_req_valid_i && bind_kind && bind_q == BIND_DONE &&
+      bound_class_q != 2'd0 && !pinned_q;
+  assign lookup_addr_o = column_q;
+  assign lookup_class_o = bound_class_q;
+
+  assign sched_valid_o = maint_req_valid_i && resources_ok && bound && (!bind_kind || column_ok);
+  assign maint_req_ready_o = sched_ready_i && resources_ok && bound && (!bind_kind || column_ok);
   assign accept = maint_req_valid_i && maint_req_ready_o;
   assign data_write = accept && has_data;
 
-  // Bind the index, and fall back to profile 0 for profiles that need inline slots. A request
-  // without a buffer names one past the merge buffer, because the scheduler releases the named
-  // buffer when any maintenance entry completes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bind_q   <= BIND_IDLE;
+      pinned_q <= 1'b0;
+    end else begin
+      unique case (bind_q)
+        BIND_IDLE: if (region_re_o) bind_q <= BIND_READ;
+        BIND_READ: bind_q <= BIND_DONE;
+        BIND_DONE: if (accept) bind_q <= BIND_IDLE;
+        default:   bind_q <= BIND_IDLE;
+      endcase
+      if (accept) pinned_q <= 1'b0;
+      else if (lookup_valid_o && lookup_fire_i) pinned_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bind_q == BIND_READ) begin
+      bound_profile_q <= region_i.profile;
+      bound_class_q   <= bound_class;
+      bound_slot_q    <= cb_carve_slot(maint_req_i.addr.col[1:0], bound_class);
+      column_q        <= cb_carve_addr(maint_req_i.addr, slot_row, bound_class);
+    end
+    if (lookup_valid_o && lookup_fire_i) line_q <= lookup_line_i;
+  end
+
+  // Bind the index and the profile. A request without a buffer names one past the merge buffer,
+  // because the scheduler releases the named buffer when any maintenance entry completes. A
+  // migration whose profile needs inline slots is carried out with profile 0, because migration
+  // does not look up check columns.
   always_comb begin
     sched_req_o = maint_req_i;
     sched_req_o.buf_idx = needs_idx ? alloc_buf : MERGE_W'(MERGE_DEPTH);
-    if (inline_any_i[maint_req_i.profile]) sched_req_o.profile = '0;
-    if (inline_any_i[maint_req_i.new_profile]) sched_req_o.new_profile = '0;
+    sched_req_o.ccol = '0;
+    if (bind_kind) begin
+      sched_req_o.profile     = bound_profile_q;
+      sched_req_o.new_profile = bound_profile_q;
+      if (bound_class_q != 2'd0) begin
+        sched_req_o.ccol.pinned = 1'b1;
+        sched_req_o.ccol.line   = pinned_q ? line_q : lookup_line_i;
+        sched_req_o.ccol.slot   = bound_slot_q;
+        sched_req_o.ccol.cls    = bound_class_q;
+      end
+    end else begin
+      if (slot_class_i[maint_req_i.profile] != 2'd0) sched_req_o.profile = '0;
+      if (slot_class_i[maint_req_i.new_profile] != 2'd0) sched_req_o.new_profile = '0;
+    end
   end
 
   // Release an index when its write issues, and when a scrub completes without writing after a
@@ -174,7 +260,6 @@ module lk_pc_merge
              dec_wr_valid_i && dec_wr_idx_i >= MERGE_W'(WDS_DEPTH) |-> !idx_free_q[dec_idx])
   `LK_ASSERT(DecodeIndexInRange, dec_wr_valid_i |-> dec_wr_idx_i < MERGE_W'(MERGE_DEPTH))
   `LK_ASSERT(WriteIndexInRange, write_issue |-> col_info_i.buf_idx < MERGE_W'(MERGE_DEPTH))
-  `LK_ASSERT(
-      InlineProfileUnsupported,
-      maint_req_valid_i |-> !inline_any_i[maint_req_i.profile] && !inline_any_i[maint_req_i.new_profile])
+  `LK_ASSERT(BoundRequestHeld, bind_q != BIND_IDLE |-> maint_req_valid_i && $stable(maint_req_i))
+  `LK_ASSERT(PinnedOnlyBound, pinned_q |-> bind_q == BIND_DONE)
 endmodule

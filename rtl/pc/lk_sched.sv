@@ -3,49 +3,45 @@ module lk_sched
   import lk_pkg::*;
   import lk_sched_pkg::*;
 (
-    input  logic                        clk_i,
+    input  logic                                          clk_i,
     // The assertion macros sample the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                        rst_ni,
+    input  logic                                          rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  sched_cfg_t                  cfg_i,
-    input  timing_t                     timing_i,
-    input  logic                        host_valid_i,
-    input  sched_req_t                  host_req_i,
-    output logic                        host_ready_o,
-    input  logic                        cb_valid_i,
-    input  sched_req_t                  cb_req_i,
-    output logic                        cb_ready_o,
-    input  logic                        maint_valid_i,
-    input  sched_req_t                  maint_req_i,
-    output logic                        maint_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [CCOL_LINES-1:0] ccol_read_ok_i,
-    input  logic        [CCOL_LINES-1:0] ccol_write_ok_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic        [           1:0] ccol_unpin_valid_o,
+    input  sched_cfg_t                                    cfg_i,
+    input  timing_t                                       timing_i,
+    input  logic                                          host_valid_i,
+    input  sched_req_t                                    host_req_i,
+    output logic                                          host_ready_o,
+    input  logic                                          cb_valid_i,
+    input  sched_req_t                                    cb_req_i,
+    output logic                                          cb_ready_o,
+    input  logic                                          maint_valid_i,
+    input  sched_req_t                                    maint_req_i,
+    output logic                                          maint_ready_o,
+    input  logic        [CCOL_LINES-1:0]                  ccol_read_ok_i,
+    input  logic        [CCOL_LINES-1:0]                  ccol_write_ok_i,
+    output logic        [           1:0]                  ccol_unpin_valid_o,
     output logic        [           1:0][CCOL_LINE_W-1:0] ccol_unpin_line_o,
-    input  logic                        buf_ready_valid_i,
-    input  logic        [  MERGE_W-1:0] buf_ready_idx_i,
-    input  logic                        rd_done_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  rd_done_t                    rd_done_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                        pool_free_i,
-    input  tim_status_t                 tim_i,
-    input  bank_ready_t                 tim_early_i,
-    input  logic                        aux_valid_i,
-    input  aux_row_t                    aux_i,
-    output logic                        aux_ready_o,
-    input  logic        [NUM_BANKS-1:0] block_bank_i,
-    input  logic                        hold_i,
-    output row_cmd_t                    row_cmd_o,
-    output col_cmd_t                    col_cmd_o,
-    output col_info_t                   col_info_o,
-    output logic        [          1:0] host_free_o,
-    output logic        [NUM_BANKS-1:0] bank_pending_o,
-    output logic                        empty_o,
-    output logic                        inflight_o
+    input  logic                                          buf_ready_valid_i,
+    input  logic        [   MERGE_W-1:0]                  buf_ready_idx_i,
+    input  logic                                          rd_done_valid_i,
+    input  rd_done_t                                      rd_done_i,
+    input  logic                                          pool_free_i,
+    input  tim_status_t                                   tim_i,
+    input  bank_ready_t                                   tim_early_i,
+    input  logic                                          aux_valid_i,
+    input  aux_row_t                                      aux_i,
+    output logic                                          aux_ready_o,
+    input  logic        [ NUM_BANKS-1:0]                  block_bank_i,
+    input  logic                                          hold_i,
+    output row_cmd_t                                      row_cmd_o,
+    output col_cmd_t                                      col_cmd_o,
+    output col_info_t                                     col_info_o,
+    output logic        [           1:0]                  host_free_o,
+    output logic        [ NUM_BANKS-1:0]                  bank_pending_o,
+    output logic                                          empty_o,
+    output logic                                          inflight_o
 );
   `include "lk_assert.svh"
 
@@ -113,6 +109,9 @@ module lk_sched
   logic [CREDIT_W-1:0] credit_d, credit_q;
   logic [ENTRY_W:0] inflight_d, inflight_q;
   logic ue_return;
+  logic [SCHED_DEPTH-1:0] entry_pinned;
+  logic [1:0] unpin_d, unpin_q;
+  logic [1:0][CCOL_LINE_W-1:0] unpin_line_d, unpin_line_q;
 
   // Allocation and occupancy
   lk_sched_enq u_enq (
@@ -148,35 +147,41 @@ module lk_sched
   // Queue entries
   for (genvar i = 0; i < SCHED_DEPTH; i++) begin : g_entry
     lk_sched_entry u_entry (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .age_cap_i     (cfg_i.age_cap),
-        .alloc_i       (alloc && alloc_idx == ENTRY_W'(i)),
-        .alloc_kind_i  (alloc_req.kind),
-        .alloc_addr_i  (alloc_req.addr),
-        .alloc_buf_i   (alloc_req.buf_idx),
-        .alloc_hit_i   (alloc_hit),
-        .alloc_data_i  (alloc_data),
-        .alloc_rank_i  (alloc_rank),
-        .resolve_i     (resolve && resolve_idx == ENTRY_W'(i)),
-        .target_i      (target[i]),
-        .resolve_info_i(resolve_info),
-        .issue_i       (issue[i]),
-        .forward_done_i(forward_done[i]),
-        .rd_done_i     (rd_hit[i]),
-        .rd_ue_i       (rd_done_i.ue),
-        .rd_ce_i       (rd_done_i.ce),
-        .complete_i    (complete),
-        .rank_drop_i   (rank_drop),
-        .buf_valid_i   (buf_ready_valid_i),
-        .buf_idx_i     (buf_ready_idx_i),
-        .bank_event_i  (bank_event),
-        .entry_o       (entry[i]),
-        .complete_o    (entry_complete[i])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .age_cap_i      (cfg_i.age_cap),
+        .alloc_i        (alloc && alloc_idx == ENTRY_W'(i)),
+        .alloc_kind_i   (alloc_req.kind),
+        .alloc_addr_i   (alloc_req.addr),
+        .alloc_buf_i    (alloc_req.buf_idx),
+        .alloc_hit_i    (alloc_hit),
+        .alloc_data_i   (alloc_data),
+        .alloc_rank_i   (alloc_rank),
+        .alloc_pinned_i (alloc_req.ccol.pinned),
+        .alloc_line_i   (alloc_req.ccol.line),
+        .resolve_i      (resolve && resolve_idx == ENTRY_W'(i)),
+        .target_i       (target[i]),
+        .resolve_info_i (resolve_info),
+        .issue_i        (issue[i]),
+        .forward_done_i (forward_done[i]),
+        .rd_done_i      (rd_hit[i]),
+        .rd_ue_i        (rd_done_i.ue),
+        .rd_ce_i        (rd_done_i.ce),
+        .rd_held_i      (rd_done_i.held),
+        .complete_i     (complete),
+        .rank_drop_i    (rank_drop),
+        .buf_valid_i    (buf_ready_valid_i),
+        .buf_idx_i      (buf_ready_idx_i),
+        .bank_event_i   (bank_event),
+        .ccol_read_ok_i (ccol_read_ok_i),
+        .ccol_write_ok_i(ccol_write_ok_i),
+        .entry_o        (entry[i]),
+        .complete_o     (entry_complete[i])
     );
-    assign entry_valid[i] = entry[i].valid;
-    assign entry_bank[i]  = bank_of(entry[i].addr);
-    assign rd_hit[i]      = rd_done_valid_i && rd_done_i.entry == ENTRY_W'(i);
+    assign entry_valid[i]  = entry[i].valid;
+    assign entry_bank[i]   = bank_of(entry[i].addr);
+    assign entry_pinned[i] = entry[i].ccol_pinned;
+    assign rd_hit[i]       = rd_done_valid_i && rd_done_i.entry == ENTRY_W'(i);
   end
 
   lk_sched_age u_age (
@@ -376,9 +381,9 @@ module lk_sched
     end
   end
 
-  // Return-pool credits
-  assign ue_return = rd_done_valid_i && rd_done_i.ue && entry[rd_done_i.entry].kind == REQ_HOST_RD
-      && !entry[rd_done_i.entry].retried;
+  // Return-pool credits, given back by a host read that is read again
+  assign ue_return = rd_done_valid_i && entry[rd_done_i.entry].kind == REQ_HOST_RD
+      && (rd_done_i.held || (rd_done_i.ue && !entry[rd_done_i.entry].retried));
   assign credit_d = credit_q - CREDIT_W'(credit_take) + CREDIT_W'(pool_free_i) + CREDIT_W'(ue_return);
 
   // Reads on the way to the PHY and back
@@ -397,9 +402,37 @@ module lk_sched
   end
 
   assign empty_o = !(|entry_valid);
-  // Check-column gating and pin release are not built yet, so no entry holds a pin
-  assign ccol_unpin_valid_o = '0;
-  assign ccol_unpin_line_o  = '0;
+
+  // Release the pins of departing entries, a column completion beside its command and a decode
+  // completion one cycle after rd_done. The one-hot issue and decode vectors select the line, so the
+  // release adds no decoder after the pick.
+  always_comb begin
+    unpin_d      = '0;
+    unpin_line_d = '0;
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      if (entry_complete[i] && entry_pinned[i] && issue[i]) begin
+        unpin_d[0]      = 1'b1;
+        unpin_line_d[0] = unpin_line_d[0] | entry[i].ccol_line;
+      end
+      if (entry_complete[i] && entry_pinned[i] && rd_hit[i]) begin
+        unpin_d[1]      = 1'b1;
+        unpin_line_d[1] = unpin_line_d[1] | entry[i].ccol_line;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unpin_q      <= '0;
+      unpin_line_q <= '0;
+    end else begin
+      unpin_q      <= unpin_d;
+      unpin_line_q <= unpin_line_d;
+    end
+  end
+
+  assign ccol_unpin_valid_o = unpin_q;
+  assign ccol_unpin_line_o = unpin_line_q;
 
   assign inflight_o = inflight_q != '0;
 
@@ -409,6 +442,9 @@ module lk_sched
   `LK_ASSERT(BufIndexRange, buf_ready_valid_i |-> 32'(buf_ready_idx_i) < MERGE_DEPTH)
   `LK_ASSERT(OneCompletion,
              !(complete[0].valid && complete[1].valid && complete[0].idx == complete[1].idx))
+  `LK_ASSERT(TwoPinnedDepart, $countones(entry_complete & entry_pinned) <= 2)
+  `LK_ASSERT(DepartCovered, $countones(entry_complete)
+             == 32'(complete[0].valid) + 32'(complete[1].valid))
   `LK_ASSERT_KNOWN(HostReadyKnown, host_ready_o)
   `LK_ASSERT_KNOWN(AuxReadyKnown, aux_ready_o)
   `LK_ASSERT_KNOWN(EmptyKnown, empty_o)

@@ -43,6 +43,8 @@ module lk_sched_dir
     else head = rank2;
   end
 
+  // A head that waits for its check column is not urgent. Blocking its bank would also stop the fills
+  // queued there, and with them the entry that its own fill needs.
   always_comb begin
     head_d = '0;
     for (int i = 0; i < SCHED_DEPTH; i++) begin
@@ -51,7 +53,8 @@ module lk_sched_dir
         head_d.idx = ENTRY_W'(i);
         head_d.bank = bank_of(entry_i[i].addr);
         head_d.urgent      = entry_i[i].aged
-            && (entry_i[i].phase == PH_READ || entry_i[i].phase == PH_WRITE);
+            && ((entry_i[i].phase == PH_READ && entry_i[i].ccol_read_ok)
+            || (entry_i[i].phase == PH_WRITE && entry_i[i].ccol_write_ok));
         head_d.write_ready = write_ready_i[i];
         head_d.read_ready = read_ready_i[i];
       end

@@ -3,31 +3,36 @@ module lk_sched_entry
   import lk_pkg::*;
   import lk_sched_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic        [  AGE_W-1:0] age_cap_i,
-    input  logic                      alloc_i,
-    input  req_kind_e                 alloc_kind_i,
-    input  pc_addr_t                  alloc_addr_i,
-    input  logic        [MERGE_W-1:0] alloc_buf_i,
-    input  logic                      alloc_hit_i,
-    input  logic                      alloc_data_i,
-    input  logic        [ENTRY_W-1:0] alloc_rank_i,
-    input  logic                      resolve_i,
-    input  logic                      target_i,
-    input  resolve_t                  resolve_info_i,
-    input  logic                      issue_i,
-    input  logic                      forward_done_i,
-    input  logic                      rd_done_i,
-    input  logic                      rd_ue_i,
-    input  logic                      rd_ce_i,
-    input  complete_t   [        1:0] complete_i,
-    input  rank_drop_t  [        1:0] rank_drop_i,
-    input  logic                      buf_valid_i,
-    input  logic        [MERGE_W-1:0] buf_idx_i,
-    input  bank_event_t               bank_event_i,
-    output entry_t                    entry_o,
-    output logic                      complete_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic        [      AGE_W-1:0] age_cap_i,
+    input  logic                          alloc_i,
+    input  req_kind_e                     alloc_kind_i,
+    input  pc_addr_t                      alloc_addr_i,
+    input  logic        [    MERGE_W-1:0] alloc_buf_i,
+    input  logic                          alloc_hit_i,
+    input  logic                          alloc_data_i,
+    input  logic        [    ENTRY_W-1:0] alloc_rank_i,
+    input  logic                          alloc_pinned_i,
+    input  logic        [CCOL_LINE_W-1:0] alloc_line_i,
+    input  logic                          resolve_i,
+    input  logic                          target_i,
+    input  resolve_t                      resolve_info_i,
+    input  logic                          issue_i,
+    input  logic                          forward_done_i,
+    input  logic                          rd_done_i,
+    input  logic                          rd_ue_i,
+    input  logic                          rd_ce_i,
+    input  logic                          rd_held_i,
+    input  complete_t   [            1:0] complete_i,
+    input  rank_drop_t  [            1:0] rank_drop_i,
+    input  logic                          buf_valid_i,
+    input  logic        [    MERGE_W-1:0] buf_idx_i,
+    input  bank_event_t                   bank_event_i,
+    input  logic        [ CCOL_LINES-1:0] ccol_read_ok_i,
+    input  logic        [ CCOL_LINES-1:0] ccol_write_ok_i,
+    output entry_t                        entry_o,
+    output logic                          complete_o
 );
   `include "lk_assert.svh"
 
@@ -48,6 +53,10 @@ module lk_sched_entry
   logic hit_d, hit_q;
   logic [ENTRY_W-1:0] rank_d, rank_q;
   logic [AGE_W-1:0] age_d, age_q;
+  logic pinned_d, pinned_q;
+  logic [CCOL_LINE_W-1:0] line_d, line_q;
+  logic line_read_ok_d, line_read_ok_q;
+  logic line_write_ok_d, line_write_ok_q;
   logic                complete;
   bank_t               bank;
   logic  [ENTRY_W-1:0] rank_drop;
@@ -79,6 +88,8 @@ module lk_sched_entry
     hit_d      = hit_q;
     rank_d     = rank_q - rank_drop;
     age_d      = (age_q == '1) ? age_q : age_q + 1'b1;
+    pinned_d   = pinned_q;
+    line_d     = line_q;
     complete   = 1'b0;
 
     // Track the open row of the bank
@@ -126,9 +137,12 @@ module lk_sched_entry
     end
 
     // Advance on decoded read data. A scrub writes back only a line that it corrected, and a scrub that
-    // fails twice ends without a write, so that a transient fault never becomes a stored poison.
+    // fails twice ends without a write, so that a transient fault never becomes a stored poison. A read
+    // whose check column was not held is repeated without using the retry.
     if (rd_done_i) begin
-      if (rd_ue_i && !retried_q && (kind_q == REQ_HOST_RD || kind_rmw(kind_q))) begin
+      if (rd_held_i) begin
+        phase_d = PH_READ;
+      end else if (rd_ue_i && !retried_q && kind_retry(kind_q)) begin
         phase_d   = PH_READ;
         retried_d = 1'b1;
       end else if (kind_rmw(kind_q) && !(kind_q == REQ_SCRUB && (rd_ue_i || !rd_ce_i))) begin
@@ -159,6 +173,19 @@ module lk_sched_entry
       hit_d      = alloc_hit_i;
       rank_d     = alloc_rank_i;
       age_d      = '0;
+      pinned_d   = alloc_pinned_i;
+      line_d     = alloc_line_i;
+    end
+  end
+
+  // Sample the flags of the pinned line a cycle late, which only delays an issue, because write_ok
+  // stays high while the line is pinned and a read that issues after read_ok fell is repeated
+  always_comb begin
+    line_read_ok_d  = !pinned_q || ccol_read_ok_i[line_q];
+    line_write_ok_d = !pinned_q || ccol_write_ok_i[line_q];
+    if (alloc_i) begin
+      line_read_ok_d  = 1'b0;
+      line_write_ok_d = 1'b0;
     end
   end
 
@@ -172,41 +199,49 @@ module lk_sched_entry
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q    <= 1'b0;
-      kind_q     <= REQ_HOST_RD;
-      addr_q     <= '0;
-      buf_q      <= '0;
-      phase_q    <= PH_READ;
-      resolved_q <= 1'b0;
-      waits_q    <= 1'b0;
-      dep_q      <= '0;
-      tail_q     <= 1'b0;
-      blocking_q <= 1'b0;
-      fwd_cnt_q  <= '0;
-      retried_q  <= 1'b0;
-      poison_q   <= 1'b0;
-      data_q     <= 1'b0;
-      hit_q      <= 1'b0;
-      rank_q     <= '0;
-      age_q      <= '0;
+      valid_q         <= 1'b0;
+      kind_q          <= REQ_HOST_RD;
+      addr_q          <= '0;
+      buf_q           <= '0;
+      phase_q         <= PH_READ;
+      resolved_q      <= 1'b0;
+      waits_q         <= 1'b0;
+      dep_q           <= '0;
+      tail_q          <= 1'b0;
+      blocking_q      <= 1'b0;
+      fwd_cnt_q       <= '0;
+      retried_q       <= 1'b0;
+      poison_q        <= 1'b0;
+      data_q          <= 1'b0;
+      hit_q           <= 1'b0;
+      rank_q          <= '0;
+      age_q           <= '0;
+      pinned_q        <= 1'b0;
+      line_q          <= '0;
+      line_read_ok_q  <= 1'b0;
+      line_write_ok_q <= 1'b0;
     end else begin
-      valid_q    <= valid_d;
-      kind_q     <= kind_d;
-      addr_q     <= addr_d;
-      buf_q      <= buf_d;
-      phase_q    <= phase_d;
-      resolved_q <= resolved_d;
-      waits_q    <= waits_d;
-      dep_q      <= dep_d;
-      tail_q     <= tail_d;
-      blocking_q <= blocking_d;
-      fwd_cnt_q  <= fwd_cnt_d;
-      retried_q  <= retried_d;
-      poison_q   <= poison_d;
-      data_q     <= data_d;
-      hit_q      <= hit_d;
-      rank_q     <= rank_d;
-      age_q      <= age_d;
+      valid_q         <= valid_d;
+      kind_q          <= kind_d;
+      addr_q          <= addr_d;
+      buf_q           <= buf_d;
+      phase_q         <= phase_d;
+      resolved_q      <= resolved_d;
+      waits_q         <= waits_d;
+      dep_q           <= dep_d;
+      tail_q          <= tail_d;
+      blocking_q      <= blocking_d;
+      fwd_cnt_q       <= fwd_cnt_d;
+      retried_q       <= retried_d;
+      poison_q        <= poison_d;
+      data_q          <= data_d;
+      hit_q           <= hit_d;
+      rank_q          <= rank_d;
+      age_q           <= age_d;
+      pinned_q        <= pinned_d;
+      line_q          <= line_d;
+      line_read_ok_q  <= line_read_ok_d;
+      line_write_ok_q <= line_write_ok_d;
     end
   end
 
@@ -227,7 +262,11 @@ module lk_sched_entry
           data_ready: data_q,
           hit: hit_q,
           rank: rank_q,
-          aged: age_q >= age_cap_i
+          aged: age_q >= age_cap_i,
+          ccol_pinned: pinned_q,
+          ccol_line: line_q,
+          ccol_read_ok: line_read_ok_q,
+          ccol_write_ok: line_write_ok_q
       };
 
   assign complete_o = valid_q && complete;
@@ -241,4 +280,7 @@ module lk_sched_entry
   `LK_ASSERT(RdDoneInFlight, rd_done_i |-> valid_q && phase_q == PH_READ_WAIT)
   `LK_ASSERT(ResolveOnce, resolve_i |-> valid_q && !resolved_q)
   `LK_ASSERT(ForwardCount, forward_done_i |-> fwd_cnt_q != '0)
+  `LK_ASSERT(HeldPinned, rd_done_i && rd_held_i |-> pinned_q)
+  `LK_ASSERT(ReadLineOk, issue_i && phase_q == PH_READ && pinned_q |-> $past(line_read_ok_q))
+  `LK_ASSERT(WriteLineOk, issue_i && phase_q == PH_WRITE && pinned_q |-> $past(line_write_ok_q))
 endmodule

@@ -15,23 +15,27 @@ package lk_sched_pkg;
 
   // Entry state as seen by the rest of the scheduler
   typedef struct packed {
-    logic               valid;
-    req_kind_e          kind;
-    pc_addr_t           addr;
-    logic [MERGE_W-1:0] buf_idx;
-    phase_e             phase;
-    logic               resolved;
-    logic               waits;
-    logic [ENTRY_W-1:0] dep;
-    logic               tail;
-    logic               blocking;
-    logic               fwd_pending;
-    logic               retried;
-    logic               poison;
-    logic               data_ready;
-    logic               hit;
-    logic [ENTRY_W-1:0] rank;
-    logic               aged;
+    logic                   valid;
+    req_kind_e              kind;
+    pc_addr_t               addr;
+    logic [MERGE_W-1:0]     buf_idx;
+    phase_e                 phase;
+    logic                   resolved;
+    logic                   waits;
+    logic [ENTRY_W-1:0]     dep;
+    logic                   tail;
+    logic                   blocking;
+    logic                   fwd_pending;
+    logic                   retried;
+    logic                   poison;
+    logic                   data_ready;
+    logic                   hit;
+    logic [ENTRY_W-1:0]     rank;
+    logic                   aged;
+    logic                   ccol_pinned;
+    logic [CCOL_LINE_W-1:0] ccol_line;
+    logic                   ccol_read_ok;
+    logic                   ccol_write_ok;
   } entry_t;
 
   // Outcome of the hazard check of the newest entry
@@ -117,6 +121,11 @@ package lk_sched_pkg;
   // Read, then write the merged or corrected line
   function automatic logic kind_rmw(input req_kind_e kind);
     return kind inside {REQ_HOST_RMW, REQ_SCRUB, REQ_MIGRATE};
+  endfunction
+
+  // Reads repeated once after an uncorrectable decode
+  function automatic logic kind_retry(input req_kind_e kind);
+    return kind inside {REQ_HOST_RD, REQ_CB_FILL, REQ_HOST_RMW, REQ_SCRUB, REQ_MIGRATE};
   endfunction
 
   // Reads that may issue in write mode

@@ -52,8 +52,9 @@ module lk_sched_select
       bank = bank_of(entry_i[i].addr);
       ready = entry_i[i].valid && entry_i[i].resolved && !entry_i[i].waits;
       data_ok = !kind_wds(entry_i[i].kind) || entry_i[i].data_ready;
-      read_pend = ready && entry_i[i].phase == PH_READ;
-      write_ready = ready && entry_i[i].phase == PH_WRITE && data_ok && !entry_i[i].fwd_pending;
+      read_pend = ready && entry_i[i].phase == PH_READ && entry_i[i].ccol_read_ok;
+      write_ready = ready && entry_i[i].phase == PH_WRITE && data_ok && !entry_i[i].fwd_pending
+          && entry_i[i].ccol_write_ok;
       read_mode = !write_mode_i || kind_any_dir(entry_i[i].kind);
       urgent_block = urgent_i && urgent_bank_i == bank && urgent_idx_i != ENTRY_W'(i);
 

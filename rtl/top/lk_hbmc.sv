@@ -302,6 +302,7 @@ module lk_hbmc
         .sched_cfg_i       (sched_cfg),
         .refresh_cfg_i     (refresh_cfg),
         .power_cfg_i       (power_cfg),
+        .map_cfg_i         (map_cfg),
         .ecc_cfg_i         (ecc_cfg),
         .temp_i            (temp_i),
         .init_start_i      (init_start),
