@@ -25,16 +25,19 @@ export ADDER_MAP_FILE     =
 export TMPDIR             = /tmp
 export NUM_CORES          ?= $(shell nproc)
 
-# Register file macros behind lk_ram_1r1w
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+# Register file macros behind lk_ram_1r1w, and the abstracts of blocks run on their own
+export LK_BLOCK_LEFS   ?=
+export LK_WC_MODELS    ?=
+export LK_BC_MODELS    ?=
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef $(LK_BLOCK_LEFS)
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 
 # Corners
 export CORNER       = WC
 export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(LK_WC_MODELS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(LK_BC_MODELS)
 
 # Floorplan
 export CORE_UTILIZATION  ?= 40

@@ -96,6 +96,32 @@ def print_paths(title, rows):
         print(f"    {slack:9.1f} ps  depth {depth:3d}  {start} -> {end}")
 
 
+def print_blocks(reports, depth=1):
+    """Cells, slack and worst path of each block timed on its own, and of the blocks inside it."""
+    runs = reports / "block_runs.txt"
+    if not runs.exists():
+        return
+    indent = "  " * depth
+    print(f"{indent}blocks, each timed on its own at WC")
+    for line in runs.read_text().splitlines():
+        block, count, run = line.split()
+        block_reports = Path(run) / "reports" / "asap7" / Path(run).name / "base"
+        if not (block_reports / "lk_timing.txt").exists():
+            print(f"{indent}  {block}: no timing report")
+            continue
+        cells, area, _ = read_cells(block_reports / "synth_stat.txt")
+        summary = read_summary(block_reports / "lk_timing.txt")
+        setup = summary["corners"].get("WC", {}).get("setup", (float("nan"), 0.0))
+        macros = ", ".join(f"{number} x {name}" for name, number in summary["macros"].items()) or "none"
+        print(f"{indent}  {block} ({count} instances): cells {cells}, area {area:.0f} um2, "
+              f"setup WNS {setup[0]:.1f} ps, macros {macros}")
+        paths = read_paths(block_reports / "lk_paths_WC.json")
+        if paths:
+            start, end, path_depth, slack = paths[0]
+            print(f"{indent}    worst {slack:.1f} ps, depth {path_depth}, {start} -> {end}")
+        print_blocks(block_reports, depth + 1)
+
+
 def main():
     reports = Path(sys.argv[1])
     summary = read_summary(reports / "lk_timing.txt")
@@ -139,6 +165,7 @@ def main():
                     read_paths(reports / f"lk_focus_{name}_reg.json"))
         print_paths(f"focus {name}, worst path out at WC",
                     read_paths(reports / f"lk_focus_{name}_from.json"))
+    print_blocks(reports)
     logs = Path(str(reports).replace("/reports/", "/logs/", 1))
     runs = read_runs(logs) if logs.is_dir() else []
     if runs:

@@ -46,9 +46,10 @@ name+=$suffix
 run=$work/$name
 mkdir -p "$run"
 
-# Copy the RTL into the run, so that edits made during a run neither change nor restart it
+# Copy the RTL into the run, so that edits made during a run neither change nor restart it. A block
+# takes its copy from the run that needs it, so that every level sees the same RTL.
 rm -rf "$run/rtl"
-cp -rp "$repo/rtl" "$run/"
+cp -rp "${SYN_RTL:-$repo/rtl}" "$run/rtl"
 cd "$run"
 
 # Pick the top and its sources
@@ -66,12 +67,6 @@ else
 fi
 params+=("$@")
 
-# Blocks are synthesized once as units, and their netlists serve every instance
-read -ra blocks <<<"${SYN_BLOCKS:-}"
-if [[ ${#blocks[@]} -gt 0 && $target != *.f ]]; then
-  echo "synth: SYN_BLOCKS needs a file list"
-  exit 1
-fi
 echo "synth: $name, top $top, stop after $stop, work $run"
 
 # Check elaboration and write the flat source list
@@ -90,6 +85,14 @@ slang "${slang_args[@]}" "${slang_input[@]}" --Mmodule deps.txt --depfile-trim >
 }
 grep -v 'fakeregfile_64x64.v$' deps.txt | sed "s|^\([^/]\)|$run/\1|" >sources.txt
 echo "synth: $(wc -l <sources.txt) source files"
+
+# Keep the blocks that lie below this top
+blocks=()
+for block in ${SYN_BLOCKS:-}; do
+  if [[ $block != "$top" ]] && grep -q "/$block\.sv\$" sources.txt; then
+    blocks+=("$block")
+  fi
+done
 
 # Write the timing script, which reports both corners of data pins only
 cat >timing.tcl <<'EOF'
@@ -164,6 +167,24 @@ foreach focus $::env(LK_FOCUS) {
 close $summary
 EOF
 
+# Write the abstract script. The pins are placed at random only to give the abstract its pin shapes.
+cat >abstract.tcl <<'EOF'
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design $::env(LK_TIMING_DB).odb $::env(LK_TIMING_DB).sdc
+set sta_recovery_removal_checks_enabled 0
+
+# Keep the clock's source latency out of the models
+set_clock_latency -source 0 [all_clocks]
+foreach corner $::env(CORNERS) {
+  write_timing_model -scene $corner -library_name $::env(DESIGN_NAME)_$corner \
+    $::env(RESULTS_DIR)/$::env(DESIGN_NAME)_$corner.lib
+}
+
+# Give the pins shapes
+place_pins -hor_layers $::env(IO_PLACER_H) -ver_layers $::env(IO_PLACER_V) -random
+write_abstract_lef -bloat_occupied_layers $::env(RESULTS_DIR)/$::env(DESIGN_NAME).lef
+EOF
+
 # Run the stock flow
 flow=(make -f "$FLOW_HOME/Makefile" --no-print-directory
   DESIGN_CONFIG="$repo/syn/config.mk"
@@ -176,6 +197,9 @@ flow=(make -f "$FLOW_HOME/Makefile" --no-print-directory
 reports=$run/reports/asap7/$name/base
 results=$run/results/asap7/$name/base
 
+block_lefs=()
+block_wc=()
+block_bc=()
 if [[ ${#blocks[@]} -eq 0 ]]; then
   echo "synth: yosys, log in $run/logs"
   "${flow[@]}" synth >flow_synth.log 2>&1 || {
@@ -184,49 +208,68 @@ if [[ ${#blocks[@]} -eq 0 ]]; then
     exit 1
   }
 else
-  # Synthesize each block as its own unit, or reuse a block run made from the same RTL
-  netlists=()
-  for block in "${blocks[@]}"; do
-    block_run=$block$suffix
-    block_netlist=$work/$block_run/results/asap7/$block_run/base/1_2_yosys.v
-    if [[ -s $block_netlist ]] && diff -rq "$work/$block_run/rtl" "$run/rtl" >/dev/null; then
-      echo "synth: block $block reused from $work/$block_run"
-    else
-      echo "synth: block $block"
-      SYN_BLOCKS= "$repo/syn/synth.sh" "$block" || {
-        echo "synth: block $block FAILED"
-        exit 1
-      }
-    fi
-    netlists+=("$block_netlist")
-  done
-
   # Synthesize the top with the blocks as black boxes
-  top_netlist=$run/results/asap7/${name}_top/base/1_2_yosys.v
+  top_nick=${name}_top
+  top_netlist=$run/results/asap7/$top_nick/base/1_2_yosys.v
   echo "synth: yosys on the top without ${blocks[*]}, log in $run/logs"
-  "${flow[@]}" DESIGN_NICKNAME="${name}_top" SYNTH_BLACKBOXES="${blocks[*]}" "$top_netlist" \
+  "${flow[@]}" DESIGN_NICKNAME="$top_nick" SYNTH_BLACKBOXES="${blocks[*]}" "$top_netlist" \
     >flow_synth_top.log 2>&1 || {
     echo "synth: synthesis of the top FAILED"
     tail -20 flow_synth_top.log
     exit 1
   }
 
-  # Join the netlists with the blocks first, because the first definition of a module is kept
-  echo "synth: joining ${#netlists[@]} block netlists and the top"
-  "${flow[@]}" SYNTH_NETLIST_FILES="${netlists[*]} $top_netlist" synth >flow_synth.log 2>&1 || {
-    echo "synth: joining the netlists FAILED"
+  # Take each block's parameters from its first instance
+  "$repo/syn/netlist.py" instances "$top_netlist" "${blocks[@]}" >block_instances.txt
+  cat block_instances.txt
+
+  # Run each block used here as its own unit, or reuse a run made from the same RTL
+  : >block_runs.txt
+  while read -r block count block_params; do
+    read -ra block_args <<<"$block_params"
+    block_run=$block
+    for param in "${block_args[@]}"; do
+      block_run+="_${param//[^A-Za-z0-9]/}"
+    done
+    block_run+=$suffix
+    block_results=$work/$block_run/results/asap7/$block_run/base
+    if [[ -s $block_results/${block}_WC.lib && -s $block_results/$block.lef ]] &&
+      diff -rq "$work/$block_run/rtl" "$run/rtl" >/dev/null; then
+      echo "synth: block $block reused from $work/$block_run"
+    else
+      echo "synth: block $block ${block_args[*]} for $count instances"
+      SYN_RTL="$run/rtl" SYN_ABSTRACT=1 SYN_STOP=floorplan "$repo/syn/synth.sh" "$block" \
+        "${block_args[@]}" </dev/null || {
+        echo "synth: block $block FAILED"
+        exit 1
+      }
+    fi
+    echo "$block $count $work/$block_run" >>block_runs.txt
+    block_lefs+=("$block_results/$block.lef")
+    block_wc+=("$block_results/${block}_WC.lib")
+    block_bc+=("$block_results/${block}_BC.lib")
+  done <block_instances.txt
+
+  # Drop the parameters from the block instances, which the timer's netlist reader refuses
+  "$repo/syn/netlist.py" strip "$top_netlist" "${blocks[@]}" >top_netlist.v
+  echo "synth: reading the top netlist with block models"
+  "${flow[@]}" SYNTH_NETLIST_FILES="$run/top_netlist.v" LK_BLOCK_LEFS="${block_lefs[*]}" \
+    LK_WC_MODELS="${block_wc[*]}" LK_BC_MODELS="${block_bc[*]}" synth >flow_synth.log 2>&1 || {
+    echo "synth: reading the top netlist FAILED"
     tail -20 flow_synth.log
     exit 1
   }
 
-  # Record the cells of each part after synthesis
+  # Stand in for the Yosys checkpoint and date the results in order, so that later steps do not
+  # synthesize again
+  touch "$results/1_1_yosys_canonicalize.rtlil"
+  touch "$results/1_2_yosys.v" "$results/1_2_yosys.sdc"
+  touch "$results/1_synth.odb" "$results/1_synth.sdc"
   mkdir -p "$reports"
-  for netlist in "${netlists[@]}" "$top_netlist"; do
-    part=$(basename "$(dirname "$(dirname "$netlist")")")
-    stat=$(dirname "${netlist/\/results\//\/reports\/}")/synth_stat.txt
-    echo "$part $(awk '$3 == "cells" { count = $1 } END { print count }' "$stat")"
-  done >"$reports/synth_parts.txt"
+  cp "$run/reports/asap7/$top_nick/base/synth_stat.txt" "$reports/synth_stat.txt"
+  cp block_runs.txt "$reports/block_runs.txt"
 fi
+flow+=(LK_BLOCK_LEFS="${block_lefs[*]}" LK_WC_MODELS="${block_wc[*]}" LK_BC_MODELS="${block_bc[*]}")
 
 if [[ $stop == floorplan ]]; then
   echo "synth: floorplan"
@@ -248,12 +291,22 @@ LK_TIMING_DB=$stage LK_FOCUS="${SYN_FOCUS:-}" LK_PATHS="${SYN_PATHS:-3}" \
   exit 1
 }
 
-# Every report must be there
-stat_report=$reports/synth_stat.txt
-if [[ ${#blocks[@]} -gt 0 ]]; then
-  stat_report=$reports/synth_parts.txt
+# Write the block's timing models and abstract for the level above
+if [[ ${SYN_ABSTRACT:-0} == 1 ]]; then
+  echo "synth: timing models and abstract of $top"
+  LK_TIMING_DB=$stage "${flow[@]}" run RUN_SCRIPT="$run/abstract.tcl" RUN_LOG_NAME_STEM=lk_abstract \
+    >flow_abstract.log 2>&1 || {
+    echo "synth: abstract FAILED"
+    tail -20 flow_abstract.log
+    exit 1
+  }
+  for model in "$results/${top}_WC.lib" "$results/${top}_BC.lib" "$results/$top.lef"; do
+    [[ -s $model ]] || { echo "synth: missing $model"; exit 1; }
+  done
 fi
-for report in "$stat_report" "$reports/lk_timing.txt" \
+
+# Every report must be there
+for report in "$reports/synth_stat.txt" "$reports/lk_timing.txt" \
   "$reports/lk_paths_WC.json" "$reports/lk_paths_BC.json" "$results/$stage.odb"; do
   [[ -s $report ]] || { echo "synth: missing $report"; exit 1; }
 done

@@ -110,7 +110,7 @@ class Bench {
     drive_inputs();
     dut_->eval();
     bool ready = get_bits(uint64_t(dut_->req_ready_o), port, 1);
-    bool wdb_read = get_bits(uint64_t(dut_->wdb_rd_valid_o), port, 1);
+    bool early_read = get_bits(uint64_t(dut_->wdb_rd_valid_o), port, 1);
     check_registered_outputs();
     handle_combinational_outputs();
     tick_clock();
@@ -118,7 +118,8 @@ class Bench {
     drive_inputs();
     dut_->eval();
     bool at_pc = get_bits(uint64_t(dut_->pc_req_valid_o), pc, 1);
-    bool ok = ready && at_pc && (wdb_read == write);
+    bool wdb_read = get_bits(uint64_t(dut_->wdb_rd_valid_o), port, 1);
+    bool ok = ready && at_pc && !early_read && (wdb_read == write);
     check_registered_outputs();
     handle_combinational_outputs();
     tick_clock();
@@ -408,7 +409,7 @@ class Bench {
       accepted++;
     }
 
-    // Write line reads and accept tags
+    // Write line reads and accept tags, registered in the switch
     for (int p = 0; p < kPorts; p++) {
       bool read = get_bits(uint64_t(dut_->wdb_rd_valid_o), p, 1);
       bool accept = get_bits(uint64_t(dut_->wr_accept_valid_o), p, 1);
@@ -459,7 +460,8 @@ int main(int argc, char** argv) {
   bool timing_ok = bench.directed_latency(2, 5, false) && bench.directed_latency(6, 1, true) &&
                    bench.directed_latency(0, 0, true);
   for (int i = 0; i < 20; i++) bench.step();
-  report("request in cycle n reaches the PC in n+1, write data in n+2", timing_ok && bench.errors == 0);
+  report("request in cycle n reaches the PC in n+1 with its line read, write data in n+2",
+         timing_ok && bench.errors == 0);
 
   // Saturation with uniform random destinations
   std::printf("test: saturation, 8 ports x 8 PCs\n");

@@ -107,6 +107,9 @@ module lk_axi_rob
   slot_t                                         known_slot;
   slot_t                                         wait_for;
   logic                                          ram_read;
+  slot_t                                         ram_slot;
+  logic                                          ram_slot_ok;
+  logic                                          fwd_linked;
   logic      [    AXI_DATA_W-1:0]                ram_rdata;
 
   assign unused_rsp_port = rsp_i.port;
@@ -180,7 +183,8 @@ module lk_axi_rob
 
   assign fwd_burst = succ[r_burst_q];
   assign fwd_slot = first_slot_q[fwd_burst];
-  assign fwd_ready = burst_done && succ_valid[r_burst_q] && first_alloc_q[fwd_burst]
+  assign fwd_linked = burst_done && succ_valid[r_burst_q] && first_alloc_q[fwd_burst];
+  assign fwd_ready = fwd_linked
       && (valid_q[fwd_slot] || (rsp_valid_i && (rsp_i.tag == TAG_W'(fwd_slot))));
 
   // Choose what R shows next cycle
@@ -236,8 +240,22 @@ module lk_axi_rob
     end
   end
 
-  // Read the slot unless its data bypasses or is forced to zero
-  assign ram_read = show && !show_bypass && (resp_q[show_slot] != RESP_DECERR);
+  // Read the slot unless its data bypasses or is forced to zero. The read is decided from stored
+  // state alone, because an arriving beat always bypasses the RAM.
+  always_comb begin
+    if (wait_slot) begin
+      ram_slot    = known_slot;
+      ram_slot_ok = known_next && valid_q[known_slot];
+    end else if (|candidates) begin
+      ram_slot    = pick_slot;
+      ram_slot_ok = 1'b1;
+    end else begin
+      ram_slot    = fwd_slot;
+      ram_slot_ok = fwd_linked && valid_q[fwd_slot];
+    end
+  end
+
+  assign ram_read = !same_slot && ram_slot_ok && (resp_q[ram_slot] != RESP_DECERR);
 
   lk_ram_1r1w #(
       .DEPTH(ROB_DEPTH),
@@ -249,7 +267,7 @@ module lk_axi_rob
       .waddr_i(rsp_i.tag[ROB_W-1:0]),
       .wdata_i(rsp_i.data),
       .re_i   (ram_read),
-      .raddr_i(show_slot),
+      .raddr_i(ram_slot),
       .rdata_o(ram_rdata)
   );
 
@@ -371,6 +389,7 @@ module lk_axi_rob
   `LK_ASSERT(RHeldUnderBackpressure, (rvalid_o && !rready_i) |=> (rvalid_o && $stable(rid_o)
                                      && $stable(rlast_o) && $stable(rresp_o) && $stable(rdata_o)))
   `LK_ASSERT(RetireOnlyHead, burst_done |-> burst_head[r_burst_q])
+  `LK_ASSERT(ReadSlotShown, ram_read |-> (show && !show_bypass && (ram_slot == show_slot)))
   `LK_ASSERT(StartOnlyWhenIdle, (show && show_start) |-> (!r_busy_q || burst_done))
   `LK_ASSERT_KNOWN(RvalidKnown, rvalid_o)
   `LK_ASSERT_KNOWN(RlastKnown, rvalid_o ? rlast_o : 1'b0)

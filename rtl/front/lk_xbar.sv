@@ -67,9 +67,14 @@ module lk_xbar
   host_req_t [  NUM_PCS-1:0]                  pc_req_q;
   logic      [  NUM_PCS-1:0]                  wdata_pend_q;
   pc_port_t                                   wdata_sel_q;
-  wdata_t    [  NUM_PCS-1:0]                  pc_wdata_d;
+  pc_port_t                                   wdata_take_q;
   logic      [  NUM_PCS-1:0]                  pc_wdata_valid_q;
-  wdata_t    [  NUM_PCS-1:0]                  pc_wdata_q;
+  logic      [NUM_PORTS-1:0]                  wdb_rd_valid_d;
+  logic      [NUM_PORTS-1:0][      WDB_W-1:0] wdb_rd_idx_d;
+  logic      [NUM_PORTS-1:0][      TAG_W-1:0] wr_accept_tag_d;
+  logic      [NUM_PORTS-1:0]                  wdb_rd_valid_q;
+  logic      [NUM_PORTS-1:0][      WDB_W-1:0] wdb_rd_idx_q;
+  logic      [NUM_PORTS-1:0][      TAG_W-1:0] wr_accept_tag_q;
 
   // Response side
   pc_port_t                                   rsp_req;
@@ -92,9 +97,15 @@ module lk_xbar
       assign in_to[p][c] = in_take[p] && in_dest[p][c];
       assign cand_valid[p][c] = voq_valid[p][c] || in_to[p][c];
       assign cand[p][c] = voq_valid[p][c] ? voq_head[p][c] : req_i[p];
-      assign eligible[p][c] = cand_valid[p][c] && host_ok_q[c] && (!cand[p][c].write || wr_ok_q[c]);
+
+      // Leave the ready term out of the new request's eligibility, because an empty VOQ is never full
+      assign eligible[p][c] = host_ok_q[c] && (voq_valid[p][c]
+          ? (!voq_head[p][c].write || wr_ok_q[c])
+          : (req_valid_i[p] && in_dest[p][c] && (!req_i[p].write || wr_ok_q[c])));
       assign voq_pop[p][c] = req_match[p][c] && voq_valid[p][c];
       assign voq_push[p][c] = in_to[p][c] && !(req_match[p][c] && !voq_valid[p][c]);
+
+      `LK_ASSERT(EligibleIsCandidate, eligible[p][c] |-> cand_valid[p][c])
 
       lk_xbar_voq #(
           .DEPTH(VOQ_DEPTH)
@@ -145,20 +156,42 @@ module lk_xbar
   // Tell each port which write line to read and count as accepted
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      wdb_rd_valid_o[p] = 1'b0;
-      wdb_rd_idx_o[p] = '0;
-      wr_accept_tag_o[p] = '0;
+      wdb_rd_valid_d[p]  = 1'b0;
+      wdb_rd_idx_d[p]    = '0;
+      wr_accept_tag_d[p] = '0;
       for (int unsigned c = 0; c < NUM_PCS; c++) begin
         if (req_match[p][c] && cand[p][c].write) begin
-          wdb_rd_valid_o[p] = 1'b1;
-          wdb_rd_idx_o[p] = wdb_rd_idx_o[p] | cand[p][c].wdb_idx;
-          wr_accept_tag_o[p] = wr_accept_tag_o[p] | cand[p][c].tag;
+          wdb_rd_valid_d[p]  = 1'b1;
+          wdb_rd_idx_d[p]    = wdb_rd_idx_d[p] | cand[p][c].wdb_idx;
+          wr_accept_tag_d[p] = wr_accept_tag_d[p] | cand[p][c].tag;
         end
       end
     end
   end
 
-  assign wr_accept_valid_o = wdb_rd_valid_o;
+  // Register the line read and the accept, because the match settles too late in the cycle to
+  // reach the port's write buffer. The line then reaches the PC without a register of its own.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdb_rd_valid_q <= '0;
+    end else begin
+      wdb_rd_valid_q <= wdb_rd_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (wdb_rd_valid_d[p]) begin
+        wdb_rd_idx_q[p]    <= wdb_rd_idx_d[p];
+        wr_accept_tag_q[p] <= wr_accept_tag_d[p];
+      end
+    end
+  end
+
+  assign wdb_rd_valid_o    = wdb_rd_valid_q;
+  assign wdb_rd_idx_o      = wdb_rd_idx_q;
+  assign wr_accept_valid_o = wdb_rd_valid_q;
+  assign wr_accept_tag_o   = wr_accept_tag_q;
 
   // Credits; the late grant only selects between precomputed counts
   for (genvar c = 0; c < NUM_PCS; c++) begin : g_credit
@@ -205,11 +238,13 @@ module lk_xbar
       pc_req_valid_q   <= '0;
       wdata_pend_q     <= '0;
       wdata_sel_q      <= '0;
+      wdata_take_q     <= '0;
       pc_wdata_valid_q <= '0;
     end else begin
       pc_req_valid_q   <= pc_grant;
       wdata_pend_q     <= pc_grant_write;
       pc_wdata_valid_q <= wdata_pend_q;
+      wdata_take_q     <= wdata_sel_q;
       for (int unsigned c = 0; c < NUM_PCS; c++) begin
         for (int unsigned p = 0; p < NUM_PORTS; p++) begin
           wdata_sel_q[c][p] <= req_match[p][c] && pc_grant_write[c];
@@ -218,27 +253,25 @@ module lk_xbar
     end
   end
 
-  // Take the line from the port granted one cycle earlier
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_PCS; c++) begin
-      pc_wdata_d[c] = '0;
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        if (wdata_sel_q[c][p]) pc_wdata_d[c] = pc_wdata_d[c] | wdb_rd_data_i[p];
-      end
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < NUM_PCS; c++) begin
       if (pc_grant[c]) pc_req_q[c] <= pc_req_d[c];
-      if (wdata_pend_q[c]) pc_wdata_q[c] <= pc_wdata_d[c];
+    end
+  end
+
+  // Pass on the line that the port read for the grant two cycles earlier
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_PCS; c++) begin
+      pc_wdata_o[c] = '0;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (wdata_take_q[c][p]) pc_wdata_o[c] = pc_wdata_o[c] | wdb_rd_data_i[p];
+      end
     end
   end
 
   assign pc_req_valid_o   = pc_req_valid_q;
   assign pc_req_o         = pc_req_q;
   assign pc_wdata_valid_o = pc_wdata_valid_q;
-  assign pc_wdata_o       = pc_wdata_q;
 
   // Match PC return pools to ports
   always_comb begin

@@ -67,10 +67,12 @@ module lk_sched_pick
   logic aux_stop, aux_bank_kind, aux_conflict, aux_fire;
   logic [SCHED_DEPTH-1:0] col_live, col_win;
   logic [SCHED_DEPTH-1:0] row_live, row_win;
+  logic [SCHED_DEPTH-1:0] col_ready;
+  logic ccd_s_1_d, ccd_s_2_d, ccd_l_2_d, wtr_s_1_d, wtr_s_2_d, wtr_l_2_d, rtw_1_d, rtw_2_d;
   logic ccd_s_1, ccd_s_2, ccd_l_2, wtr_s_1, wtr_s_2, wtr_l_2, rtw_1, rtw_2;
 
   // Winner of the column pick
-  logic win_any, win_read, win_write, win_forward, win_retried, win_poison;
+  logic win_read, win_write, win_forward, win_retried, win_poison;
   req_kind_e               win_kind;
   pc_addr_t                win_addr;
   logic      [MERGE_W-1:0] win_buf;
@@ -92,17 +94,41 @@ module lk_sched_pick
   // Spacings that still matter one or two cycles after a command
   always_comb begin
     logic [SPAN_W-1:0] wtr_s, wtr_l, rtw_gap;
-    wtr_s   = SPAN_W'(timing_i.wl) + SPAN_W'(timing_i.wtr_s) + 1'b1;
-    wtr_l   = SPAN_W'(timing_i.wl) + SPAN_W'(timing_i.wtr_l) + 1'b1;
-    rtw_gap = SPAN_W'(timing_i.rl) + SPAN_W'(timing_i.rtw) + 1'b1;
-    ccd_s_1 = timing_i.ccd_s > T_W'(1);
-    ccd_s_2 = timing_i.ccd_s > T_W'(2);
-    ccd_l_2 = timing_i.ccd_l > T_W'(2);
-    wtr_s_1 = wtr_s > SPAN_W'(1);
-    wtr_s_2 = wtr_s > SPAN_W'(2);
-    wtr_l_2 = wtr_l > SPAN_W'(2);
-    rtw_1   = rtw_gap > SPAN_W'(timing_i.wl) + SPAN_W'(1);
-    rtw_2   = rtw_gap > SPAN_W'(timing_i.wl) + SPAN_W'(2);
+    wtr_s     = SPAN_W'(timing_i.wl) + SPAN_W'(timing_i.wtr_s) + 1'b1;
+    wtr_l     = SPAN_W'(timing_i.wl) + SPAN_W'(timing_i.wtr_l) + 1'b1;
+    rtw_gap   = SPAN_W'(timing_i.rl) + SPAN_W'(timing_i.rtw) + 1'b1;
+    ccd_s_1_d = timing_i.ccd_s > T_W'(1);
+    ccd_s_2_d = timing_i.ccd_s > T_W'(2);
+    ccd_l_2_d = timing_i.ccd_l > T_W'(2);
+    wtr_s_1_d = wtr_s > SPAN_W'(1);
+    wtr_s_2_d = wtr_s > SPAN_W'(2);
+    wtr_l_2_d = wtr_l > SPAN_W'(2);
+    rtw_1_d   = rtw_gap > SPAN_W'(timing_i.wl) + SPAN_W'(1);
+    rtw_2_d   = rtw_gap > SPAN_W'(timing_i.wl) + SPAN_W'(2);
+  end
+
+  // Register the spacing flags. The timing set changes only at an apply, which quiesces the
+  // scheduler first, so the flags are never one cycle stale while a command can issue.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ccd_s_1 <= 1'b1;
+      ccd_s_2 <= 1'b1;
+      ccd_l_2 <= 1'b1;
+      wtr_s_1 <= 1'b1;
+      wtr_s_2 <= 1'b1;
+      wtr_l_2 <= 1'b1;
+      rtw_1   <= 1'b1;
+      rtw_2   <= 1'b1;
+    end else begin
+      ccd_s_1 <= ccd_s_1_d;
+      ccd_s_2 <= ccd_s_2_d;
+      ccd_l_2 <= ccd_l_2_d;
+      wtr_s_1 <= wtr_s_1_d;
+      wtr_s_2 <= wtr_s_2_d;
+      wtr_l_2 <= wtr_l_2_d;
+      rtw_1   <= rtw_1_d;
+      rtw_2   <= rtw_2_d;
+    end
   end
 
   assign col_now = col_q.cmd != COL_NOP;
@@ -151,6 +177,11 @@ module lk_sched_pick
             || (is_read && entry_i[i].kind == REQ_HOST_RD && !credit_i);
       end
       col_live[i] = col_sel_i[i] && entry_i[i].valid && (is_read || is_write || is_forward) && !masked;
+
+      // Look up the bank status before the pick, not after it
+      if (is_forward) col_ready[i] = 1'b1;
+      else if (entry_i[i].phase == PH_READ) col_ready[i] = tim_i.rd_ok[bank] && !block_bank_i[bank];
+      else col_ready[i] = tim_i.wr_ok[bank] && !block_bank_i[bank];
     end
   end
 
@@ -161,8 +192,9 @@ module lk_sched_pick
     end
   end
 
+  // Select the winner's fields with an AND-OR tree, which relies on the winner being one-hot and on
+  // REQ_HOST_RD being zero
   always_comb begin
-    win_any     = 1'b0;
     win_idx     = '0;
     win_kind    = REQ_HOST_RD;
     win_addr    = '0;
@@ -174,31 +206,22 @@ module lk_sched_pick
     win_retried = 1'b0;
     win_poison  = 1'b0;
     for (int i = 0; i < SCHED_DEPTH; i++) begin
-      if (col_win[i]) begin
-        win_any     = 1'b1;
-        win_idx     = ENTRY_W'(i);
-        win_kind    = entry_i[i].kind;
-        win_addr    = entry_i[i].addr;
-        win_buf     = entry_i[i].buf_idx;
-        win_dep     = entry_i[i].dep;
-        win_read    = entry_i[i].phase == PH_READ;
-        win_write   = entry_i[i].phase == PH_WRITE;
-        win_forward = entry_i[i].phase == PH_FORWARD;
-        win_retried = entry_i[i].retried;
-        win_poison  = entry_i[i].poison;
-      end
+      win_idx     = win_idx | (col_win[i] ? ENTRY_W'(i) : '0);
+      win_kind    = req_kind_e'(win_kind | (col_win[i] ? entry_i[i].kind : REQ_HOST_RD));
+      win_addr    = win_addr | (col_win[i] ? entry_i[i].addr : '0);
+      win_buf     = win_buf | (col_win[i] ? entry_i[i].buf_idx : '0);
+      win_dep     = win_dep | (col_win[i] ? entry_i[i].dep : '0);
+      win_read    = win_read | (col_win[i] && entry_i[i].phase == PH_READ);
+      win_write   = win_write | (col_win[i] && entry_i[i].phase == PH_WRITE);
+      win_forward = win_forward | (col_win[i] && entry_i[i].phase == PH_FORWARD);
+      win_retried = win_retried | (col_win[i] && entry_i[i].retried);
+      win_poison  = win_poison | (col_win[i] && entry_i[i].poison);
     end
   end
 
   // Recheck the winner against the current status, which includes the command of the previous cycle
   assign win_bank = bank_of(win_addr);
-  always_comb begin
-    col_go = 1'b0;
-    if (win_forward) col_go = 1'b1;
-    else if (win_read) col_go = tim_i.rd_ok[win_bank] && !block_bank_i[win_bank];
-    else if (win_write) col_go = tim_i.wr_ok[win_bank] && !block_bank_i[win_bank];
-    col_go = col_go && win_any;
-  end
+  assign col_go   = |(col_win & col_ready);
 
   // Close the row with the access when nothing else queued wants it
   assign auto_pre = !(|(col_win & shared_i)) && !(win_read && kind_rmw(win_kind));
@@ -239,13 +262,10 @@ module lk_sched_pick
   end
 
   always_comb begin
-    rwin_any  = 1'b0;
+    rwin_any  = |row_win;
     rwin_addr = '0;
     for (int i = 0; i < SCHED_DEPTH; i++) begin
-      if (row_win[i]) begin
-        rwin_any  = 1'b1;
-        rwin_addr = entry_i[i].addr;
-      end
+      rwin_addr = rwin_addr | (row_win[i] ? entry_i[i].addr : '0);
     end
   end
 
@@ -340,15 +360,18 @@ module lk_sched_pick
   assign credit_take_o = col_go && (win_forward || (win_read && win_kind == REQ_HOST_RD));
   assign read_issue_o = col_go && win_read;
 
+  // Report the bank changes of the commands issued a cycle ago, so that the entries' row compares
+  // start from registers. The masks on row_q and col_q above keep the pick off those banks while
+  // their state is one cycle old.
   assign bank_event_o = '{
-          act: row_d.cmd == ROW_ACT,
-          act_bank: row_d.bank,
-          act_row: row_d.row,
-          close_row: row_d.cmd == ROW_PRE,
-          close_row_bank: row_d.bank,
-          close_all: row_d.cmd == ROW_PREA,
-          close_col: col_d.cmd inside {COL_RDA, COL_WRA},
-          close_col_bank: col_d.bank
+          act: row_q.cmd == ROW_ACT,
+          act_bank: row_q.bank,
+          act_row: row_q.row,
+          close_row: row_q.cmd == ROW_PRE,
+          close_row_bank: row_q.bank,
+          close_all: row_q.cmd == ROW_PREA,
+          close_col: col_q.cmd inside {COL_RDA, COL_WRA},
+          close_col_bank: col_q.bank
       };
 
 `ifndef SYNTHESIS
