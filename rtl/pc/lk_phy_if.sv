@@ -151,13 +151,15 @@ module lk_phy_if
     end
   end
 
-  // Hold for a PHY update or a quiesce: pull in refresh, stop issue, drain, acknowledge
+  // Hold for a PHY update or a quiesce: pull in refresh, stop issue, drain, acknowledge. With the
+  // credit already in hand the pull-in is skipped, because its wake would take a PC out of
+  // power-down or self-refresh for nothing.
   assign any_req = phy_upd_req_i || quiesce_req_i;
 
   always_comb begin
     upd_d = upd_q;
     unique case (upd_q)
-      UPD_IDLE: if (init_done && any_req) upd_d = UPD_PULL;
+      UPD_IDLE: if (init_done && any_req) upd_d = refresh_ready_i ? UPD_HOLD : UPD_PULL;
       UPD_PULL: begin
         if (!any_req) upd_d = UPD_IDLE;
         else if (refresh_ready_i) upd_d = UPD_HOLD;

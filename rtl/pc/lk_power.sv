@@ -85,10 +85,12 @@ module lk_power
   assign req_valid_o = (cmd != ROW_NOP);
   assign req_o = '{cmd: cmd, bank: '0, row: '0};
 
-  // Count idle cycles, saturating
+  // Count the cycles since the PC last held a request, saturating. Refresh does not restart the
+  // count, so the PC still reaches self-refresh while refresh keeps waking it from power-down.
   always_comb begin
-    idle_d = '0;
-    if (quiet) idle_d = (idle_q == '1) ? idle_q : idle_q + 1'b1;
+    idle_d = idle_q;
+    if (!enable_i || !queue_empty_i) idle_d = '0;
+    else if (idle_q != '1) idle_d = idle_q + 1'b1;
   end
 
   // Step through entry, residency and exit

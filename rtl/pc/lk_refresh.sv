@@ -43,6 +43,11 @@ module lk_refresh
   localparam int unsigned COVER_CYCLES = PHY_UPD_MAX + 256;
   localparam logic [MULT_W-1:0] COVER_AT_4X = MULT_W'(4 * COVER_CYCLES);
 
+  // Cycles with queued work in which idle-bank refresh stays off after a power-down or self-refresh.
+  // It covers the rest of a tRFCpb that the waking request may meet with a margin.
+  localparam int unsigned DEFER_W = 9;
+  localparam logic [DEFER_W-1:0] DEFER_CYCLES = DEFER_W'(256);
+
   typedef logic [DEBT_W-1:0] debt_t;
 
   logic                     counting;
@@ -79,6 +84,17 @@ module lk_refresh
   logic     [NUM_BANKS-1:0] block_q;
   logic     [NUM_BANKS-1:0] block_prev_q;
   logic     [NUM_BANKS-1:0] settled;
+
+  logic                     queued;
+  logic                     low_power_entry;
+  logic                     defer_d;
+  logic                     defer_q;
+  logic                     defer_seen_d;
+  logic                     defer_seen_q;
+  logic     [  DEFER_W-1:0] defer_left_d;
+  logic     [  DEFER_W-1:0] defer_left_q;
+  logic                     deferring;
+  logic                     owed;
 
   logic                     issued_bank_cmd;
   logic                     issued_global;
@@ -185,10 +201,38 @@ module lk_refresh
     level_d = debt_t'(LEVEL_STEPS - fits);
   end
 
+  // Hold idle-bank refresh back from the requests that meet the PC after a power-down or
+  // self-refresh entry, until the queue drains or the window is used up. The owed refreshes
+  // would otherwise take the row slot ahead of the request's ACT for one cycle each.
+  assign queued = |bank_pending_i;
+  assign low_power_entry = issued_i.cmd inside {ROW_PDE, ROW_SRE};
+
+  always_comb begin
+    defer_d      = defer_q;
+    defer_seen_d = defer_seen_q;
+    defer_left_d = defer_left_q;
+    if (low_power_entry) begin
+      defer_d      = 1'b1;
+      defer_seen_d = 1'b0;
+      defer_left_d = DEFER_CYCLES;
+    end else if (defer_q && enable_i) begin
+      if (queued) begin
+        defer_seen_d = 1'b1;
+        defer_left_d = defer_left_q - 1'b1;
+        if (defer_left_q == DEFER_W'(1)) defer_d = 1'b0;
+      end else if (defer_seen_q) begin
+        defer_d = 1'b0;
+      end
+    end
+    if (!cfg_i.enable) defer_d = 1'b0;
+  end
+
+  assign deferring = defer_q && queued;
+
   // Choose the banks to block. A pull-in goes one below the credit level, so that the credit
   // holds while new refreshes fall due.
   assign force_bank = urgent | (pull_in_i ? pull : '0);
-  assign want_bank = due & ~bank_pending_i;
+  assign want_bank = deferring ? '0 : (due & ~bank_pending_i);
   assign force_all = (|urgent) || (pull_in_i && (|pull));
   assign want_all = (&due) && !(|bank_pending_i);
   assign active = per_bank ? (force_bank | want_bank) : {NUM_BANKS{force_all || want_all}};
@@ -254,7 +298,10 @@ module lk_refresh
   assign req_o = req_q;
   assign block_bank_o = block_q;
   assign credit_ok_o = credit_ok_q;
-  assign need_o = !credit_ok_q;
+  // Keep an idle PC awake while refresh is owed, and wake a powered-down one only when the credit
+  // runs out. In all-bank mode a refresh is owed once every bank owes one.
+  assign owed = per_bank ? (|due) : (&due);
+  assign need_o = !credit_ok_q || (cfg_i.enable && enable_i && owed);
   assign urgent_o = cfg_i.enable && (|urgent);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -271,6 +318,9 @@ module lk_refresh
       take_q       <= 1'b0;
       take_cmd_q   <= ROW_NOP;
       take_bank_q  <= '0;
+      defer_q      <= 1'b0;
+      defer_seen_q <= 1'b0;
+      defer_left_q <= '0;
     end else begin
       acc_q        <= acc_d;
       event_bank_q <= !cfg_i.enable ? '0 : event_bank_q + bank_t'(tick);
@@ -284,6 +334,9 @@ module lk_refresh
       take_q       <= take;
       take_cmd_q   <= req_q.cmd;
       take_bank_q  <= req_q.bank;
+      defer_q      <= defer_d;
+      defer_seen_q <= defer_seen_d;
+      defer_left_q <= defer_left_d;
     end
   end
 
@@ -295,4 +348,5 @@ module lk_refresh
   `LK_ASSERT(RequestKind,
              req_valid_o |-> req_o.cmd inside {ROW_PRE, ROW_REFPB, ROW_PREA, ROW_REFAB})
   `LK_ASSERT(NoRequestWhileSelfRefresh, self_refresh_i |-> !req_valid_o)
+  `LK_ASSERT(HoldBackWithinWindow, defer_q |-> defer_left_q != '0)
 endmodule
