@@ -109,21 +109,24 @@ Identification and status
      - ``IDLE_STATUS``
      - PC [7:0], PORT [15:8]
      - RO
-     -
+     - build
      - Bit n of PC is set while PC n holds no request. Bit n of PORT is set while port n has nothing
-       outstanding.
+       outstanding. The PC bits read zero in the first cycle after reset. From the second cycle, with
+       no traffic, the register reads 0x0303 in the reduced build and 0xFFFF in the full build.
    * - 0x01C
      - ``POWER_STATUS``
      - PC n at [2n+1:2n]
      - RO
      - 0
-     - Power state of each PC: 0 active, 1 power-down, 2 self-refresh, 3 waking.
+     - Power state of each PC in the setup cycle of the read: 0 active, 1 power-down, 2 self-refresh,
+       3 waking. The interface chapter gives when each state begins.
    * - 0x020
      - ``TEMP``
      - CODE [1:0]
      - RO
-     -
-     - The ``temp_i`` code: 0 for the 1x refresh rate, 1 for 2x, 2 and 3 for 4x.
+     - ``temp_i``
+     - The ``temp_i`` code in the setup cycle of the read: 0 for the 1x refresh rate, 1 for 2x, 2 and 3
+       for 4x. It has no reset value of its own.
 
 Bits of PCs and ports that the build does not have read as zero.
 
@@ -397,6 +400,31 @@ The RAS unit counts and logs the error events of the PCs' read paths, runs the p
 the RAS interrupt. Counter registers are RWH, so you can clear or preset them, and every counter
 saturates at 0xFFFFFFFF.
 
+The RAS window names a line of a PC by its 24-bit line index, which is the line's place in the stack:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - 23:10
+     - 9:8
+     - 7:6
+     - 5:4
+     - 3:0
+   * - Field
+     - row
+     - SID
+     - bank group
+     - bank in the group
+     - column
+
+The line index does not depend on ``MAP_CFG``, so a logged index stays valid across a map change. It
+differs from the PC-local line address L of the microarchitecture chapter, which is the system address
+with the PC bits removed. To find the system address of an index under a given ``MAP_CFG``, you first
+XOR the group {SID, bank group} with row[3:0], the bank with row[5:4] and the PC index with row[8:6] if
+``XOR_EN`` is set. You then place the group, the bank and the column into L as ``ORDER`` says, and insert
+the PC index into L at the granule bit.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 18 14 8 10 42
@@ -437,6 +465,19 @@ saturates at 0xFFFFFFFF.
      - RW
      - 0
      - Cycles between the scrubs of each PC. 0 stops the scrubber.
+   * - 0x1030
+     - ``SUSPECT_CTRL``
+     - ENABLE [0]
+     - RW
+     - 0
+     - Enables persistent-error detection. While it is clear, no corrected error enters a suspect table and
+       no targeted scrub starts, but a suspect already in service completes.
+   * - 0x1034
+     - ``SUSPECT_RATE``
+     - CYCLES [23:0]
+     - RW
+     - 0x10000
+     - Minimum cycles between two targeted scrubs of one region of a PC. 0 removes the limit.
    * - 0x1040 + 4 n
      - ``CE_COUNT(n)``
      - [31:0]
@@ -454,7 +495,7 @@ saturates at 0xFFFFFFFF.
      - LINE [23:0]
      - RWH
      - 0
-     - PC-local line address of the next scrub of PC n. A write moves the scrubber.
+     - Line index of the next scrub of PC n. A write moves the scrubber.
    * - 0x10A0 + 4 n
      - ``SCRUB_COUNT(n)``
      - [31:0]
@@ -478,8 +519,8 @@ saturates at 0xFFFFFFFF.
      - LINE [23:0], PC [26:24], WORD [27], TYPE [29:28]
      - RO
      - 0
-     - Oldest log entry. TYPE is 0 for CE, 1 for UE, 2 for a poisoned word. Reads as zero when the log is
-       empty.
+     - Oldest log entry. LINE is the line index of the event, PC its PC and WORD the 256-bit word of the
+       line. TYPE is 0 for CE, 1 for UE, 2 for a poisoned word. Reads as zero when the log is empty.
    * - 0x110C
      - ``LOG_HEAD1``
      - SYNDROME [15:0], PROFILE [18:16], REQ [23:20]
@@ -492,6 +533,18 @@ saturates at 0xFFFFFFFF.
      - CMD
      - 0
      - Writing 1 removes the oldest entry. It has no effect on an empty log.
+   * - 0x1120 + 4 n
+     - ``TSCRUB_COUNT(n)``
+     - [31:0]
+     - RWH
+     - 0
+     - Targeted scrubs that PC n has accepted.
+   * - 0x1140 + 4 n
+     - ``PERSIST_COUNT(n)``
+     - [31:0]
+     - RWH
+     - 0
+     - Persistent words of PC n passed to the defect unit.
 
 .. list-table:: RAS interrupt sources
    :header-rows: 1
@@ -540,6 +593,41 @@ tag, and ``SCRUB_COUNT`` then counts it.
 Scrub requests use maintenance slot 7 (``buf_idx`` 39) and carry the slot in tag bits 5 to 3 and a
 sequence number in bits 2 to 0. Requests of the defect unit to the same PC take priority over scrub, but a
 request that has been presented to a PC stays there until the PC takes it.
+
+Persistent errors
+~~~~~~~~~~~~~~~~~
+
+With ``SUSPECT_CTRL.ENABLE`` set, every PC keeps a suspect table of 8 words. A CE event of a host read
+(``REQ_HOST_RD``) or of any scrub (``REQ_SCRUB``) enters the table, keyed by its line index and word,
+unless the word is already in the table or among the 8 most recent persistent words of the PC. Events of
+other request kinds, UE and poison events do not enter. A new word takes a free entry, and in a full table
+it replaces the oldest entry that is not in service.
+
+Each PC serves one suspect at a time, the oldest waiting entry whose region may be scrubbed. A region may
+be scrubbed when no targeted scrub of it was accepted in the last ``SUSPECT_RATE`` cycles. The unit tracks
+up to 4 regions per PC inside their interval, so with a nonzero rate at most 4 regions of a PC are
+scrubbed per interval. Service runs in
+these steps:
+
+1. A targeted scrub (``REQ_SCRUB``) of the line is sent. The PC corrects the line and writes it back as it
+   does for a patrol scrub.
+2. If the scrub response shows the word clean or uncorrectable, the suspect is dropped. Otherwise its
+   syndrome is kept and a verify read (``REQ_MAINT_RD``) of the line is sent.
+3. If the verify read corrects the word with the same syndrome as the scrub, the word is persistent. Any
+   other result drops the suspect: a clean word was a transient error, and an uncorrectable one is counted
+   and logged as a UE event of the verify read.
+4. The failing positions of a persistent word are found from its syndrome under the profile that the verify
+   read's event names. A data bit has failed when more than half of its enabled rows fail, as in the
+   decoder. Sideband bit r has failed when row r is left in the residual syndrome once the failed data bits
+   are removed. Inline rows are not positions, so a word whose only failures sit in inline rows is dropped.
+5. The unit passes one erasure record (word offset, count and the lowest 4 positions, in the format of the
+   ECC chapter) with the region and PC to the defect unit, and steps ``PERSIST_COUNT`` of the PC. The
+   word then leaves the table for the PC's list of recent persistent words, which drops its oldest word
+   when full. Later errors of a listed word are ignored.
+
+Targeted scrubs and verify reads carry maintenance slot 5 in tag bits 5 to 3. They share the scrub side of
+the maintenance port with the patrol scrubber. When both are waiting they take turns, so patrol scrubs keep
+at least every other request.
 
 Defect window
 -------------
@@ -591,6 +679,7 @@ assign a region of a PC to a profile and a carve-out slot through ``ASSIGN``.
      - A write sets the table entry of region REGION in PC PC to profile PROFILE and slot
        ``ASSIGN_SLOT``, and moves the region's reference from its old profile to the new one. A write
        while ``ASSIGN_STATUS.BUSY`` is set, or with a PC that the build does not have, returns PSLVERR.
+       ``ASSIGN`` neither takes nor returns pool slots.
    * - 0x20B8
      - ``ASSIGN_STATUS``
      - BUSY [0]
@@ -608,6 +697,72 @@ which is how the codecs can take a new mask without a safe point.
 Reassign only a region that holds no data you need, because online migration, which would rewrite the
 region under its new profile, is not built in this release.
 
+Carve-out slot pools
+~~~~~~~~~~~~~~~~~~~~
+
+A region whose profile has inline rows needs a slot of its class in the carve-out (see the ECC chapter,
+Carve-out layout). With the pools enabled, the unit hands out these slots itself. There is one pool per
+class, and each is a contiguous range of the carve-out that you place at boot. A class-1 slot is one
+quarter region (4 rows), a class-2 slot two and a class-3 slot four. BASE counts quarter regions from the
+start of the carve-out, and SIZE counts slots of the pool's class, so pool c spans quarter regions BASE to
+BASE + 2^(c-1) SIZE - 1.
+
+A selection (``SELECT`` or the boot flow) that moves a region to another profile takes its slot from the
+pool of the new profile's class instead of ``ASSIGN_SLOT``. A pool gives a returned slot first, from a
+free queue of 8 entries, and otherwise the next slot from its bump pointer. When the region moves, its
+old slot goes back to the free queue of its old class. A selection that leaves the region on its profile
+keeps its slot, and a region on profile 0 gets slot 0, which nothing reads.
+
+Every pool keeps its last slot for online migration, so a selection finds a pool exhausted when one slot
+is left. The region then stays on its profile and keeps its slot, ``SELECT_STATUS.NO_SLOT`` and the
+class's bit of ``POOL_EVENT.EXHAUSTED`` are set, and the unit raises SLOT_EXHAUSTED in the RAS window. A
+mask that the selection installed stays installed but unused, so its profile is free again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 14 8 10 40
+
+   * - Offset
+     - Register
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x20C0
+     - ``POOL_CTRL``
+     - ENABLE [0]
+     - RW
+     - 0
+     - Selections take slots from the pools while ENABLE is set. Setting it returns PSLVERR when a pool
+       no longer lies inside the carve-out (``MAP_CFG.CARVE_K``). A write while ``ASSIGN_STATUS.BUSY``
+       is set returns PSLVERR.
+   * - 0x20C0 + 4 c
+     - ``POOL_CFG(c)``
+     - BASE [11:0], SIZE [28:16]
+     - RW
+     - 0
+     - Pool of class c (1 to 3). A write empties the pool. Its bump pointer returns to BASE and its free
+       queue is cleared. A write returns PSLVERR while ``POOL_CTRL.ENABLE`` or ``ASSIGN_STATUS.BUSY`` is
+       set, when the pool would not lie wholly inside the carve-out, or when it would overlap another
+       pool. A pool of SIZE 0 takes part in neither check.
+   * - 0x20D0
+     - ``POOL_EVENT``
+     - EXHAUSTED [2:0], LOST [6:4]
+     - W1C
+     - 0
+     - Bit c - 1 of EXHAUSTED is set when a selection found pool c exhausted. Bit c - 1 of LOST is set
+       when a slot returned to pool c found its free queue full and was dropped.
+   * - 0x20D0 + 4 c
+     - ``POOL_STATUS(c)``
+     - AVAILABLE [12:0], QUEUED [19:16]
+     - RO
+     - 0
+     - Slots of pool c not handed out, the spare included, and the slots in its free queue.
+
+Return a slot only through a selection. A returned slot that this pool never handed out, such as one
+that you assigned through ``ASSIGN``, is not queued. A slot that finds the free queue full is lost until
+you write ``POOL_CFG`` again, so keep re-selections between boots to fewer than 8 per class.
+
 Erasure list and row selection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -619,8 +774,9 @@ the sideband bit of row r, and the recorded positions are the lowest min(COUNT, 
 
 You then write ``SELECT`` with the region and PC. The unit reads the region's entry, runs the selection
 on the list with e from ``ECC_CFG.E``, chooses the profile, installs the selected mask if the choice needs
-it, and assigns the region as ``ASSIGN`` does, with the slot in ``ASSIGN_SLOT``. When
-``SELECT_STATUS.BUSY`` clears, the outcome, the mask and the new assignment are all in place.
+it, and assigns the region as ``ASSIGN`` does, with the slot in ``ASSIGN_SLOT`` or, with the pools
+enabled, a slot from the pools. When ``SELECT_STATUS.BUSY`` clears, the outcome, the mask and the new
+assignment are all in place.
 
 .. list-table::
    :header-rows: 1
@@ -681,15 +837,17 @@ it, and assigns the region as ``ASSIGN`` does, with the slot in ``ASSIGN_SLOT``.
      - A write starts a selection for region REGION of PC PC. The solve starts from profile 0, or with
        FROM_CURRENT set from the mask of the region's current profile. A write while
        ``ASSIGN_STATUS.BUSY`` or ``MARCH_STATUS.BUSY`` is set, or with a PC that the build does not have,
-       returns PSLVERR.
+       returns PSLVERR. A read returns the fields of the last selection started, which after a boot
+       flow is its last region.
    * - 0x2224
      - ``SELECT_STATUS``
-     - BUSY [0], OUTCOME [6:4], PROFILE [10:8], INSTALLED [12], FOLDED [20:16]
+     - BUSY [0], OUTCOME [6:4], PROFILE [10:8], INSTALLED [12], NO_SLOT [13], FOLDED [20:16]
      - RO
      - 0
      - BUSY is set from the write to ``SELECT`` until the region is assigned. The other fields describe
        the last selection: the outcome (below), the profile the region took, whether the selected mask
-       was installed in it, and the number of folded words.
+       was installed in it, and the number of folded words. NO_SLOT [13] is set when the region stayed
+       on its profile because the pool of the new class was exhausted (see Carve-out slot pools).
    * - 0x2228
      - ``SELECT_EVENT``
      - UNPROTECTABLE [0], OVERFLOWED [1], SOLVE_FAILED [2]
@@ -741,9 +899,18 @@ it, and assigns the region as ``ASSIGN`` does, with the slot in ``ASSIGN_SLOT``.
      - solve failed
      - profile 7
      - the mask reached when the solve stopped
+   * - 6
+     - refused
+     - profile 7 (unchanged)
+     - unchanged
 
 A list that has overflowed makes the region unprotectable. Outcomes 3 to 5 also set their
 ``SELECT_EVENT`` bit and pulse the unit's event output toward the RAS unit, which does not log it yet.
+
+A region on profile 7 is not solved again, whether FROM_CURRENT is set or not. Its selection ends in
+the cycle after the unit reads the region's entry, with outcome 6. The region keeps its profile and slot,
+no event is raised, and ``SELECT_MASK`` and ``SELECT_CYCLES`` keep the values of the last selection that
+ran. To test such a region again, move it to profile 0 through ``ASSIGN`` first.
 
 For the profile choice, profiles 0 and 7 are always installed, and profiles 1 to 6 count as installed
 while a region uses them (``PROFILE_BUSY``). A profile that no region uses is free, so the unit can
@@ -858,8 +1025,103 @@ so a selection treats the region as overflowed. The engine uses raw reads and wr
 region, so you should test only a region that holds no data you need. March C- over a whole region takes
 about 230,000 cycles when the PC takes a request in every cycle.
 
+Boot flow
+~~~~~~~~~
+
+The boot flow prepares a range of regions in one or more PCs before the AXI map opens. For every PC
+set in PC_MASK, in ascending order, and for every region from FIRST to LAST, it runs these steps:
+
+1. March test with the programmed ``MARCH_*`` settings, which leaves the region's erasure list.
+2. Selection from profile 0 on that list, with the profile choice, the install of a new mask and a slot
+   from the pools, exactly as a write to ``SELECT`` does.
+3. Zero fill. The unit writes all-zero columns, data and sideband, to every column of the region and to
+   every column of the region's slot. All zeros is the codeword of all-zero data under every profile, and
+   also the check-column codeword of an all-zero payload, so the first partial write of a line and the
+   first fill of a check column decode cleanly whatever the stack held before.
+
+A step that BOOT_CTRL leaves out is skipped. With only FILL set, the flow fills the regions and the slots
+that they already hold, which is how you zero a subset of regions. The march and the fill use raw writes
+of the defect unit's maintenance slot at up to one column per cycle, so you should run the flow only
+before the PCs carry traffic.
+
+While ``BOOT_STATUS.BUSY`` is set the AXI map is closed. Every AXI access then gets DECERR like an access
+beyond the capacity (zero read data, writes dropped). After reset the map is open, so software that
+never starts the boot flow is unaffected. Writes to the defect window return PSLVERR during the flow,
+except those to ``SELECT_EVENT`` and ``POOL_EVENT``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 14 8 10 40
+
+   * - Offset
+     - Register
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x2280
+     - ``BOOT_CTRL``
+     - MARCH [0], SELECT [1], FILL [2], PC_MASK [15:8]
+     - RW
+     - 0
+     - Steps to run and the PCs to run them in.
+   * - 0x2284
+     - ``BOOT_RANGE``
+     - FIRST [9:0], LAST [25:16]
+     - RW
+     - 0
+     - First and last region, in every PC of the mask.
+   * - 0x2288
+     - ``BOOT_START``
+     - GO [0]
+     - CMD
+     - 0
+     - Writing 1 starts the flow. The write returns PSLVERR while the flow, a march, a selection or an
+       assignment runs, when no step is set, when PC_MASK is zero or names a PC that the build does not
+       have, when LAST is below FIRST, or when MARCH is set and the march settings would make
+       ``MARCH_START`` fail.
+   * - 0x228C
+     - ``BOOT_STATUS``
+     - BUSY [0], DONE [1], STEP [6:4], PC [10:8], REGION [25:16]
+     - RO
+     - 0
+     - BUSY is set from the start until the last fill has been handed to its PC. DONE is set when the
+       flow ends and cleared by the next start. STEP is the step in progress (1 march, 2 selection,
+       3 fill), and PC and REGION name the region it works on.
+   * - 0x2290
+     - ``BOOT_COUNT``
+     - REGIONS [15:0]
+     - RO
+     - 0
+     - Regions finished since the start.
+   * - 0x2294
+     - ``BOOT_CYCLES``
+     - [31:0]
+     - RO
+     - 0
+     - Cycles from the start of the flow to its end.
+
+When the flow ends, ``SELECT_STATUS`` and the ``MARCH_*`` results describe the last region. Check the
+other regions through ``PROFILE_REFCOUNT`` and ``POOL_STATUS``. ``POOL_EVENT`` shows whether a region
+found no slot, and ``SELECT_EVENT`` whether a selection failed.
+
+Each region takes its march, its selection and its fill one after the other. The march issues 16,384
+columns for every operation, the four of the closing scan included, and the fill issues 16,384 columns
+for the region and 4,096 x 2^(c-1) for a class-c slot. At one column per cycle, March C- (14 operations)
+takes 229,376 cycles and the fill 16,384 to 32,768 cycles, so a region takes about 246,000 to 263,000
+cycles (0.51 to 0.55 ms) plus its selection, which takes at most about 10,000 cycles. In the defect unit's
+testbench, with the PC taking a request in every cycle, one region with March C- and a class-2 slot took
+255,893 cycles (0.53 ms): 229,399 for the march, 1,902 for the selection, 24,576 for the fill and 16 for
+the steps between them.
+
 Not built in this release
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The carve-out slot pools, persistent-error detection, targeted scrubs, online re-solves and online
-migration have no registers yet. Their outputs stay idle, so SLOT_EXHAUSTED is never raised.
+Persistent-error detection, targeted scrubs, online re-solves and online migration have no registers
+yet. No request takes the spare slot of a pool, because only a migration may, and the re-solve outputs
+toward the RAS unit stay idle.
+
+The unit holds the erasure list of one region at a time. The boot flow selects each region from the list
+that its own march has just left, and the list is then overwritten by the next region. An online
+re-solve, which must check every listed word of its region, therefore needs the lists kept per region in
+the carve-out, which this release does not do.

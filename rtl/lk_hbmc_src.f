@@ -6,6 +6,7 @@ rtl/front/lk_axi_pkg.sv
 rtl/pc/lk_sched_pkg.sv
 rtl/ras/lk_ras_pkg.sv
 rtl/ras/lk_defect_pkg.sv
+rtl/ras/lk_ras_suspect_pkg.sv
 rtl/ras/lk_march_pkg.sv
 rtl/common/lk_icg.sv
 rtl/common/lk_ram_1r1w.sv
@@ -56,6 +57,11 @@ rtl/pc/lk_sched_pick.sv
 rtl/pc/lk_sched_select.sv
 rtl/pc/lk_timing.sv
 rtl/ras/lk_defect.sv
+rtl/ras/lk_defect_assign.sv
+rtl/ras/lk_defect_boot.sv
+rtl/ras/lk_defect_core.sv
+rtl/ras/lk_defect_fill.sv
+rtl/ras/lk_defect_pool.sv
 rtl/ras/lk_defect_check.sv
 rtl/ras/lk_defect_list.sv
 rtl/ras/lk_defect_score.sv
@@ -64,6 +70,9 @@ rtl/ras/lk_defect_march.sv
 rtl/ras/lk_defect_march_encode.sv
 rtl/ras/lk_defect_march_store.sv
 rtl/ras/lk_ras.sv
+rtl/ras/lk_ras_suspect.sv
+rtl/ras/lk_ras_suspect_extract.sv
+rtl/ras/lk_ras_suspect_pc.sv
 rtl/ras/lk_ras_log.sv
 rtl/ras/lk_ras_scrub.sv
 rtl/top/lk_csr.sv

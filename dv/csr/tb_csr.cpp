@@ -345,6 +345,8 @@ class Bench {
       top_->clk_i = 0;
       top_->eval();
       check(top_->pready_o == 0, "pready high during reset");
+      check(top_->pslverr_o == 0, "pslverr high during reset");
+      check(top_->prdata_o == 0, "prdata not zero during reset");
       top_->clk_i = 1;
       top_->eval();
       cycle_++;
@@ -789,9 +791,10 @@ void test_reset_values(Bench& b) {
   b.check_eq(b.read(LK_CSR_MAP_STATUS), LK_CSR_MAP_STATUS_RESET, "MAP_STATUS");
   b.check_eq(b.read(LK_CSR_TIMING_APPLY), LK_CSR_TIMING_APPLY_RESET, "TIMING_APPLY");
   b.check_eq(b.read(LK_CSR_TIMING_STATUS), LK_CSR_TIMING_STATUS_RESET, "TIMING_STATUS");
-  b.check_eq(b.read(LK_CSR_IRQ_RAW), 0, "IRQ_RAW");
-  b.check_eq(b.read(LK_CSR_IRQ_STATUS), 0, "IRQ_STATUS");
-  b.check_eq(b.read(LK_CSR_INIT_STATUS), 0, "INIT_STATUS");
+  b.check_eq(b.read(LK_CSR_IRQ_RAW), LK_CSR_IRQ_RAW_RESET, "IRQ_RAW");
+  b.check_eq(b.read(LK_CSR_IRQ_STATUS), LK_CSR_IRQ_STATUS_RESET, "IRQ_STATUS");
+  b.check_eq(b.read(LK_CSR_INIT_STATUS), LK_CSR_INIT_STATUS_RESET, "INIT_STATUS");
+  b.check_eq(b.read(LK_CSR_POWER_STATUS), LK_CSR_POWER_STATUS_RESET, "POWER_STATUS");
   for (uint32_t p = 0; p < LK_PROFILES; p++) {
     for (uint32_t w = 0; w < LK_PROFILE_WORDS; w++) {
       b.check_eq(b.read(LK_CSR_PROFILE_MASK(p, w)), LK_PROFILE_MASK_RESET(p, w), "CSR profile");
@@ -803,8 +806,8 @@ void test_reset_values(Bench& b) {
   }
 
   // RAS window
-  b.check_eq(b.read(LK_RAS_IRQ_RAW), 0, "RAS_IRQ_RAW");
-  b.check_eq(b.read(LK_RAS_IRQ_STATUS), 0, "RAS_IRQ_STATUS");
+  b.check_eq(b.read(LK_RAS_IRQ_RAW), LK_RAS_IRQ_RAW_RESET, "RAS_IRQ_RAW");
+  b.check_eq(b.read(LK_RAS_IRQ_STATUS), LK_RAS_IRQ_STATUS_RESET, "RAS_IRQ_STATUS");
   b.check_eq(b.read(LK_RAS_IRQ_ENABLE), LK_RAS_IRQ_ENABLE_RESET, "RAS_IRQ_ENABLE");
   b.check_eq(b.read(LK_RAS_CE_THRESHOLD), LK_RAS_CE_THRESHOLD_RESET, "CE_THRESHOLD");
   b.check_eq(b.read(LK_RAS_SCRUB_INTERVAL), LK_RAS_SCRUB_INTERVAL_RESET, "SCRUB_INTERVAL");
@@ -816,8 +819,9 @@ void test_reset_values(Bench& b) {
   }
   b.check_eq(b.read(LK_RAS_LOG_STATUS), LK_RAS_LOG_STATUS_RESET, "LOG_STATUS");
   b.check_eq(b.read(LK_RAS_LOG_DROPPED), LK_RAS_LOG_DROPPED_RESET, "LOG_DROPPED");
-  b.check_eq(b.read(LK_RAS_LOG_HEAD0), 0, "LOG_HEAD0 empty");
-  b.check_eq(b.read(LK_RAS_LOG_HEAD1), 0, "LOG_HEAD1 empty");
+  b.check_eq(b.read(LK_RAS_LOG_HEAD0), LK_RAS_LOG_HEAD0_RESET, "LOG_HEAD0 empty");
+  b.check_eq(b.read(LK_RAS_LOG_HEAD1), LK_RAS_LOG_HEAD1_RESET, "LOG_HEAD1 empty");
+  b.check_eq(b.read(LK_RAS_LOG_POP), LK_RAS_LOG_POP_RESET, "LOG_POP reads zero");
 
   // Defect window
   for (uint32_t p = 0; p < LK_PROFILES; p++) {

@@ -229,6 +229,7 @@ module tb_csr_top
       .reg_req_i        (defect_reg_req),
       .reg_rsp_o        (defect_reg_rsp),
       .e_i              (ecc_e),
+      .carve_k_i        (map_cfg_o.carve_k),
       .profile_mask_o   (profile_mask_o),
       .profile_busy_o   (profile_busy_o),
       .maint_req_valid_o(unit_req_valid),
@@ -249,7 +250,8 @@ module tb_csr_top
       .solve_migrate_o  (solve_migrate),
       .solve_profile_o  (solve_profile),
       .slot_exhausted_o (slot_exhausted),
-      .select_event_o   ()
+      .select_event_o   (),
+      .map_closed_o     ()
   );
 
   assign region_wr_profile_o = region_wr.profile;

@@ -11,7 +11,15 @@ module tb_defect_top
     input  reg_req_t                  reg_req_i,
     output reg_rsp_t                  reg_rsp_o,
     input  logic     [           2:0] e_i,
+    input  logic     [    REGION_W:0] carve_k_i,
     output logic                      select_event_o,
+    output logic                      slot_exhausted_o,
+    output logic                      map_closed_o,
+    output logic                      region_wr_valid_o,
+    output logic     [      PC_W-1:0] region_wr_pc_o,
+    output logic     [  REGION_W-1:0] region_wr_idx_o,
+    output logic     [           2:0] region_wr_profile_o,
+    output logic     [          15:0] region_wr_slot_o,
     output logic                      req_valid_o,
     output logic     [      PC_W-1:0] req_pc_o,
     output logic     [           3:0] req_kind_o,
@@ -37,15 +45,11 @@ module tb_defect_top
   // Outputs toward the top that this bench does not check
   logic          [NUM_PROFILES-1:0][NUM_ROWS-1:0] profile_mask;
   logic          [NUM_PROFILES-1:0]               profile_busy;
-  logic                                           region_wr_valid;
-  logic          [        PC_W-1:0]               region_wr_pc;
-  region_t                                        region_wr_idx;
-  region_entry_t                                  region_wr;
   logic                                           solve_done;
   logic                                           solve_migrate;
   profile_id_t                                    solve_profile;
-  logic                                           slot_exhausted;
   /* verilator lint_on UNUSEDSIGNAL */
+  region_entry_t                                  region_wr;
 
   // Present one response on the named PC
   always_comb begin
@@ -70,6 +74,7 @@ module tb_defect_top
       .reg_req_i        (reg_req_i),
       .reg_rsp_o        (reg_rsp_o),
       .e_i              (e_i),
+      .carve_k_i        (carve_k_i),
       .profile_mask_o   (profile_mask),
       .profile_busy_o   (profile_busy),
       .maint_req_valid_o(req_valid_o),
@@ -79,9 +84,9 @@ module tb_defect_top
       .maint_req_ready_i(req_ready_i),
       .maint_rsp_valid_i(rsp_valid),
       .maint_rsp_i      (rsp),
-      .region_wr_valid_o(region_wr_valid),
-      .region_wr_pc_o   (region_wr_pc),
-      .region_wr_idx_o  (region_wr_idx),
+      .region_wr_valid_o(region_wr_valid_o),
+      .region_wr_pc_o   (region_wr_pc_o),
+      .region_wr_idx_o  (region_wr_idx_o),
       .region_wr_o      (region_wr),
       .solve_req_i      (1'b0),
       .solve_pc_i       ('0),
@@ -89,11 +94,14 @@ module tb_defect_top
       .solve_done_o     (solve_done),
       .solve_migrate_o  (solve_migrate),
       .solve_profile_o  (solve_profile),
-      .slot_exhausted_o (slot_exhausted),
-      .select_event_o   (select_event_o)
+      .slot_exhausted_o (slot_exhausted_o),
+      .select_event_o   (select_event_o),
+      .map_closed_o     (map_closed_o)
   );
 
-  // Unpack the request
+  // Unpack the region write and the request
+  assign region_wr_profile_o = region_wr.profile;
+  assign region_wr_slot_o = region_wr.slot;
   assign req_kind_o = req.kind;
   assign req_addr_o = req.addr;
   assign req_tag_o = req.tag;

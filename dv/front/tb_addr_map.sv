@@ -3,6 +3,7 @@ module tb_addr_map
   import lk_pkg::*;
 (
     input  map_cfg_t                            cfg_i,
+    input  logic                                closed_i,
     input  logic     [AXI_ADDR_W-1:0]           addr_i,
     output logic     [           3:0][PC_W-1:0] pc_o,
     output pc_addr_t [           3:0]           pc_addr_o,
@@ -14,6 +15,7 @@ module tb_addr_map
         .NUM_PCS(1 << width)
     ) u_map (
         .cfg_i    (cfg_i),
+        .closed_i (closed_i),
         .addr_i   (addr_i),
         .pc_o     (pc_o[width]),
         .pc_addr_o(pc_addr_o[width]),

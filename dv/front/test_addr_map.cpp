@@ -25,6 +25,12 @@ class Bench {
     cfg_ = cfg;
   }
 
+  // While the boot flow holds the map closed, every access is a DECERR and the rest of the map stands
+  void set_closed(bool closed) {
+    dut_->closed_i = closed;
+    closed_ = closed;
+  }
+
   // Compare every build width for one address
   void check(uint64_t addr) {
     dut_->addr_i = addr;
@@ -40,6 +46,7 @@ class Bench {
       got.region = unsigned(get_bits(uint64_t(dut_->region_o), 10 * width, 10));
       got.decerr = get_bits(uint64_t(dut_->decerr_o), width, 1);
       Mapped want = model(addr, width, cfg_);
+      if (closed_) want.decerr = true;
       checks++;
       if (!(got == want)) {
         fail(addr, width, "differs from the model");
@@ -55,6 +62,7 @@ class Bench {
  private:
   std::unique_ptr<Vtb_addr_map> dut_;
   Cfg cfg_;
+  bool closed_ = false;
 
   void fail(uint64_t addr, unsigned width, const char* what) {
     if (errors < 10)
@@ -131,6 +139,26 @@ int main(int argc, char** argv) {
       }
     }
   }
+  // Close the map, then open it again, under a few configurations
+  {
+    long errors_before = bench.errors;
+    for (unsigned n = 0; n < 8; n++) {
+      Cfg cfg;
+      cfg.granule = rng.below(7);
+      cfg.column_low = rng.below(2);
+      cfg.xor_en = rng.below(2);
+      cfg.carve_k = carve_values[rng.below(6)];
+      bench.set_cfg(cfg);
+      for (int closed = 1; closed >= 0; closed--) {
+        bench.set_closed(closed != 0);
+        Rng replay(100 + n);
+        for (int i = 0; i < 20000; i++) bench.check(replay.next() & ((uint64_t(1) << 33) - 1));
+        bench.check(0);
+      }
+    }
+    report("map closed by the boot flow, then open", errors_before);
+  }
+
   std::printf("%ld addresses x widths checked\n", bench.checks);
 #if VM_COVERAGE
   Verilated::threadContextp()->coveragep()->write("coverage.dat");

@@ -2,7 +2,8 @@
 MARCH_DIR  := $(BUILD)/march
 MARCH_RTL  := rtl/pkg/lk_pkg.sv rtl/ecc/lk_ols_h_pkg.sv rtl/ras/lk_ras_pkg.sv rtl/ras/lk_defect_pkg.sv \
   rtl/ras/lk_march_pkg.sv rtl/common/lk_ram_1r1w.sv rtl/ras/lk_defect_march_encode.sv \
-  rtl/ras/lk_defect_march_store.sv rtl/ras/lk_defect_march.sv dv/march/tb_march_top.sv
+  rtl/ras/lk_defect_march_store.sv rtl/ras/lk_defect_march.sv rtl/ras/lk_defect_fill.sv \
+  dv/march/tb_march_top.sv
 MARCH_CXX  := dv/march/tb_march.cpp dv/model/defect_map.cpp dv/model/ols_select.cpp dv/model/ols_codec.cpp
 MARCH_DEPS := $(MARCH_RTL) $(MARCH_CXX) $(wildcard dv/model/*.h) rtl/common/lk_assert.svh
 MARCH_SEED ?= 1

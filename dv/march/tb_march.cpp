@@ -102,6 +102,18 @@ std::vector<Element> march_c_minus() {
           {true, {R0, W1}},  {true, {R1, W0}},  {false, {R0}}};
 }
 
+// Zero fill of one region and its slot
+struct FillTest {
+  std::string name;
+  uint32_t pc = 0;
+  uint32_t region = 0;
+  uint32_t carve_k = 0;
+  int slot_class = 0;
+  uint32_t slot = 0;
+  double ready = 1.0;
+  uint64_t seed = 1;
+};
+
 class Bench {
  public:
   Bench(int argc, char** argv) : context_(new VerilatedContext) {
@@ -113,6 +125,7 @@ class Bench {
   ~Bench() { top_->final(); }
 
   bool run(const Test& test);
+  bool run_fill(const FillTest& test);
 
   int passed = 0;
   int failed = 0;
@@ -132,6 +145,8 @@ class Bench {
     top_->start_i = 0;
     top_->req_ready_i = 0;
     top_->rsp_valid_i = 0;
+    top_->fill_start_i = 0;
+    top_->fill_req_ready_i = 0;
     for (int i = 0; i < 4; i++) tick();
     top_->rst_ni = 1;
     tick();
@@ -140,6 +155,80 @@ class Bench {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_march_top> top_;
 };
+
+// Every data line of the region, then every line of the rows of its slot. Slot s starts at carve-out
+// row 16 (1024 - K) + 4 s, and a class-c slot covers 4, 8 or 16 rows of 1,024 lines each.
+bool Bench::run_fill(const FillTest& test) {
+  std::mt19937_64 rng(test.seed);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  std::vector<std::string> errors;
+  auto fail = [&](const std::string& text) {
+    if (errors.size() < 8) errors.push_back(text);
+  };
+  const int assertions_before = context_->errorCount();
+  reset();
+
+  std::vector<uint32_t> want;
+  for (uint32_t column = 0; column < 16384; column++) want.push_back((test.region << 14) | column);
+  if (test.slot_class != 0) {
+    const uint32_t first_row = 16 * (1024 - test.carve_k) + 4 * test.slot;
+    const uint32_t rows = 4u << (test.slot_class - 1);
+    for (uint32_t row = first_row; row < first_row + rows; row++) {
+      for (uint32_t column = 0; column < 1024; column++) want.push_back((row << 10) | column);
+    }
+  }
+
+  top_->pc_i = test.pc;
+  top_->region_i = test.region;
+  top_->carve_k_i = test.carve_k;
+  top_->fill_class_i = test.slot_class;
+  top_->fill_slot_i = test.slot;
+  top_->fill_start_i = 1;
+  tick();
+  top_->fill_start_i = 0;
+
+  // Take requests until the unit goes idle
+  std::vector<uint32_t> got;
+  uint64_t cycles = 0;
+  const uint64_t limit = 8 * want.size() + 1000;
+  while ((top_->fill_busy_o || top_->fill_req_valid_o) && cycles < limit) {
+    top_->fill_req_ready_i = unit(rng) < test.ready;
+    top_->eval();
+    if (top_->fill_req_valid_o && top_->fill_req_ready_i) {
+      got.push_back(top_->fill_req_addr_o);
+      if (top_->fill_req_kind_o != kRawWrite) fail("request kind " + std::to_string(top_->fill_req_kind_o));
+      if (top_->fill_req_pc_o != test.pc) fail("request PC");
+      if ((top_->fill_req_tag_o >> 3) != kDefectSlot) fail("tag slot");
+      if (top_->fill_req_buf_idx_o != kDefectBuf) fail("buffer index");
+      if (top_->fill_req_nonzero_o) fail("write data not zero");
+    }
+    tick();
+    cycles++;
+  }
+  if (top_->fill_busy_o) fail("still busy after " + std::to_string(cycles) + " cycles");
+
+  // Each line exactly once, in the order above
+  if (got != want) {
+    std::vector<uint32_t> sorted_got = got;
+    std::vector<uint32_t> sorted_want = want;
+    std::sort(sorted_got.begin(), sorted_got.end());
+    std::sort(sorted_want.begin(), sorted_want.end());
+    fail(sorted_got == sorted_want ? "lines out of order" :
+         "lines " + std::to_string(got.size()) + ", expected " + std::to_string(want.size()));
+  }
+  if (test.ready == 1.0 && cycles > want.size() + 2) {
+    fail("took " + std::to_string(cycles) + " cycles for " + std::to_string(want.size()) + " lines");
+  }
+  if (context_->errorCount() != assertions_before) fail("assertion failed");
+
+  const bool ok = errors.empty();
+  printf("%s: %s (%zu lines in %llu cycles)\n", ok ? "PASS" : "FAIL", test.name.c_str(), want.size(),
+         (unsigned long long)cycles);
+  for (const std::string& e : errors) printf("  %s\n", e.c_str());
+  fflush(stdout);
+  (ok ? passed : failed)++;
+  return ok;
+}
 
 // The march order: blocks in the element's direction, each operation over the block's columns in
 // the same direction, then the next operation
@@ -642,9 +731,41 @@ int main(int argc, char** argv) {
     tests.push_back(test);
   }
 
-  printf("march: %zu tests, seed %llu\n", tests.size(), (unsigned long long)seed);
+  // Zero fill of regions with and without a slot, at full rate and under backpressure
+  std::vector<FillTest> fills;
+  {
+    FillTest fill;
+    fill.name = "zero fill, profile 0 region, no slot";
+    fill.region = 17;
+    fill.carve_k = 64;
+    fills.push_back(fill);
+    fill.name = "zero fill, class 1 slot 5, K = 64";
+    fill.pc = 1;
+    fill.slot_class = 1;
+    fill.slot = 5;
+    fills.push_back(fill);
+    fill.name = "zero fill, class 2 slot 6, K = 100, ready 0.5";
+    fill.region = 900;
+    fill.carve_k = 100;
+    fill.slot_class = 2;
+    fill.slot = 6;
+    fill.ready = 0.5;
+    fill.seed = seed * 5;
+    fills.push_back(fill);
+    fill.name = "zero fill, class 3 in the last region, K = 1";
+    fill.pc = 0;
+    fill.region = 0;
+    fill.carve_k = 1;
+    fill.slot_class = 3;
+    fill.slot = 0;
+    fill.ready = 1.0;
+    fills.push_back(fill);
+  }
+
+  printf("march: %zu tests, seed %llu\n", tests.size() + fills.size(), (unsigned long long)seed);
   fflush(stdout);
   for (const Test& test : tests) bench.run(test);
+  for (const FillTest& fill : fills) bench.run_fill(fill);
   printf("march: %d passed, %d failed\n", bench.passed, bench.failed);
-  return bench.failed == 0 && bench.passed == int(tests.size()) ? 0 : 1;
+  return bench.failed == 0 && bench.passed == int(tests.size() + fills.size()) ? 0 : 1;
 }

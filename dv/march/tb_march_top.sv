@@ -41,7 +41,20 @@ module tb_march_top
     output logic                              rec_valid_o,
     output logic [            WORD_OFS_W-1:0] rec_word_o,
     output logic [       ERASURE_COUNT_W-1:0] rec_count_o,
-    output logic [         REC_POS*POS_W-1:0] rec_pos_o
+    output logic [         REC_POS*POS_W-1:0] rec_pos_o,
+    input  logic                              fill_start_i,
+    input  logic [                       1:0] fill_class_i,
+    input  logic [                      15:0] fill_slot_i,
+    input  logic [                REGION_W:0] carve_k_i,
+    output logic                              fill_busy_o,
+    output logic                              fill_req_valid_o,
+    output logic [                  PC_W-1:0] fill_req_pc_o,
+    output logic [                       3:0] fill_req_kind_o,
+    output logic [             PC_LINE_W-1:0] fill_req_addr_o,
+    output logic [                 TAG_W-1:0] fill_req_tag_o,
+    output logic [               MERGE_W-1:0] fill_req_buf_idx_o,
+    output logic                              fill_req_nonzero_o,
+    input  logic                              fill_req_ready_i
 );
   march_cfg_t                 cfg;
   sched_req_t                 req;
@@ -103,6 +116,33 @@ module tb_march_top
       .rec_valid_o      (rec_valid_o),
       .rec_o            (rec)
   );
+
+  // Zero fill beside the engine, on its own port
+  sched_req_t   fill_req;
+  maint_wdata_t fill_wdata;
+
+  lk_defect_fill u_fill (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (fill_start_i),
+      .pc_i             (pc_i),
+      .region_i         (region_i),
+      .slot_class_i     (fill_class_i),
+      .slot_i           (fill_slot_i),
+      .carve_k_i        (carve_k_i),
+      .busy_o           (fill_busy_o),
+      .maint_req_valid_o(fill_req_valid_o),
+      .maint_req_pc_o   (fill_req_pc_o),
+      .maint_req_o      (fill_req),
+      .maint_wdata_o    (fill_wdata),
+      .maint_req_ready_i(fill_req_ready_i)
+  );
+
+  assign fill_req_kind_o = fill_req.kind;
+  assign fill_req_addr_o = fill_req.addr;
+  assign fill_req_tag_o = fill_req.tag;
+  assign fill_req_buf_idx_o = fill_req.buf_idx;
+  assign fill_req_nonzero_o = |{fill_wdata.data, fill_wdata.sideband};
 
   // Unpack the request and the record
   assign req_kind_o = req.kind;

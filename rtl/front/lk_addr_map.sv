@@ -5,6 +5,8 @@ module lk_addr_map
     parameter int unsigned NUM_PCS = 8
 ) (
     input  map_cfg_t                  cfg_i,
+    // Tied open by default, so instances that predate the boot flow keep an open map
+    input  logic                      closed_i = 1'b0,
     /* verilator lint_off UNUSEDSIGNAL */
     // The byte offset takes no part in the map
     input  logic     [AXI_ADDR_W-1:0] addr_i,
@@ -87,8 +89,8 @@ module lk_addr_map
     end
   end
 
-  // Region and capacity check
+  // Region and capacity check, and every access while the boot flow holds the map closed
   assign region_o   = row[REGION_ROW_LSB+:REGION_W];
   assign region_sum = RegionSumW'(region_o) + RegionSumW'(cfg_i.carve_k);
-  assign decerr_o   = upper_set || (region_sum >= RegionSumW'(NUM_REGIONS));
+  assign decerr_o   = closed_i || upper_set || (region_sum >= RegionSumW'(NUM_REGIONS));
 endmodule

@@ -47,8 +47,78 @@ package lk_defect_pkg;
     SELECT_SOLVED        = 3'd2,
     SELECT_UNPROTECTABLE = 3'd3,
     SELECT_OVERFLOWED    = 3'd4,
-    SELECT_SOLVE_FAILED  = 3'd5
+    SELECT_SOLVE_FAILED  = 3'd5,
+    SELECT_REFUSED       = 3'd6
   } select_outcome_e;
+
+  // Failed outcomes that SELECT_EVENT records
+  localparam int unsigned NUM_SELECT_EVENTS = 3;
+  localparam int unsigned EVENT_UNPROTECTABLE = 0;
+  localparam int unsigned EVENT_OVERFLOWED = 1;
+  localparam int unsigned EVENT_SOLVE_FAILED = 2;
+
+  // Carve-out slots, counted in quarter regions of 4 rows from the start of the carve-out
+  localparam int unsigned QUARTERS_PER_REGION = 4;
+  localparam int unsigned QUARTER_ROWS = 4;
+  localparam int unsigned NUM_QUARTERS = NUM_REGIONS * QUARTERS_PER_REGION;
+  localparam int unsigned QUARTER_W = $clog2(NUM_QUARTERS);
+  localparam int unsigned POOL_SIZE_W = QUARTER_W + 1;
+  localparam int unsigned NUM_POOLS = 3;
+  localparam int unsigned FREE_DEPTH = 8;
+
+  typedef logic [QUARTER_W-1:0] quarter_t;
+  typedef logic [POOL_SIZE_W-1:0] pool_size_t;
+
+  // Pool of class c: SIZE slots of 2^(c-1) quarter regions from BASE
+  typedef struct packed {
+    quarter_t   base;
+    pool_size_t size;
+  } pool_cfg_t;
+
+  // Boot flow steps, as BOOT_STATUS reports them
+  typedef enum logic [2:0] {
+    BOOT_IDLE   = 3'd0,
+    BOOT_MARCH  = 3'd1,
+    BOOT_SELECT = 3'd2,
+    BOOT_FILL   = 3'd3
+  } boot_step_e;
+
+  typedef struct packed {
+    logic march;
+    logic select;
+    logic fill;
+  } boot_steps_t;
+
+  // Quarter regions that pool `index` (class index + 1) spans, end exclusive
+  function automatic int unsigned pool_end(input pool_cfg_t cfg, input int unsigned index);
+    return 32'(cfg.base) + (32'(cfg.size) << index);
+  endfunction
+
+  // Pool `index` must lie inside a carve-out of carve_k regions and overlap no other non-empty pool
+  function automatic logic pool_fits(input pool_cfg_t [NUM_POOLS-1:0] pools,
+                                     input int unsigned index, input logic [REGION_W:0] carve_k);
+    logic ok;
+    logic overlap;
+    ok = 1'b1;
+    if (pools[index].size != '0) begin
+      if (pool_end(pools[index], index) > 32'(carve_k) * QUARTERS_PER_REGION) ok = 1'b0;
+      for (int unsigned j = 0; j < NUM_POOLS; j++) begin
+        overlap = (pool_end(pools[index], index) > 32'(pools[j].base)) &&
+            (pool_end(pools[j], j) > 32'(pools[index].base));
+        if (j != index && pools[j].size != '0 && overlap) ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  // Every pool must fit
+  function automatic logic pools_fit(input pool_cfg_t [NUM_POOLS-1:0] pools,
+                                     input logic [REGION_W:0] carve_k);
+    logic ok;
+    ok = 1'b1;
+    for (int unsigned i = 0; i < NUM_POOLS; i++) ok = ok && pool_fits(pools, i, carve_k);
+    return ok;
+  endfunction
 
   // Data bit k (ascending) of row r, from the H-matrix constant
   function automatic int unsigned row_bit(input row_t row, input int unsigned k);

@@ -5,32 +5,33 @@ module lk_ras
 #(
     parameter int unsigned NUM_PCS = 8
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  reg_req_t                   reg_req_i,
-    output reg_rsp_t                   reg_rsp_o,
-    output logic                       irq_o,
-    input  logic         [NUM_PCS-1:0] ecc_event_valid_i,
-    input  ecc_event_t   [NUM_PCS-1:0] ecc_event_i,
-    output logic         [NUM_PCS-1:0] maint_req_valid_o,
-    output sched_req_t   [NUM_PCS-1:0] maint_req_o,
-    output maint_wdata_t [NUM_PCS-1:0] maint_wdata_o,
-    input  logic         [NUM_PCS-1:0] maint_req_ready_i,
-    input  logic         [NUM_PCS-1:0] maint_rsp_valid_i,
-    input  maint_rsp_t   [NUM_PCS-1:0] maint_rsp_i,
-    input  logic                       defect_req_valid_i,
-    input  logic         [   PC_W-1:0] defect_req_pc_i,
-    input  sched_req_t                 defect_req_i,
-    input  maint_wdata_t               defect_wdata_i,
-    output logic                       defect_req_ready_o,
-    output migr_state_t  [NUM_PCS-1:0] migr_o,
-    output logic                       solve_req_o,
-    output logic         [   PC_W-1:0] solve_pc_o,
-    output region_t                    solve_region_o,
-    input  logic                       solve_done_i,
-    input  logic                       solve_migrate_i,
-    input  profile_id_t                solve_profile_i,
-    input  logic                       slot_exhausted_i
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  reg_req_t                                      reg_req_i,
+    output reg_rsp_t                                      reg_rsp_o,
+    output logic                                          irq_o,
+    input  logic         [     NUM_PCS-1:0]               ecc_event_valid_i,
+    input  ecc_event_t   [     NUM_PCS-1:0]               ecc_event_i,
+    output logic         [     NUM_PCS-1:0]               maint_req_valid_o,
+    output sched_req_t   [     NUM_PCS-1:0]               maint_req_o,
+    output maint_wdata_t [     NUM_PCS-1:0]               maint_wdata_o,
+    input  logic         [     NUM_PCS-1:0]               maint_req_ready_i,
+    input  logic         [     NUM_PCS-1:0]               maint_rsp_valid_i,
+    input  maint_rsp_t   [     NUM_PCS-1:0]               maint_rsp_i,
+    input  logic                                          defect_req_valid_i,
+    input  logic         [        PC_W-1:0]               defect_req_pc_i,
+    input  sched_req_t                                    defect_req_i,
+    input  maint_wdata_t                                  defect_wdata_i,
+    output logic                                          defect_req_ready_o,
+    output migr_state_t  [     NUM_PCS-1:0]               migr_o,
+    output logic                                          solve_req_o,
+    output logic         [        PC_W-1:0]               solve_pc_o,
+    output region_t                                       solve_region_o,
+    input  logic                                          solve_done_i,
+    input  logic                                          solve_migrate_i,
+    input  profile_id_t                                   solve_profile_i,
+    input  logic                                          slot_exhausted_i,
+    input  logic         [NUM_PROFILES-1:0][NUM_ROWS-1:0] profile_mask_i
 );
   `include "lk_assert.svh"
 
@@ -44,6 +45,8 @@ module lk_ras
   localparam offset_t OFS_IRQ_STATUS = 12'h004;
   localparam offset_t OFS_IRQ_ENABLE = 12'h008;
   localparam offset_t OFS_CE_THRESHOLD = 12'h010;
+  localparam offset_t OFS_SUSPECT_CTRL = 12'h030;
+  localparam offset_t OFS_SUSPECT_RATE = 12'h034;
   localparam offset_t OFS_SCRUB_INTERVAL = 12'h020;
   localparam offset_t OFS_CE_COUNT = 12'h040;
   localparam offset_t OFS_UE_COUNT = 12'h060;
@@ -54,6 +57,8 @@ module lk_ras
   localparam offset_t OFS_LOG_HEAD0 = 12'h108;
   localparam offset_t OFS_LOG_HEAD1 = 12'h10C;
   localparam offset_t OFS_LOG_POP = 12'h110;
+  localparam offset_t OFS_TSCRUB_COUNT = 12'h120;
+  localparam offset_t OFS_PERSIST_COUNT = 12'h140;
   localparam offset_t PER_PC_SPAN = 12'h020;
 
   // Interrupt sources
@@ -64,65 +69,80 @@ module lk_ras
   localparam int unsigned NUM_IRQ = 4;
 
   // Register file
-  logic       [         NUM_IRQ-1:0]                irq_raw_d;
-  logic       [         NUM_IRQ-1:0]                irq_raw_q;
-  logic       [         NUM_IRQ-1:0]                irq_enable_q;
-  logic                                             irq_q;
-  word_t                                            ce_threshold_q;
-  logic       [SCRUB_INTERVAL_W-1:0]                scrub_interval_q;
-  word_t      [         NUM_PCS-1:0]                ce_count_d;
-  word_t      [         NUM_PCS-1:0]                ce_count_q;
-  word_t      [         NUM_PCS-1:0]                ue_count_d;
-  word_t      [         NUM_PCS-1:0]                ue_count_q;
-  word_t      [         NUM_PCS-1:0]                scrub_count_d;
-  word_t      [         NUM_PCS-1:0]                scrub_count_q;
-  logic       [         NUM_PCS-1:0]                ce_stepped_q;
-  word_t                                            dropped_d;
-  word_t                                            dropped_q;
-  reg_rsp_t                                         rsp_q;
-  logic                                             head_read_q;
-  logic                                             head_word1_q;
-  logic                                             log_empty_q;
+  logic       [                   NUM_IRQ-1:0]                irq_raw_d;
+  logic       [                   NUM_IRQ-1:0]                irq_raw_q;
+  logic       [                   NUM_IRQ-1:0]                irq_enable_q;
+  logic                                                       irq_q;
+  word_t                                                      ce_threshold_q;
+  logic       [          SCRUB_INTERVAL_W-1:0]                scrub_interval_q;
+  word_t      [                   NUM_PCS-1:0]                ce_count_d;
+  word_t      [                   NUM_PCS-1:0]                ce_count_q;
+  word_t      [                   NUM_PCS-1:0]                ue_count_d;
+  word_t      [                   NUM_PCS-1:0]                ue_count_q;
+  word_t      [                   NUM_PCS-1:0]                scrub_count_d;
+  word_t      [                   NUM_PCS-1:0]                scrub_count_q;
+  logic       [                   NUM_PCS-1:0]                ce_stepped_q;
+  logic                                                       suspect_enable_q;
+  logic       [lk_ras_suspect_pkg::RATE_W-1:0]                suspect_rate_q;
+  word_t      [                   NUM_PCS-1:0]                tscrub_count_d;
+  word_t      [                   NUM_PCS-1:0]                tscrub_count_q;
+  word_t      [                   NUM_PCS-1:0]                persist_count_d;
+  word_t      [                   NUM_PCS-1:0]                persist_count_q;
+  word_t                                                      dropped_d;
+  word_t                                                      dropped_q;
+  reg_rsp_t                                                   rsp_q;
+  logic                                                       head_read_q;
+  logic                                                       head_word1_q;
+  logic                                                       log_empty_q;
 
   // Register access decode
-  offset_t                                          offset;
-  logic                                             reg_write;
-  logic       [            PC_W-1:0]                pc_index;
-  logic       [        PC_IDX_W-1:0]                pc_slot;
-  logic                                             pc_in_range;
-  logic                                             hit;
-  logic                                             writable;
-  logic                                             head_read;
-  word_t                                            rdata;
-  logic                                             wr_irq_status;
-  logic                                             wr_irq_enable;
-  logic                                             wr_threshold;
-  logic                                             wr_interval;
-  logic       [         NUM_PCS-1:0]                wr_ce_count;
-  logic       [         NUM_PCS-1:0]                wr_ue_count;
-  logic       [         NUM_PCS-1:0]                wr_scrub_addr;
-  logic       [         NUM_PCS-1:0]                wr_scrub_count;
-  logic                                             wr_dropped;
-  logic                                             wr_pop;
+  offset_t                                                    offset;
+  logic                                                       reg_write;
+  logic       [                      PC_W-1:0]                pc_index;
+  logic       [                  PC_IDX_W-1:0]                pc_slot;
+  logic                                                       pc_in_range;
+  logic                                                       hit;
+  logic                                                       writable;
+  logic                                                       head_read;
+  word_t                                                      rdata;
+  logic                                                       wr_irq_status;
+  logic                                                       wr_irq_enable;
+  logic                                                       wr_threshold;
+  logic                                                       wr_interval;
+  logic       [                   NUM_PCS-1:0]                wr_ce_count;
+  logic       [                   NUM_PCS-1:0]                wr_ue_count;
+  logic       [                   NUM_PCS-1:0]                wr_scrub_addr;
+  logic       [                   NUM_PCS-1:0]                wr_scrub_count;
+  logic                                                       wr_suspect_ctrl;
+  logic                                                       wr_suspect_rate;
+  logic       [                   NUM_PCS-1:0]                wr_tscrub_count;
+  logic       [                   NUM_PCS-1:0]                wr_persist_count;
+  logic                                                       wr_dropped;
+  logic                                                       wr_pop;
 
   // Events
-  logic       [         NUM_PCS-1:0]                ce_event;
-  logic       [         NUM_PCS-1:0]                ue_event;
-  logic       [         NUM_PCS-1:0]                threshold_hit;
-  logic       [         NUM_PCS-1:0]                scrub_done;
-  logic       [     LOG_COUNT_W-1:0]                log_count;
-  log_entry_t                                       log_head;
-  logic       [              PC_W:0]                drop_count;
+  logic       [                   NUM_PCS-1:0]                ce_event;
+  logic       [                   NUM_PCS-1:0]                ue_event;
+  logic       [                   NUM_PCS-1:0]                threshold_hit;
+  logic       [                   NUM_PCS-1:0]                scrub_done;
+  logic       [               LOG_COUNT_W-1:0]                log_count;
+  log_entry_t                                                 log_head;
+  logic       [                        PC_W:0]                drop_count;
 
   // Scrubbers and arbiter
-  logic       [         NUM_PCS-1:0]                scrub_valid;
-  sched_req_t [         NUM_PCS-1:0]                scrub_req;
-  logic       [         NUM_PCS-1:0]                scrub_ready;
-  logic       [         NUM_PCS-1:0][PC_LINE_W-1:0] scrub_addr;
-  logic       [         NUM_PCS-1:0]                scrub_rsp_valid;
-  logic       [         NUM_PCS-1:0]                defect_hit;
-  logic       [         NUM_PCS-1:0]                pick_defect;
-  logic       [         NUM_PCS-1:0]                scrub_held_q;
+  logic       [                   NUM_PCS-1:0]                scrub_valid;
+  sched_req_t [                   NUM_PCS-1:0]                scrub_req;
+  logic       [                   NUM_PCS-1:0]                scrub_ready;
+  logic       [                   NUM_PCS-1:0][PC_LINE_W-1:0] scrub_addr;
+  logic       [                   NUM_PCS-1:0]                scrub_rsp_valid;
+  logic       [                   NUM_PCS-1:0]                defect_hit;
+  logic       [                   NUM_PCS-1:0]                pick_defect;
+  logic       [                   NUM_PCS-1:0]                scrub_held_q;
+  logic       [                   NUM_PCS-1:0]                scrub_side_valid;
+  sched_req_t [                   NUM_PCS-1:0]                scrub_side_req;
+  logic       [                   NUM_PCS-1:0]                scrub_side_ready;
+  logic       [                   NUM_PCS-1:0]                tscrub_step;
+  logic       [                   NUM_PCS-1:0]                persist_step;
 
   function automatic word_t saturating_step(input word_t value);
     return (value == '1) ? value : value + 1'b1;
@@ -148,6 +168,10 @@ module lk_ras
     wr_ue_count = '0;
     wr_scrub_addr = '0;
     wr_scrub_count = '0;
+    wr_suspect_ctrl = 1'b0;
+    wr_suspect_rate = 1'b0;
+    wr_tscrub_count = '0;
+    wr_persist_count = '0;
     wr_dropped = 1'b0;
     wr_pop = 1'b0;
 
@@ -171,6 +195,15 @@ module lk_ras
           wr_scrub_count[pc_slot] = hit;
         end
       endcase
+    end else if (offset >= OFS_TSCRUB_COUNT && offset < OFS_PERSIST_COUNT + PER_PC_SPAN) begin
+      hit = pc_in_range && (offset[1:0] == 2'b00);
+      if (offset < OFS_PERSIST_COUNT) begin
+        rdata = tscrub_count_q[pc_slot];
+        wr_tscrub_count[pc_slot] = hit;
+      end else begin
+        rdata = persist_count_q[pc_slot];
+        wr_persist_count[pc_slot] = hit;
+      end
     end else begin
       case (offset)
         OFS_IRQ_RAW: begin
@@ -192,6 +225,14 @@ module lk_ras
         OFS_SCRUB_INTERVAL: begin
           rdata = REG_W'(scrub_interval_q);
           wr_interval = 1'b1;
+        end
+        OFS_SUSPECT_CTRL: begin
+          rdata = REG_W'(suspect_enable_q);
+          wr_suspect_ctrl = 1'b1;
+        end
+        OFS_SUSPECT_RATE: begin
+          rdata = REG_W'(suspect_rate_q);
+          wr_suspect_rate = 1'b1;
         end
         OFS_LOG_STATUS: begin
           rdata = REG_W'(log_count);
@@ -240,6 +281,11 @@ module lk_ras
       ce_count_d[c] = ce_event[c] ? saturating_step(ce_count_q[c]) : ce_count_q[c];
       ue_count_d[c] = ue_event[c] ? saturating_step(ue_count_q[c]) : ue_count_q[c];
       scrub_count_d[c] = scrub_done[c] ? saturating_step(scrub_count_q[c]) : scrub_count_q[c];
+      tscrub_count_d[c] = tscrub_step[c] ? saturating_step(tscrub_count_q[c]) : tscrub_count_q[c];
+      persist_count_d[c] = persist_step[c] ? saturating_step(persist_count_q[c]) :
+          persist_count_q[c];
+      if (reg_write && wr_tscrub_count[c]) tscrub_count_d[c] = reg_req_i.wdata;
+      if (reg_write && wr_persist_count[c]) persist_count_d[c] = reg_req_i.wdata;
       if (reg_write && wr_ce_count[c]) ce_count_d[c] = reg_req_i.wdata;
       if (reg_write && wr_ue_count[c]) ue_count_d[c] = reg_req_i.wdata;
       if (reg_write && wr_scrub_count[c]) scrub_count_d[c] = reg_req_i.wdata;
@@ -274,6 +320,10 @@ module lk_ras
       ue_count_q <= '0;
       scrub_count_q <= '0;
       ce_stepped_q <= '0;
+      suspect_enable_q <= 1'b0;
+      suspect_rate_q <= lk_ras_suspect_pkg::RATE_DEFAULT;
+      tscrub_count_q <= '0;
+      persist_count_q <= '0;
       dropped_q <= '0;
     end else begin
       irq_raw_q <= irq_raw_d;
@@ -284,6 +334,12 @@ module lk_ras
       ce_count_q <= ce_count_d;
       ue_count_q <= ue_count_d;
       scrub_count_q <= scrub_count_d;
+      tscrub_count_q <= tscrub_count_d;
+      persist_count_q <= persist_count_d;
+      if (reg_write && wr_suspect_ctrl) suspect_enable_q <= reg_req_i.wdata[0];
+      if (reg_write && wr_suspect_rate) begin
+        suspect_rate_q <= reg_req_i.wdata[lk_ras_suspect_pkg::RATE_W-1:0];
+      end
       for (int unsigned c = 0; c < NUM_PCS; c++) begin
         ce_stepped_q[c] <= ce_event[c] && !(reg_write && wr_ce_count[c]) && (ce_count_q[c] != '1);
       end
@@ -325,6 +381,42 @@ module lk_ras
 
   assign irq_o = irq_q;
 
+  // Find persistent words. The defect unit does not yet take records online, so a record is only
+  // counted in PERSIST_COUNT and then dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                   persist_valid;
+  logic                        [PC_W-1:0] persist_pc;
+  region_t                                persist_region;
+  lk_defect_pkg::erasure_rec_t            persist_record;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lk_ras_suspect #(
+      .NUM_PCS(NUM_PCS)
+  ) u_suspect (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .enable_i         (suspect_enable_q),
+      .rate_i           (suspect_rate_q),
+      .profile_mask_i   (profile_mask_i),
+      .ecc_event_valid_i(ecc_event_valid_i),
+      .ecc_event_i      (ecc_event_i),
+      .patrol_valid_i   (scrub_valid),
+      .patrol_req_i     (scrub_req),
+      .patrol_ready_o   (scrub_ready),
+      .scrub_valid_o    (scrub_side_valid),
+      .scrub_req_o      (scrub_side_req),
+      .scrub_ready_i    (scrub_side_ready),
+      .maint_rsp_valid_i(maint_rsp_valid_i),
+      .maint_rsp_i      (maint_rsp_i),
+      .persist_valid_o  (persist_valid),
+      .persist_pc_o     (persist_pc),
+      .persist_region_o (persist_region),
+      .persist_record_o (persist_record),
+      .persist_ready_i  (1'b1),
+      .scrub_issued_o   (tscrub_step),
+      .persist_found_o  (persist_step)
+  );
+
   // Scrub each PC and arbitrate its maintenance port
   for (genvar c = 0; c < NUM_PCS; c++) begin : g_pc
     assign scrub_rsp_valid[c] = maint_rsp_valid_i[c] && (maint_rsp_i[c].kind == REQ_SCRUB);
@@ -347,14 +439,14 @@ module lk_ras
     // Pass defect requests first, unless a scrub is already waiting at the PC
     assign defect_hit[c] = defect_req_valid_i && (defect_req_pc_i == PC_W'(c));
     assign pick_defect[c] = defect_hit[c] && !scrub_held_q[c];
-    assign scrub_ready[c] = maint_req_ready_i[c] && !pick_defect[c];
-    assign maint_req_valid_o[c] = pick_defect[c] || scrub_valid[c];
-    assign maint_req_o[c] = pick_defect[c] ? defect_req_i : scrub_req[c];
+    assign scrub_side_ready[c] = maint_req_ready_i[c] && !pick_defect[c];
+    assign maint_req_valid_o[c] = pick_defect[c] || scrub_side_valid[c];
+    assign maint_req_o[c] = pick_defect[c] ? defect_req_i : scrub_side_req[c];
     assign maint_wdata_o[c] = pick_defect[c] ? defect_wdata_i : '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) scrub_held_q[c] <= 1'b0;
-      else scrub_held_q[c] <= scrub_valid[c] && !pick_defect[c] && !maint_req_ready_i[c];
+      else scrub_held_q[c] <= scrub_side_valid[c] && !pick_defect[c] && !maint_req_ready_i[c];
     end
 
     `LK_ASSERT(MaintHeld,
@@ -372,9 +464,9 @@ module lk_ras
   assign solve_region_o = '0;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Solve results feed online migration, and scrub data feeds the suspect table
+  // Solve results feed online migration
   logic unused_inputs;
-  assign unused_inputs = ^{solve_done_i, solve_migrate_i, solve_profile_i, maint_rsp_i};
+  assign unused_inputs = ^{solve_done_i, solve_migrate_i, solve_profile_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
   `LK_ASSERT(DefectPcInRange, defect_req_valid_i |-> (32'(defect_req_pc_i) < NUM_PCS))

@@ -161,6 +161,10 @@ module lk_hbmc
   /* verilator lint_off UNUSEDSIGNAL */
   logic                        select_event;
   /* verilator lint_on UNUSEDSIGNAL */
+  // The map gate of the boot flow waits for a closed_i input on the host ports
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        map_closed;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Register port
   lk_csr #(
@@ -382,7 +386,8 @@ module lk_hbmc
       .solve_done_i      (solve_done),
       .solve_migrate_i   (solve_migrate),
       .solve_profile_i   (solve_profile),
-      .slot_exhausted_i  (slot_exhausted)
+      .slot_exhausted_i  (slot_exhausted),
+      .profile_mask_i    (profile_mask)
   );
 
   lk_defect #(
@@ -393,6 +398,7 @@ module lk_hbmc
       .reg_req_i        (defect_reg_req),
       .reg_rsp_o        (defect_reg_rsp),
       .e_i              (ecc_e),
+      .carve_k_i        (map_cfg.carve_k),
       .profile_mask_o   (profile_mask),
       .profile_busy_o   (profile_busy),
       .maint_req_valid_o(defect_req_valid),
@@ -413,7 +419,8 @@ module lk_hbmc
       .solve_migrate_o  (solve_migrate),
       .solve_profile_o  (solve_profile),
       .slot_exhausted_o (slot_exhausted),
-      .select_event_o   (select_event)
+      .select_event_o   (select_event),
+      .map_closed_o     (map_closed)
   );
 
   `LK_ASSERT_KNOWN(IrqKnown, irq_o)

@@ -1,0 +1,250 @@
+// Region table and slot assignment
+module lk_defect_assign
+  import lk_pkg::*;
+  import lk_ras_pkg::*;
+  import lk_defect_pkg::*;
+#(
+    parameter int unsigned NUM_PCS = 8
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             sw_valid_i,
+    input  logic          [        PC_W-1:0]                 sw_pc_i,
+    input  region_t                                          sw_region_i,
+    input  profile_id_t                                      sw_profile_i,
+    input  logic          [   SLOT_ID_W-1:0]                 sw_slot_i,
+    input  logic                                             sel_valid_i,
+    input  logic          [        PC_W-1:0]                 sel_pc_i,
+    input  region_t                                          sel_region_i,
+    input  profile_id_t                                      sel_profile_i,
+    input  slot_class_t                                      sel_class_i,
+    input  logic                                             pools_enable_i,
+    input  slot_class_t   [NUM_PROFILES-1:0]                 profile_class_i,
+    input  logic                                             lookup_i,
+    input  logic          [        PC_W-1:0]                 lookup_pc_i,
+    input  region_t                                          lookup_region_i,
+    output profile_id_t                                      lookup_profile_o,
+    output logic          [   SLOT_ID_W-1:0]                 lookup_slot_o,
+    output logic          [   NUM_POOLS-1:0]                 take_o,
+    input  logic          [   NUM_POOLS-1:0]                 take_ok_i,
+    input  quarter_t      [   NUM_POOLS-1:0]                 take_slot_i,
+    output logic          [   NUM_POOLS-1:0]                 give_o,
+    output quarter_t                                         give_slot_o,
+    output logic          [NUM_PROFILES-1:0][REFCOUNT_W-1:0] refcount_o,
+    output logic                                             busy_o,
+    output logic                                             select_pending_o,
+    output logic                                             region_wr_valid_o,
+    output logic          [        PC_W-1:0]                 region_wr_pc_o,
+    output region_t                                          region_wr_idx_o,
+    output region_entry_t                                    region_wr_o
+);
+  `include "lk_assert.svh"
+
+  localparam int unsigned TABLE_ENTRY_W = $bits(profile_id_t) + SLOT_ID_W;
+  localparam int unsigned TABLE_W = NUM_PCS * TABLE_ENTRY_W;
+  localparam logic [REFCOUNT_W-1:0] ALL_REGIONS = REFCOUNT_W'(NUM_PCS * NUM_REGIONS);
+
+  typedef struct packed {
+    profile_id_t          profile;
+    logic [SLOT_ID_W-1:0] slot;
+  } entry_t;
+
+  typedef logic [TABLE_W-1:0] table_row_t;
+
+  logic          [NUM_PROFILES-1:0][REFCOUNT_W-1:0] refcount_q;
+  logic          [NUM_PROFILES-1:0][REFCOUNT_W-1:0] refcount_d;
+  logic                                             clearing_q;
+  region_t                                          clear_idx_q;
+  logic                                             pending_q;
+  logic                                             pending_select_q;
+  logic          [        PC_W-1:0]                 pending_pc_q;
+  region_t                                          pending_region_q;
+  profile_id_t                                      pending_profile_q;
+  logic          [   SLOT_ID_W-1:0]                 pending_slot_q;
+  slot_class_t                                      pending_class_q;
+  logic          [        PC_W-1:0]                 lookup_pc_q;
+  logic                                             region_wr_valid_q;
+  logic          [        PC_W-1:0]                 region_wr_pc_q;
+  region_t                                          region_wr_idx_q;
+  region_entry_t                                    region_wr_q;
+
+  logic                                             start;
+  logic                                             table_we;
+  logic                                             table_re;
+  region_t                                          table_waddr;
+  region_t                                          table_raddr;
+  table_row_t                                       table_wdata;
+  table_row_t                                       table_rdata;
+  entry_t                                           old_entry;
+  entry_t                                           new_entry;
+  slot_class_t                                      old_class;
+  logic                                             use_pool;
+  logic                                             same_profile;
+  logic                                             need_slot;
+  logic                                             move;
+
+  function automatic entry_t entry_of(input table_row_t row, input logic [PC_W-1:0] pc);
+    entry_t entry;
+    entry = '0;
+    for (int unsigned c = 0; c < NUM_PCS; c++) begin
+      if (pc == PC_W'(c)) entry = row[c*TABLE_ENTRY_W+:TABLE_ENTRY_W];
+    end
+    return entry;
+  endfunction
+
+  function automatic logic [REFCOUNT_W-1:0] refcount_total(
+      input logic [NUM_PROFILES-1:0][REFCOUNT_W-1:0] counts);
+    logic [REFCOUNT_W-1:0] total;
+    total = '0;
+    for (int unsigned p = 0; p < NUM_PROFILES; p++) total += counts[p];
+    return total;
+  endfunction
+
+  assign start = sw_valid_i || sel_valid_i;
+
+  // Read the old entry on a start or a lookup
+  assign table_re = start || lookup_i;
+  assign table_raddr = sel_valid_i ? sel_region_i : sw_valid_i ? sw_region_i : lookup_region_i;
+  assign old_entry = entry_of(table_rdata, pending_pc_q);
+  assign old_class = profile_class_i[old_entry.profile];
+
+  // Take a slot of the new class and return the old one, for selections with the pools on
+  assign use_pool = pending_select_q && pools_enable_i;
+  assign same_profile = (old_entry.profile == pending_profile_q);
+  assign need_slot = use_pool && !same_profile && (pending_class_q != '0);
+
+  always_comb begin
+    take_o = '0;
+    give_o = '0;
+    move = pending_q;
+    new_entry = '{profile: pending_profile_q, slot: pending_slot_q};
+    if (pending_q && use_pool) begin
+      if (same_profile) begin
+        new_entry.slot = old_entry.slot;
+      end else begin
+        new_entry.slot = '0;
+        if (need_slot) begin
+          take_o[pending_class_q-1] = 1'b1;
+          move = take_ok_i[pending_class_q-1];
+          new_entry.slot = SLOT_ID_W'(take_slot_i[pending_class_q-1]);
+        end
+        if (move && old_class != '0) give_o[old_class-1] = 1'b1;
+      end
+    end
+  end
+
+  assign give_slot_o = quarter_t'(old_entry.slot);
+
+  // Write the new entry into the moving PC's column of the row
+  always_comb begin
+    table_we = clearing_q || (pending_q && move);
+    table_waddr = clearing_q ? clear_idx_q : pending_region_q;
+    table_wdata = '0;
+    if (!clearing_q) begin
+      table_wdata = table_rdata;
+      for (int unsigned c = 0; c < NUM_PCS; c++) begin
+        if (pending_pc_q == PC_W'(c)) table_wdata[c*TABLE_ENTRY_W+:TABLE_ENTRY_W] = new_entry;
+      end
+    end
+  end
+
+  lk_ram_1r1w #(
+      .DEPTH(NUM_REGIONS),
+      .WIDTH(TABLE_W)
+  ) u_table (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (table_we),
+      .waddr_i(table_waddr),
+      .wdata_i(table_wdata),
+      .re_i   (table_re),
+      .raddr_i(table_raddr),
+      .rdata_o(table_rdata)
+  );
+
+  // Move the region's reference from its old profile to the new one
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PROFILES; p++) begin
+      refcount_d[p] = refcount_q[p];
+      if (pending_q && move && old_entry.profile == profile_id_t'(p)) begin
+        refcount_d[p] = refcount_d[p] - 1'b1;
+      end
+      if (pending_q && move && pending_profile_q == profile_id_t'(p)) begin
+        refcount_d[p] = refcount_d[p] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refcount_q <= '0;
+      refcount_q[0] <= ALL_REGIONS;
+      clearing_q <= 1'b1;
+      clear_idx_q <= '0;
+      pending_q <= 1'b0;
+      pending_select_q <= 1'b0;
+      pending_pc_q <= '0;
+      pending_region_q <= '0;
+      pending_profile_q <= '0;
+      pending_slot_q <= '0;
+      pending_class_q <= '0;
+      lookup_pc_q <= '0;
+      region_wr_valid_q <= 1'b0;
+      region_wr_pc_q <= '0;
+      region_wr_idx_q <= '0;
+      region_wr_q <= '0;
+    end else begin
+      refcount_q <= refcount_d;
+
+      // Clear the table once after reset
+      if (clearing_q) begin
+        clear_idx_q <= clear_idx_q + 1'b1;
+        if (clear_idx_q == '1) clearing_q <= 1'b0;
+      end
+
+      // Capture the request, then write the table and the PC's copy
+      region_wr_valid_q <= 1'b0;
+      if (start) begin
+        pending_q <= 1'b1;
+        pending_select_q <= sel_valid_i;
+        pending_pc_q <= sel_valid_i ? sel_pc_i : sw_pc_i;
+        pending_region_q <= sel_valid_i ? sel_region_i : sw_region_i;
+        pending_profile_q <= sel_valid_i ? sel_profile_i : sw_profile_i;
+        pending_slot_q <= sw_slot_i;
+        pending_class_q <= sel_class_i;
+      end else if (pending_q) begin
+        pending_q <= 1'b0;
+        pending_select_q <= 1'b0;
+        region_wr_valid_q <= move;
+        region_wr_pc_q <= pending_pc_q;
+        region_wr_idx_q <= pending_region_q;
+        region_wr_q <= '{profile: new_entry.profile, slot: new_entry.slot};
+      end
+      if (lookup_i) lookup_pc_q <= lookup_pc_i;
+    end
+  end
+
+  always_comb begin
+    entry_t entry;
+    entry = entry_of(table_rdata, lookup_pc_q);
+    lookup_profile_o = entry.profile;
+    lookup_slot_o = entry.slot;
+  end
+
+  assign refcount_o = refcount_q;
+  assign busy_o = clearing_q || pending_q;
+  assign select_pending_o = pending_q && pending_select_q;
+  assign region_wr_valid_o = region_wr_valid_q;
+  assign region_wr_pc_o = region_wr_pc_q;
+  assign region_wr_idx_o = region_wr_idx_q;
+  assign region_wr_o = region_wr_q;
+
+  `LK_ASSERT(OneStart, !(sw_valid_i && sel_valid_i))
+  `LK_ASSERT(StartWhenIdle, start |-> !pending_q && !clearing_q)
+  `LK_ASSERT(LookupAlone, lookup_i |-> !start && !pending_q && !clearing_q)
+  `LK_ASSERT(EveryRegionCounted, refcount_total(refcount_q) == ALL_REGIONS)
+  `LK_ASSERT(OnlyPoolMissStays, pending_q && !move |-> need_slot)
+  `LK_ASSERT(OneTake, $onehot0(take_o))
+  `LK_ASSERT(OneGive, $onehot0(give_o))
+  `LK_ASSERT(RegionWritePcInRange, region_wr_valid_o |-> (32'(region_wr_pc_o) < NUM_PCS))
+endmodule
