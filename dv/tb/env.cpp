@@ -117,7 +117,7 @@ Env::Env(const std::string& test, uint64_t seed, int64_t watchdog, int argc, cha
   phy_rvalid_last_.assign(kPcs, true);
   std::printf("env: %d ports x %d PCs, test %s, seed %llu, watchdog %lld cycles\n", kPorts, kPcs, test.c_str(),
               (unsigned long long)seed, (long long)watchdog);
-  set_fill(Fill::kZero);
+  set_fill(Fill::kRandom);
 }
 
 Env::~Env() { top_->final(); }
@@ -125,7 +125,8 @@ Env::~Env() { top_->final(); }
 void Env::set_fill(Fill fill) {
   for (auto& stack : stacks_) stack->set_fill(fill, seed_ * 7 + 3);
   std::printf("env: unwritten columns read as %s\n",
-              fill == Fill::kZero ? "zero (data and sideband)" : "profile-0 codewords of random data");
+              fill == Fill::kRandom ? "random bits (data and sideband), as at power-up"
+                                    : "profile-0 codewords of random data (preload)");
 }
 
 void Env::set_defects(const DefectMap& defects) {

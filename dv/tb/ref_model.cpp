@@ -33,11 +33,18 @@ Line RefModel::fill_of(uint64_t line) const {
   return stacks_[d.pc]->fill_value(d.key()).data;
 }
 
+uint64_t RefModel::fill_any(uint64_t line) const {
+  DramAddr d;
+  map_.decode(line, d);
+  return stacks_[d.pc]->fill_known(d.key()) ? 0 : ~uint64_t{0};
+}
+
 RefModel::LineState& RefModel::line_state(uint64_t line) {
   auto it = lines_.find(line);
   if (it != lines_.end()) return it->second;
   LineState& s = lines_[line];
   s.base = fill_of(line);
+  s.base_any = fill_any(line);
   return s;
 }
 
@@ -90,8 +97,11 @@ bool RefModel::slverr_justified(const Beat& b, int64_t t_ar, int64_t t_r) const 
   const auto* log = stacks_[b.pc]->read_log(b.key);
   if (!log) return false;
   int ue = 0;
-  for (const ReadRecord& r : *log)
-    if (r.cycle > t_ar && r.cycle + kPhyRl < t_r && r.ue) ue++;
+  for (const ReadRecord& r : *log) {
+    if (r.cycle <= t_ar || r.cycle + kPhyRl >= t_r) continue;
+    if (r.slot_poisoned) return true;
+    if (r.ue || r.unknown) ue++;
+  }
   return ue >= 2;
 }
 
@@ -213,7 +223,7 @@ void RefModel::read_beat(Txn& t, int n, const Line& data, int resp, int64_t cycl
   // Data of every active lane
   if (!s || s->entries.empty()) {
     const Line expected = s ? s->base : fill_of(b.line);
-    const uint64_t any = s ? s->base_any : 0;
+    const uint64_t any = s ? s->base_any : fill_any(b.line);
     for (int k = b.lane_lo; k <= b.lane_hi; k++) {
       bytes_checked_++;
       if (!((any >> k) & 1) && data.byte(k) != expected.byte(k)) {
@@ -401,7 +411,7 @@ bool RefModel::settled_line(uint64_t line, Line& data, uint64_t& unknown) const 
   auto it = lines_.find(line);
   if (it == lines_.end()) {
     data = fill_of(line);
-    unknown = 0;
+    unknown = fill_any(line);
     return true;
   }
   if (!it->second.entries.empty()) return false;
@@ -452,7 +462,7 @@ void RefModel::rebase(int64_t cycle) {
       }
     }
     s.base = column.data;
-    s.base_any = poisoned ? ~uint64_t{0} : 0;
+    s.base_any = poisoned ? ~uint64_t{0} : stacks_[d.pc]->written(d.key()) ? 0 : fill_any(line);
     s.entries.erase(std::remove_if(s.entries.begin(), s.entries.end(),
                                    [this](const auto& e) { return e->meta->start <= reset_cycle_; }),
                     s.entries.end());

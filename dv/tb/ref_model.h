@@ -99,6 +99,7 @@ class RefModel {
   void unknown_line(uint64_t line, int64_t cycle);
   LineState& line_state(uint64_t line);
   Line fill_of(uint64_t line) const;
+  uint64_t fill_any(uint64_t line) const;
   void candidates(const LineState& s, int byte, int64_t t_ar, int64_t t_r, std::vector<Candidate>& out) const;
   void apply_floor(const LineState& s, int floor_key, int byte, std::vector<Candidate>& cands) const;
   bool slverr_justified(const Beat& b, int64_t t_ar, int64_t t_r) const;

@@ -1,6 +1,6 @@
 # Top-level testbench
-TB_CXX_SRC := $(addprefix dv/tb/,tb_main.cpp env.cpp tests.cpp timing_check.cpp stack.cpp ref_model.cpp \
-  axi_master.cpp) dv/model/ols_codec.cpp
+TB_CXX_SRC := $(addprefix dv/tb/,tb_main.cpp env.cpp tests.cpp tests_power.cpp tests_ecc.cpp timing_check.cpp \
+  stack.cpp ref_model.cpp axi_master.cpp) dv/model/ols_codec.cpp dv/model/ols_select.cpp
 TB_MODEL_SRC := $(addprefix dv/tb/,selftest.cpp timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp) \
   dv/model/ols_codec.cpp
 TB_DEPS := $(wildcard dv/tb/*.h dv/tb/*.cpp dv/model/*.h dv/model/*.cpp rtl/*.f rtl/*/*.sv rtl/*/*.svh) \
@@ -27,7 +27,11 @@ TB_REDUCED_TESTS := random:1 random:2 early_traffic:3 bursts:1 id_order:1 w_befo
   transient:1 transient_error_on_partial_write:1 map_change_with_early_w:1 retry_keeps_order:1 timing_change:1 \
   reset_mid_traffic:1 defects_1e5:1 defects_1e4:1 defects_1e3:1 latency:1 \
   register_walk:1 interrupts:1 reset_scrub_partial:1 power_states:1 scrub_uncorrectable:1 scrub_corrected:1 \
-  timing_profile_change:1 \
+  timing_profile_change:1 sre_request_race:1 refresh_credit_power:1 temperature_self_refresh:1 \
+  phy_update_power:1 wake_bound_power_down:1 reset_power_states:1 \
+  ecc_random:1 ecc_fill_full_queue:1 ecc_writeback_reclaim:1 ecc_poisoned_column:1 ecc_reset_degraded:1 \
+  ecc_codec_reads:1 order_fill_transient:1 order_reclaim_writeback:1 order_poisoned_writeback:1 \
+  order_reclaim_at_writeback:1 order_evict_at_writeback:1 order_fill_spacing:1 \
   early_traffic:4 decerr:2 dr3_partial_write_under_stream:2 dr8_update_at_credit_end:2
 TB_FULL_TESTS := random:1 slverr_burst:1 reset_mid_traffic:1 latency:1 perf_stream:1 perf_random:1
 
@@ -42,6 +46,7 @@ TB_RESULTS := $(foreach t,$(TB_REDUCED_TESTS),$(call tb_result,reduced,$(t)).sta
 
 TEST_TARGETS += tb-build tb-selftest tb-run $(TB_REDUCED_TARGETS) $(TB_FULL_TARGETS)
 .PHONY: tb-build tb-selftest tb-run tb-reduced tb-full $(TB_REDUCED_TARGETS) $(TB_FULL_TARGETS)
+.PHONY: tb-build-reduced tb-build-full
 
 # Build the testbenches one after the other, because each compile already uses TB_BUILD_JOBS cores
 tb-build:
@@ -54,20 +59,22 @@ tb-run:
 	@echo "tb: all tests ran"
 
 tb-reduced: $(TB_REDUCED_TARGETS)
+tb-build-reduced: $(TB_REDUCED)
+tb-build-full: $(TB_FULL)
 tb-full: $(TB_FULL_TARGETS)
 
 # A failed build is not retried by every test until a source changes. Every lk_pc is one hierarchical
 # block, converted and compiled once for all PCs. Verilator's generated makefile names the block's stub
 # and makefile as two targets of one rule, so a parallel make converts the block twice at once. The
-# conversion therefore runs without --build, which converts serially, and the compile follows as its
-# own parallel make.
+# conversion therefore runs without --build and without the caller's job server, which converts serially,
+# and the compile follows as its own parallel make.
 define tb_verilate
 	@mkdir -p $(@D)
 	@if [ -f $(@D)/failed ] && [ -z "$$(find $(TB_DEPS) -newer $(@D)/failed 2>/dev/null | head -1)" ]; then \
 	  echo "FAIL: $(1) testbench build failed before, see $(@D)/build.log"; exit 1; fi
 	@echo "tb: building the $(1) testbench in $(@D)"
 	@rm -f $(@D)/failed
-	@$(VERILATOR) $(TB_VFLAGS) -f $(2) --Mdir $(@D) -o tb -CFLAGS "$(TB_CFLAGS) $(3)" \
+	@$(4) env -u MAKEFLAGS $(VERILATOR) $(TB_VFLAGS) -f $(2) --Mdir $(@D) -o tb -CFLAGS "$(TB_CFLAGS) $(3)" \
 	  $(abspath $(TB_CXX_SRC)) > $(@D)/build.log 2>&1 || \
 	  { touch $(@D)/failed; tail -40 $(@D)/build.log; echo "FAIL: $(1) testbench conversion"; exit 1; }
 	@echo "tb: $(1) model converted, compiling"
@@ -81,7 +88,7 @@ $(TB_REDUCED): $(TB_DEPS)
 	$(call tb_verilate,reduced,$(REDUCED_F),-DTB_PORTS=2 -DTB_PCS=2)
 
 $(TB_FULL): $(TB_DEPS)
-	$(call tb_verilate,full,$(FULL_F),-DTB_PORTS=8 -DTB_PCS=8)
+	$(call tb_verilate,full,$(FULL_F),-DTB_PORTS=8 -DTB_PCS=8,$(HEAVY))
 
 $(TB_SELFTEST): $(TB_DEPS)
 	@mkdir -p $(@D)
@@ -108,3 +115,21 @@ endef
 
 $(foreach t,$(TB_REDUCED_TESTS),$(eval $(call tb_test_rule,reduced,$(t),$(TB_REDUCED))))
 $(foreach t,$(TB_FULL_TESTS),$(eval $(call tb_test_rule,full,$(t),$(TB_FULL))))
+
+# Measurements outside CI: one million reads against the codec, and slot use on degraded regions
+TB_MILLION_LIMIT := 36000
+.PHONY: tb-million tb-ecc-bandwidth
+tb-million: $(TB_REDUCED)
+	@mkdir -p $(BUILD)/tb_reduced/results
+	@echo "tb: reduced ecc_million seed 1 started"
+	@timeout $(TB_MILLION_LIMIT) $(TB_REDUCED) --test ecc_million --seed 1 +verilator+rand+reset+2 +verilator+seed+1 \
+	  | tee $(BUILD)/tb_reduced/results/ecc_million-s1.log; \
+	  status=$${PIPESTATUS[0]}; test "$$status" = 0 || \
+	  { echo "FAIL: ecc_million ended with status $$status (failure, crash or time-out)"; exit 1; }
+
+tb-ecc-bandwidth: $(TB_REDUCED)
+	@mkdir -p $(BUILD)/tb_reduced/results
+	@timeout $(TB_RUN_LIMIT) $(TB_REDUCED) --test ecc_bandwidth --seed 1 +verilator+rand+reset+2 +verilator+seed+1 \
+	  | tee $(BUILD)/tb_reduced/results/ecc_bandwidth-s1.log; \
+	  status=$${PIPESTATUS[0]}; test "$$status" = 0 || \
+	  { echo "FAIL: ecc_bandwidth ended with status $$status (failure, crash or time-out)"; exit 1; }

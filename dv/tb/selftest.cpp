@@ -467,6 +467,74 @@ void stack_model() {
     result("stack: transient flips hit one read only", ok);
   }
   {
+    StackModel stack(0, 1);
+    stack.set_carve_k(8);
+    bool ok = true;
+    for (int cls = 1; cls <= 3; cls++) {
+      ols::Rows128 mask = ols::profile0_mask();
+      for (int r = 32; r < 32 + 30 * cls; r++) mask.set(r, true);
+      stack.set_region(10 + cls, mask, 4 * cls);
+      for (int n = 0; n < 200; n++) {
+        DramAddr d;
+        d.bank = int(rng.range(0, 63));
+        d.row = 16 * (10 + cls) + int(rng.range(0, 15));
+        d.col = int(rng.range(0, 15));
+        int position = -1;
+        const uint32_t ccol = stack.ccol_of(d.key(), &position);
+        const std::vector<uint32_t> lines = stack.ccol_lines(ccol);
+        const DramAddr c = DramAddr::from_key(0, ccol);
+        ok &= stack.in_carve_out(ccol) && c.bank == (d.bank ^ 4) && position >= 0 &&
+              size_t(position) < lines.size() && lines[size_t(position)] == d.key() &&
+              lines.size() == size_t(cls == 1 ? 4 : cls == 2 ? 2 : 1);
+      }
+    }
+    result("stack: a check column and the lines it holds map both ways", ok);
+  }
+  {
+    // Class-2 region 5 in slot 0 of a carve-out of 8 regions: line bank 3 row 84 column 6 has its check column in
+    // bank 7 row 16258 column 6, position 0
+    ols::Rows128 mask = ols::profile0_mask();
+    for (int r = 40; r < 80; r++) mask.set(r, true);
+    const Column data = random_column(rng);
+    const Column zero_ccol{Line{}, 0};
+    DramAddr d;
+    d.bank = 3;
+    d.row = 84;
+    d.col = 6;
+    {
+      StackModel stack(0, 1);
+      stack.set_carve_k(8);
+      stack.set_region(5, mask, 0);
+      result("stack: check column of a class-2 line", stack.ccol_of(d.key()) == DramAddr{0, 7, 16258, 6}.key());
+      auto run = run_stack(stack,
+                           Script()
+                               .row(T, kAct, 3, 84)
+                               .row(T + 2, kAct, 7, 16258)
+                               .col(T + 8, kWr, 3, 6)
+                               .col(T + 30, kRd, 3, 6)
+                               .col(T + 40, kWr, 7, 6),
+                           T + 80, nullptr, {{T + 8, data}, {T + 40, zero_ccol}});
+      const auto* log = stack.read_log(d.key());
+      const SlotState* state = stack.slot_state(d.key());
+      result("stack: degraded read decodes clean with the slot of its write",
+             log && log->size() == 1 && !(*log)[0].ue && !(*log)[0].unknown && state && state->known);
+      expect("stack: writeback that drops a line's slot", run.messages, "not the one the line last wrote");
+    }
+    {
+      StackModel stack(0, 1);
+      stack.set_carve_k(8);
+      stack.set_region(5, mask, 0);
+      stack.poke(d.key(), data);
+      Column bad{Line{}, 1};
+      auto run = run_stack(
+          stack, Script().row(T, kAct, 3, 84).row(T + 2, kAct, 7, 16258).col(T + 8, kRd, 3, 6).col(T + 20, kWr, 7, 6),
+          T + 60, nullptr, {{T + 20, bad}});
+      const auto* log = stack.read_log(d.key());
+      result("stack: degraded read before any fill or write is unknown", log && log->size() == 1 && (*log)[0].unknown);
+      expect("stack: check-column WR with wrong check bits", run.messages, "check-column code");
+    }
+  }
+  {
     const double rates[3] = {1e-5, 1e-4, 1e-3};
     for (double ber : rates) {
       StackModel stack(2, 1);

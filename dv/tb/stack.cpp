@@ -40,6 +40,17 @@ ols::Stored to_stored(const Column& column) {
   return stored;
 }
 
+// First payload bit of one word of slot position p of a check column
+int slot_base(int slot_class, int position, int word) {
+  if (slot_class == 1) return 64 * position + 32 * word;
+  if (slot_class == 2) return 128 * position + 64 * word;
+  return 96 * word;
+}
+
+bool poisoned_word(const Column& column, int word) {
+  return uint32_t((sideband_of(column.data) ^ column.sb) >> (32 * word)) == 0xffffffffu;
+}
+
 int poisson(Rng& rng, double mean) {
   const double limit = std::exp(-mean);
   double product = rng.unit();
@@ -85,12 +96,84 @@ void StackModel::random_updates(int64_t mean_gap, int hold_lo, int hold_hi) {
 
 Column StackModel::fill_value(uint32_t key) const {
   Column column;
-  if (fill_ == Fill::kCodeword) {
-    const uint64_t base = mix64(fill_seed_ ^ (uint64_t(pc_) << 40) ^ key);
-    for (int k = 0; k < 8; k++) column.data.w[k] = mix64(base + k);
-    column.sb = sideband_of(column.data);
-  }
+  const uint64_t base = mix64(fill_seed_ ^ (uint64_t(pc_) << 40) ^ key);
+  for (int k = 0; k < 8; k++) column.data.w[k] = mix64(base + k);
+  column.sb = fill_known(key) ? sideband_of(column.data) : mix64(base + 8);
   return column;
+}
+
+bool StackModel::fill_known(uint32_t key) const {
+  return fill_ == Fill::kCodeword && !in_carve_out(key) && region_of(key) == nullptr;
+}
+
+void StackModel::set_region(int region, const ols::Rows128& mask, int slot) {
+  if (mask == ols::profile0_mask()) {
+    regions_.erase(region);
+    return;
+  }
+  RegionProfile& r = regions_[region];
+  r.mask = mask;
+  r.slot_class = ols::slot_class(mask);
+  r.slot = slot;
+}
+
+const RegionProfile* StackModel::region_of(uint32_t key) const {
+  if (regions_.empty()) return nullptr;
+  auto it = regions_.find(int((key >> 8) & 0x3ff));
+  return it == regions_.end() ? nullptr : &it->second;
+}
+
+uint32_t StackModel::ccol_of(uint32_t key, int* position) const {
+  const RegionProfile* region = region_of(key);
+  if (!region || region->slot_class == 0) return 0;
+  const DramAddr a = DramAddr::from_key(pc_, key);
+  const int low = a.row & 15;
+  DramAddr c = a;
+  c.bank = a.bank ^ 4;
+  c.row = 16 * (1024 - carve_k_) + 4 * region->slot;
+  int p = 0;
+  if (region->slot_class == 1) {
+    c.row += low >> 2;
+    c.col = (a.col & 12) | (low & 3);
+    p = a.col & 3;
+  } else if (region->slot_class == 2) {
+    c.row += low >> 1;
+    c.col = (a.col & 14) | (low & 1);
+    p = a.col & 1;
+  } else {
+    c.row += low;
+  }
+  if (position) *position = p;
+  return c.key();
+}
+
+std::vector<uint32_t> StackModel::ccol_lines(uint32_t ccol) const {
+  std::vector<uint32_t> lines;
+  const DramAddr c = DramAddr::from_key(pc_, ccol);
+  for (const auto& [region, r] : regions_) {
+    if (r.slot_class == 0) continue;
+    const int first = 16 * (1024 - carve_k_) + 4 * r.slot;
+    const int rows = r.slot_class == 3 ? 16 : 4 * r.slot_class;
+    if (c.row < first || c.row >= first + rows) continue;
+    const int q = c.row - first;
+    DramAddr a = c;
+    a.bank = c.bank ^ 4;
+    const int positions = r.slot_class == 1 ? 4 : r.slot_class == 2 ? 2 : 1;
+    for (int p = 0; p < positions; p++) {
+      int low = q;
+      if (r.slot_class == 1) {
+        low = q << 2 | (c.col & 3);
+        a.col = (c.col & 12) | p;
+      } else if (r.slot_class == 2) {
+        low = q << 1 | (c.col & 1);
+        a.col = (c.col & 14) | p;
+      }
+      a.row = 16 * region + low;
+      lines.push_back(a.key());
+    }
+    break;
+  }
+  return lines;
 }
 
 Column StackModel::peek(uint32_t key) const {
@@ -237,14 +320,51 @@ void StackModel::column_read(int64_t cycle, uint32_t key) {
     if (--transient->second.reads == 0) transients_.erase(transient);
   }
 
-  ReadRecord record{cycle, false, !(column == stored), false};
+  ReadRecord record;
+  record.cycle = cycle;
+  record.corrupted = !(column == stored);
+  record.decoded = column.data;
   const bool clean_stored = stored.sb == sideband_of(stored.data);
-  if (record.corrupted || !clean_stored) {
-    const bool ccol = in_carve_out(key);
-    const ols::Result result =
-        ccol ? ols::decode_ccol(to_stored(column)) : ols::decode_line(to_stored(column), ols::profile0_mask());
+  const RegionProfile* region = in_carve_out(key) ? nullptr : region_of(key);
+  if (in_carve_out(key)) {
+    const ols::Result result = ols::decode_ccol(to_stored(column));
+    record.ue = result.status[0].ue;
+    ccol_read(cycle, key, result);
+  } else if (region) {
+    degraded_reads_++;
+
+    // Check the fill spacing of the line's check column
+    const uint32_t ccol = ccol_of(key);
+    auto fill = ccol_last_read_.find(ccol);
+    if (region->slot_class > 0 && fill != ccol_last_read_.end() && cycle - fill->second < 3) {
+      const DramAddr a = DramAddr::from_key(pc_, key);
+      TB_FAIL("PC %d cycle %lld: RD of bank %d row %d column %d issued %lld cycles after the RD of its check column, "
+              "fewer than 3",
+              pc_, (long long)cycle, a.bank, a.row, a.col, (long long)(cycle - fill->second));
+    }
+
+    // Decode with the slot that the cache holds for the line
+    auto state = slots_.find(key);
+    const bool inline_rows = region->slot_class > 0;
+    if (inline_rows && (state == slots_.end() || !state->second.known)) {
+      record.unknown = true;
+    } else if (inline_rows && state->second.poisoned) {
+      record.ue = true;
+      record.slot_poisoned = true;
+    } else {
+      ols::Stored read = to_stored(column);
+      if (inline_rows) read.slot = state->second.bits;
+      const ols::Result result = ols::decode_line(read, region->mask);
+      record.ue = result.status[0].ue || result.status[1].ue;
+      for (int k = 0; k < 8; k++) record.decoded.w[k] = result.data.w[k];
+      if (!record.ue)
+        for (int k = 0; k < 8; k++) record.miscorrected |= result.data.w[k] != stored.data.w[k];
+    }
+  } else if (record.corrupted || !clean_stored) {
+    const ols::Result result = ols::decode_line(to_stored(column), ols::profile0_mask());
     record.ue = result.status[0].ue || result.status[1].ue;
-    if (!record.ue && clean_stored && !ccol)
+    for (int k = 0; k < 8; k++) record.decoded.w[k] = result.data.w[k];
+    if (!record.ue && clean_stored)
       for (int k = 0; k < 8; k++) record.miscorrected |= result.data.w[k] != stored.data.w[k];
   }
   if (record.miscorrected) {
@@ -254,7 +374,8 @@ void StackModel::column_read(int64_t cycle, uint32_t key) {
   reads_++;
   corrupted_reads_ += record.corrupted;
   ue_reads_ += record.ue;
-  if (record.ue) ue_since_write_[key]++;
+  // A poisoned slot alone justifies a poisoned merge, repeated read or not
+  if (record.ue || record.unknown) ue_since_write_[key] += record.slot_poisoned ? 2 : 1;
   auto& log = read_log_[key];
   log.push_back(record);
   if (log.size() > 16) log.pop_front();
@@ -289,15 +410,142 @@ void StackModel::column_write(int64_t cycle, uint32_t key, const PhyObs& obs) {
               pc_, (long long)cycle, a.bank, a.row, a.col, ue_since_write_[key]);
     }
   }
+  if (in_carve_out(key)) ccol_write(cycle, key, column);
+  else if (const RegionProfile* region = region_of(key)) degraded_write(cycle, key, *region, column);
   ue_since_write_[key] = 0;
   write_count_[key]++;
+  last_write_[key] = cycle;
   writes_.push_back(PendingWrite{cycle + kPhyWl, key, column});
   if (on_write) on_write(pc_, key, cycle, poisoned);
+}
+
+void StackModel::ccol_read(int64_t cycle, uint32_t key, const ols::Result& result) {
+  ccol_reads_++;
+  ccol_last_read_[key] = cycle;
+
+  // A fill whose first read fails is repeated, and the lines keep their state until it lands
+  int& streak = ccol_ue_streak_[key];
+  bool failed = false;
+  if (result.status[0].ue) {
+    if (++streak < 2) return;
+    failed = true;
+    streak = 0;
+    ccol_failed_fills_++;
+  } else {
+    streak = 0;
+  }
+
+  const std::vector<uint32_t> lines = ccol_lines(key);
+  if (lines.empty()) return;
+  const RegionProfile* region = region_of(lines[0]);
+  const ols::Word256 payload = result.data.slice<ols::kWordBits>(0);
+  int votes = int(payload.get(192)) + int(payload.get(216)) + int(payload.get(240));
+  const int c = ols::inline_count(region->mask);
+  for (size_t p = 0; p < lines.size(); p++) {
+    SlotState& state = slots_[lines[p]];
+
+    // A clean fill returns what the line last wrote, as its writeback stored it
+    bool lost = false;
+    for (int w = 0; w < ols::kWords && state.known && !failed; w++) {
+      const int base = slot_base(region->slot_class, int(p), w);
+      for (int k = 0; k < c; k++) lost |= payload.get(base + k) != (state.bits[w].get(k) ^ state.poisoned);
+    }
+    if (lost) {
+      const DramAddr a = DramAddr::from_key(pc_, key);
+      const DramAddr line = DramAddr::from_key(pc_, lines[p]);
+      TB_FAIL("PC %d cycle %lld: fill of check column bank %d row %d column %d returns a slot for bank %d row %d "
+              "column %d (position %zu) other than the one the line last wrote, so a slot write or a writeback "
+              "was lost",
+              pc_, (long long)cycle, a.bank, a.row, a.col, line.bank, line.row, line.col, p);
+    }
+    state.known = true;
+    state.poisoned = failed || (region->slot_class == 3 && votes >= 2);
+    for (int w = 0; w < ols::kWords; w++) {
+      state.bits[w] = ols::Slot96{};
+      const int base = slot_base(region->slot_class, int(p), w);
+      for (int k = 0; k < 32 * region->slot_class; k++) state.bits[w].set(k, payload.get(base + k));
+    }
+  }
+}
+
+void StackModel::ccol_write(int64_t cycle, uint32_t key, const Column& column) {
+  ccol_writes_++;
+  const DramAddr a = DramAddr::from_key(pc_, key);
+  const ols::Stored stored = to_stored(column);
+  const ols::Word256 payload = stored.data.slice<ols::kWordBits>(0);
+  const ols::Stored expected = ols::encode_ccol(payload, false);
+  if (!(expected.data == stored.data && expected.sideband == stored.sideband)) {
+    TB_FAIL("PC %d cycle %lld: WR to check column bank %d row %d column %d does not hold the check-column code of its "
+            "payload with good check bits",
+            pc_, (long long)cycle, a.bank, a.row, a.col);
+    return;
+  }
+
+  // Every slot the model knows holds the cache's bits, inverted where the slot is poisoned
+  const std::vector<uint32_t> lines = ccol_lines(key);
+  if (lines.empty()) return;
+  const RegionProfile* region = region_of(lines[0]);
+  const int c = ols::inline_count(region->mask);
+  for (size_t p = 0; p < lines.size(); p++) {
+    auto holds = [&](const SlotState& state) {
+      for (int w = 0; w < ols::kWords; w++) {
+        const int base = slot_base(region->slot_class, int(p), w);
+        for (int k = 0; k < c; k++)
+          if (payload.get(base + k) != (state.bits[w].get(k) ^ state.poisoned)) return false;
+      }
+      if (region->slot_class == 3)
+        for (int k = 192; k < 256; k++)
+          if (payload.get(k) != ((k == 192 || k == 216 || k == 240) && state.poisoned)) return false;
+      return true;
+    };
+    auto now = slots_.find(lines[p]);
+    if (now == slots_.end() || !now->second.known) continue;
+    if (holds(now->second)) continue;
+    bool earlier = false;
+    auto before = slots_before_.find(lines[p]);
+    if (before != slots_before_.end())
+      for (const auto& [replaced, state] : before->second)
+        earlier |= cycle - replaced <= kPhyRl + 8 && state.known && holds(state);
+    if (earlier) continue;
+    const DramAddr line = DramAddr::from_key(pc_, lines[p]);
+    TB_FAIL("PC %d cycle %lld: writeback of check column bank %d row %d column %d stores a slot for bank %d row %d "
+            "column %d (position %zu) that is not the one the line last wrote or filled%s",
+            pc_, (long long)cycle, a.bank, a.row, a.col, line.bank, line.row, line.col, p,
+            now->second.poisoned ? ", inverted for its poison" : "");
+  }
+}
+
+void StackModel::degraded_write(int64_t cycle, uint32_t key, const RegionProfile& region, const Column& column) {
+  const uint32_t ccol = ccol_of(key);
+  auto fill = ccol_last_read_.find(ccol);
+  if (region.slot_class > 0 && fill != ccol_last_read_.end() && cycle - fill->second < kPhyRl + 4) {
+    const DramAddr a = DramAddr::from_key(pc_, key);
+    TB_FAIL("PC %d cycle %lld: WR of bank %d row %d column %d issued %lld cycles after the RD of its check column, "
+            "before the fill can have landed",
+            pc_, (long long)cycle, a.bank, a.row, a.col, (long long)(cycle - fill->second));
+  }
+
+  // The encoder writes the slot with the data, inverted in a poisoned word
+  const std::array<bool, ols::kWords> poison = {poisoned_word(column, 0), poisoned_word(column, 1)};
+  const ols::Stored encoded = ols::encode_line(to_stored(column).data, region.mask, poison);
+  SlotState& state = slots_[key];
+  auto& before = slots_before_[key];
+  before.push_back({cycle, state});
+  if (before.size() > 4) before.pop_front();
+  state.known = true;
+  state.poisoned = poison[0] || poison[1];
+  state.bits = encoded.slot;
 }
 
 void StackModel::reset_asserted(int64_t cycle) {
   (void)cycle;
   in_reset_ = true;
+
+  // The check-column cache loses its lines
+  slots_.clear();
+  slots_before_.clear();
+  ccol_ue_streak_.clear();
+  ccol_last_read_.clear();
   returns_.clear();
   init_done_ = false;
   init_done_at_ = kNever;

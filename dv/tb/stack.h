@@ -1,6 +1,7 @@
 // HBM stack and PHY model of one pseudo-channel
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -10,6 +11,7 @@
 
 #include "addr_map.h"
 #include "common.h"
+#include "ols_codec.h"
 #include "timing_check.h"
 
 namespace tb {
@@ -24,7 +26,9 @@ struct Column {
   bool operator==(const Column& o) const { return data == o.data && sb == o.sb; }
 };
 
-enum class Fill { kZero, kCodeword };
+// kRandom is the power-up state. kCodeword preloads every data column outside the carve-out with a profile-0
+// codeword of random data, so that reads of lines that a test never wrote have known contents.
+enum class Fill { kRandom, kCodeword };
 
 struct DefectMap {
   std::string name;
@@ -41,10 +45,27 @@ struct Defect {
 };
 
 struct ReadRecord {
-  int64_t cycle;
-  bool ue;
-  bool corrupted;
-  bool miscorrected;  // the codec returns other data without flagging it
+  int64_t cycle = 0;
+  bool ue = false;
+  bool corrupted = false;
+  bool miscorrected = false;   // the codec returns other data without flagging it
+  bool unknown = false;        // the line's inline slot is not known, so the decode cannot be predicted
+  bool slot_poisoned = false;  // the cache holds the line's slot poisoned, which alone gives SLVERR
+  Line decoded;                // data that the codec returns for this read
+};
+
+// Profile and carve-out slot of one region, as software assigned it
+struct RegionProfile {
+  ols::Rows128 mask;
+  int slot_class = 0;
+  int slot = 0;
+};
+
+// Inline slot of one data line as the check-column cache holds it
+struct SlotState {
+  bool known = false;
+  bool poisoned = false;
+  std::array<ols::Slot96, ols::kWords> bits;
 };
 
 // Commands and control outputs of the controller for one PC in one cycle
@@ -81,9 +102,28 @@ class StackModel {
     defect_cache_.clear();
   }
   void set_carve_k(int k) { carve_k_ = k; }
+  int carve_k() const { return carve_k_; }
+
+  // Region table: a region whose mask is profile 0 has no check column
+  void set_region(int region, const ols::Rows128& mask, int slot);
+  const RegionProfile* region_of(uint32_t key) const;
+  bool in_carve_out(uint32_t key) const { return ((key >> 4) & 0x3fff) >> 4 >= uint32_t(1024 - carve_k_); }
+  // Check column of a data line in a degraded region, and the line's position in it
+  uint32_t ccol_of(uint32_t key, int* position = nullptr) const;
+  // Data lines that a check column holds, by position; empty when no region's slot covers it
+  std::vector<uint32_t> ccol_lines(uint32_t ccol) const;
+  const SlotState* slot_state(uint32_t key) const {
+    auto it = slots_.find(key);
+    return it == slots_.end() ? nullptr : &it->second;
+  }
+  int64_t ccol_reads() const { return ccol_reads_; }
+  int64_t ccol_writes() const { return ccol_writes_; }
+  int64_t ccol_failed_fills() const { return ccol_failed_fills_; }
+  int64_t degraded_reads() const { return degraded_reads_; }
   void add_stuck(uint32_t key, int bit, bool value);
   // Flip bits on the next reads of one column only
   void add_transient(uint32_t key, const std::vector<int>& bits, int reads = 1);
+  void clear_transient(uint32_t key) { transients_.erase(key); }
   void set_init_delay(int lo, int hi) {
     init_delay_lo_ = lo;
     init_delay_hi_ = hi;
@@ -104,6 +144,8 @@ class StackModel {
 
   // Storage
   Column fill_value(uint32_t key) const;
+  // Whether a never-written line reads back as fill_value
+  bool fill_known(uint32_t key) const;
   Column peek(uint32_t key) const;
   bool written(uint32_t key) const { return mem_.count(key) != 0; }
   bool poisoned(uint32_t key) const;
@@ -120,6 +162,10 @@ class StackModel {
     return it == write_count_.end() ? 0 : it->second;
   }
   bool reads_in_flight() const { return !returns_.empty(); }
+  int64_t last_write_cycle(uint32_t key) const {
+    auto it = last_write_.find(key);
+    return it == last_write_.end() ? kNever : it->second;
+  }
 
   TimingChecker& checker() { return checker_; }
   const TimingChecker& checker() const { return checker_; }
@@ -145,11 +191,13 @@ class StackModel {
   void apply_writes(int64_t cycle);
   void column_read(int64_t cycle, uint32_t key);
   void column_write(int64_t cycle, uint32_t key, const PhyObs& obs);
-  bool in_carve_out(uint32_t key) const { return ((key >> 4) & 0x3fff) >> 4 >= uint32_t(1024 - carve_k_); }
+  void ccol_read(int64_t cycle, uint32_t key, const ols::Result& result);
+  void ccol_write(int64_t cycle, uint32_t key, const Column& column);
+  void degraded_write(int64_t cycle, uint32_t key, const RegionProfile& region, const Column& column);
 
   int pc_;
   Rng rng_;
-  Fill fill_ = Fill::kZero;
+  Fill fill_ = Fill::kRandom;
   uint64_t fill_seed_ = 0;
   DefectMap defects_;
   std::unordered_map<uint32_t, std::vector<Defect>> defect_cache_;
@@ -161,10 +209,22 @@ class StackModel {
   std::unordered_map<uint32_t, Transient> transients_;
   int carve_k_ = 0;
 
+  std::unordered_map<int, RegionProfile> regions_;
+  std::unordered_map<uint32_t, SlotState> slots_;
+  // Slot states replaced lately, with the cycle of the write that replaced each, which a writeback may still see
+  std::unordered_map<uint32_t, std::deque<std::pair<int64_t, SlotState>>> slots_before_;
+  std::unordered_map<uint32_t, int> ccol_ue_streak_;
+  std::unordered_map<uint32_t, int64_t> ccol_last_read_;
+  int64_t ccol_reads_ = 0;
+  int64_t ccol_writes_ = 0;
+  int64_t ccol_failed_fills_ = 0;
+  int64_t degraded_reads_ = 0;
+
   std::unordered_map<uint32_t, Column> mem_;
   std::unordered_map<uint32_t, std::deque<ReadRecord>> read_log_;
   std::unordered_map<uint32_t, int> ue_since_write_;
   std::unordered_map<uint32_t, int64_t> write_count_;
+  std::unordered_map<uint32_t, int64_t> last_write_;
   std::deque<PendingWrite> writes_;
   std::deque<PendingRead> returns_;
   int64_t reads_ = 0;

@@ -1,0 +1,1138 @@
+// Power, wake and reset tests
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <map>
+#include <memory>
+#include <vector>
+
+#include "lk_hbmc_regs.h"
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+constexpr int kRefi = 1872;
+constexpr int kPdIdle = 32;
+constexpr int kSrIdle = 320;
+constexpr int kTrfcab = 168;
+constexpr int64_t kStateLimit = 4L * kSrIdle + 4 * kRefi;
+
+// Wake bound beyond the exit spacing: the exit decision and its row slot
+constexpr int kWakeMargin = 2;
+
+// Cycles from an AR handshake until the request is queued in its PC, taken from the latest handshake
+// that still met an SRE (5 cycles before it) with some margin
+constexpr int kQueueDelay = 8;
+
+const char* const kStateNames[] = {"active", "power-down", "self-refresh"};
+
+// Helpers
+uint64_t line_at(const Env& env, int pc, int bank, int row, int col) {
+  DramAddr d;
+  d.pc = pc;
+  d.bank = bank;
+  d.row = row;
+  d.col = col;
+  return env.map().encode(d);
+}
+
+DramAddr dram_of(const Env& env, uint64_t addr) {
+  DramAddr d;
+  env.map().decode(addr, d);
+  return d;
+}
+
+TxnPtr read_line(Env& env, int port, int id, uint64_t addr) {
+  TxnPtr t = make_read(env.map(), port, id, addr, 0, 6, kIncr);
+  t->expect_resp = {kOkay};
+  env.port(port).submit(t);
+  return t;
+}
+
+TxnPtr write_line(Env& env, int port, int id, uint64_t addr, Strobe strobe) {
+  TxnPtr t = make_write(env.map(), env.rng(), port, id, addr, 0, 6, kIncr, strobe);
+  env.port(port).submit(t);
+  return t;
+}
+
+bool wait_done(Env& env, const TxnPtr& t, int64_t limit = 20000) {
+  return env.wait([&t] { return t->done_cycle != kNever; }, limit, "transaction completion");
+}
+
+void wait_written(Env& env, const TxnPtr& t) {
+  for (const Beat& b : t->beats) {
+    if (!b.inside) continue;
+    env.wait([&] { return env.pc(b.pc).writes_to(b.key) >= 1; }, 20000, "write to reach the stack");
+  }
+  env.run(kPhyWl + 1);
+}
+
+void check(bool ok, const char* what) {
+  if (ok) Report::get().pass_check();
+  else TB_FAIL("%s", what);
+}
+
+void progress(Env& env, const char* what) {
+  std::printf("progress: cycle %lld: %s\n", (long long)env.cycle(), what);
+  std::fflush(stdout);
+}
+
+void reg_write(Env& env, uint32_t addr, uint32_t data) {
+  bool error = false;
+  env.apb_write(addr, data, &error);
+  if (error) TB_FAIL("cycle %lld: APB write of 0x%08x to 0x%04x returned PSLVERR", (long long)env.cycle(), data, addr);
+}
+
+void expect_reg(Env& env, uint32_t addr, uint32_t expected, const char* what) {
+  const uint32_t seen = env.apb_read(addr);
+  if (seen != expected)
+    TB_FAIL("cycle %lld: %s (0x%04x) reads 0x%08x, expected 0x%08x", (long long)env.cycle(), what, addr, seen,
+            expected);
+  else Report::get().pass_check();
+}
+
+void power_config(Env& env, bool pd, bool sr, int pd_idle = kPdIdle, int sr_idle = kSrIdle) {
+  reg_write(env, LK_CSR_PD_IDLE, uint32_t(pd_idle));
+  reg_write(env, LK_CSR_SR_IDLE, uint32_t(sr_idle));
+  reg_write(env, LK_CSR_POWER_CFG,
+            (pd ? LK_CSR_POWER_CFG_PD_EN_MASK : 0u) | (sr ? LK_CSR_POWER_CFG_SR_EN_MASK : 0u));
+}
+
+void refresh_mode(Env& env, bool all_bank) {
+  reg_write(env, LK_CSR_REFRESH_CFG,
+            LK_CSR_REFRESH_CFG_ENABLE_MASK | (all_bank ? LK_CSR_REFRESH_CFG_ALL_BANK_MASK : 0u));
+  std::printf("progress: cycle %lld: %s refresh\n", (long long)env.cycle(), all_bank ? "all-bank" : "per-bank");
+}
+
+// Every port reads one row of one bank of PC 0 over and over
+void attach_streak(Env& env, int bank, int row) {
+  for (int p = 0; p < kPorts; p++) {
+    auto next = std::make_shared<int>(p);
+    env.port(p).generator = [&env, next, bank, row](AxiMaster& m) {
+      while (m.queued() < 8) {
+        m.submit(make_read(env.map(), m.port(), *next % 4, line_at(env, 0, bank, row, *next % 16), 0, 6, kIncr));
+        ++*next;
+      }
+    };
+  }
+}
+
+void detach_all(Env& env) {
+  for (int p = 0; p < kPorts; p++) env.port(p).generator = nullptr;
+}
+
+// Run a row-hit streak on PC 0 until its refresh debt reaches a level
+double build_debt(Env& env, double level, int bank, int row) {
+  attach_streak(env, bank, row);
+  const int64_t start = env.cycle();
+  env.wait([&] { return env.pc(0).checker().current_debt() >= level || env.cycle() - start > 12L * kRefi; },
+           13L * kRefi, "refresh debt to build");
+  const double reached = env.pc(0).checker().current_debt();
+  detach_all(env);
+  env.drain();
+  std::printf("progress: cycle %lld: streak stopped with PC 0 refresh debt %.2f (target %.2f)\n",
+              (long long)env.cycle(), reached, level);
+  return reached;
+}
+
+// Random reads and writes of a set of lines, full and partial strobes
+void attach_mixed(Env& env, const std::vector<uint64_t>& lines, double write_fraction) {
+  for (int p = 0; p < kPorts; p++) {
+    auto rng = std::make_shared<Rng>(env.rng().next() + uint64_t(p));
+    env.port(p).generator = [&env, lines, write_fraction, rng](AxiMaster& m) {
+      while (m.queued() < 6) {
+        const uint64_t line = lines[rng->range(0, int64_t(lines.size()) - 1)];
+        const int id = int(rng->range(0, 3));
+        if (rng->chance(write_fraction)) {
+          const Strobe strobe = rng->chance(0.5) ? Strobe::kPartial : Strobe::kFull;
+          m.submit(make_write(env.map(), *rng, m.port(), id, line, 0, 6, kIncr, strobe));
+        } else {
+          m.submit(make_read(env.map(), m.port(), id, line, 0, 6, kIncr));
+        }
+      }
+    };
+  }
+}
+
+void readback(Env& env, const std::vector<uint64_t>& lines) {
+  std::printf("progress: cycle %lld: reading back %zu lines\n", (long long)env.cycle(), lines.size());
+  for (size_t k = 0; k < lines.size(); k++) read_line(env, int(k % kPorts), 200, lines[k]);
+  env.drain();
+}
+
+// Power states and refresh commands of every PC, from the command stream
+struct PowerTrack {
+  struct Change {
+    int64_t cycle;
+    int pc;
+    int state;
+    int before;
+    double debt;
+  };
+  struct Refresh {
+    int64_t cycle;
+    int pc;
+    int bank;  // -1 for REFAB
+  };
+  std::vector<Change> changes;
+  std::vector<Refresh> refreshes;
+  std::vector<std::pair<int64_t, int>> update_acks;
+  std::array<int, kPcs> state{};
+  std::array<int, kPcs> refresh_count{};
+  std::array<int, kPcs> ack_count{};
+  std::array<double, kPcs> peak{};
+
+  void attach(Env& env) {
+    for (int pc = 0; pc < kPcs; pc++) refresh_count[pc] = env.pc(pc).checker().refreshes();
+    for (int pc = 0; pc < kPcs; pc++) ack_count[pc] = env.pc(pc).checker().upd_acks();
+    env.monitor = [this, &env] {
+      const int64_t now = env.cycle() - 1;
+      for (int pc = 0; pc < kPcs; pc++) {
+        const TimingChecker& checker = env.pc(pc).checker();
+        const int s = checker.power_state();
+        if (s != state[pc]) {
+          changes.push_back({now, pc, s, state[pc], checker.current_debt()});
+          state[pc] = s;
+        }
+        if (checker.refreshes() != refresh_count[pc]) {
+          refreshes.push_back({now, pc, checker.last_refpb().cycle == now ? checker.last_refpb().bank : -1});
+          refresh_count[pc] = checker.refreshes();
+        }
+        if (checker.upd_acks() != ack_count[pc]) {
+          update_acks.push_back({now, pc});
+          ack_count[pc] = checker.upd_acks();
+        }
+        peak[pc] = std::max(peak[pc], checker.current_debt());
+      }
+    };
+  }
+
+  // First entry of a PC into a state in [from, to]
+  int64_t entry(int pc, int to, int64_t from, int64_t until = kOpen) const {
+    for (const Change& c : changes)
+      if (c.pc == pc && c.state == to && c.cycle >= from && c.cycle <= until) return c.cycle;
+    return kNever;
+  }
+  const Change* entry_change(int pc, int to, int64_t from) const {
+    for (const Change& c : changes)
+      if (c.pc == pc && c.state == to && c.cycle >= from) return &c;
+    return nullptr;
+  }
+  int entries(int pc, int to, int64_t from, int64_t until = kOpen) const {
+    int n = 0;
+    for (const Change& c : changes) n += c.pc == pc && c.state == to && c.cycle >= from && c.cycle <= until;
+    return n;
+  }
+  int changes_between(int pc, int64_t from, int64_t until) const {
+    int n = 0;
+    for (const Change& c : changes) n += c.pc == pc && c.cycle >= from && c.cycle <= until;
+    return n;
+  }
+  // Highest state a PC was in at from or entered up to until. A PC still inside the exit spacing of a state
+  // (tXP after PDX, tXS after SRX) counts as in that state.
+  int deepest(int pc, int64_t from, int64_t until, const TimingParams& t) const {
+    int at = 0;
+    int deep = 0;
+    for (const Change& c : changes) {
+      if (c.pc != pc) continue;
+      if (c.cycle <= from) {
+        at = c.state;
+        if (c.state == 0 && c.before == 1 && from < c.cycle + t.xp) at = 1;
+        if (c.state == 0 && c.before == 2 && from < c.cycle + t.xs) at = 2;
+      } else if (c.cycle <= until) {
+        deep = std::max(deep, c.state);
+      }
+    }
+    return std::max(at, deep);
+  }
+  // POWER_STATUS code of a PC at a cycle: 3 within tXP after PDX or tXS after SRX
+  int status_at(int pc, int64_t cycle, const TimingParams& t) const {
+    int code = 0;
+    for (const Change& c : changes) {
+      if (c.pc != pc || c.cycle > cycle) continue;
+      code = c.state;
+      if (c.state == 0 && c.before == 1 && cycle < c.cycle + t.xp) code = 3;
+      if (c.state == 0 && c.before == 2 && cycle < c.cycle + t.xs) code = 3;
+    }
+    return code;
+  }
+  // Whether the tXP or tXS after an exit of a PC ends in [from, until]
+  bool wake_ends(int pc, int64_t from, int64_t until, const TimingParams& t) const {
+    for (const Change& c : changes) {
+      if (c.pc != pc || c.state != 0) continue;
+      const int64_t end = c.cycle + (c.before == 1 ? t.xp : c.before == 2 ? t.xs : 0);
+      if (end >= from && end <= until) return true;
+    }
+    return false;
+  }
+  int refreshes_between(int pc, int64_t from, int64_t until) const {
+    int n = 0;
+    for (const Refresh& r : refreshes) n += r.pc == pc && r.cycle >= from && r.cycle <= until;
+    return n;
+  }
+};
+
+bool wait_state(Env& env, const PowerTrack& track, int pc, int state, int64_t limit = kStateLimit) {
+  char what[64];
+  std::snprintf(what, sizeof(what), "PC %d entering %s", pc, kStateNames[state]);
+  return env.wait([&] { return track.state[pc] == state; }, limit, what);
+}
+
+// Wake latency against the latency of a closed-bank read of an active PC
+struct WakeCheck {
+  int64_t active = -1;
+  int64_t worst[3] = {0, 0, 0};
+  int reads[3] = {0, 0, 0};
+  int most_refreshes = 0;
+  int crowded = 0;
+
+  // Bound of a read that met its PC in a state: the exit spacing of the state and two cycles, plus the
+  // refreshes and PHY updates that reached the PC from the AR handshake to the last beat
+  int64_t bound(Env& env, const PowerTrack& track, const Txn& r, int found) const {
+    const int pc = r.beats[0].pc;
+    const int bank = DramAddr::from_key(pc, r.beats[0].key).bank;
+    const TimingParams& t = env.pc(pc).checker().params();
+    int64_t allowed = active;
+    if (found == 1) allowed += 2 * t.xp + kWakeMargin;
+    if (found == 2) allowed += kCkesrCycles + t.xs + kWakeMargin;
+    for (const PowerTrack::Refresh& f : track.refreshes) {
+      if (f.pc != pc || f.cycle > r.done_cycle) continue;
+      if (f.cycle >= r.addr_cycle) {
+        if (f.bank < 0) allowed += t.rfcab;
+        else allowed += f.bank == bank ? t.rfcpb : t.rrefd;
+      } else if (f.bank == bank && f.cycle > r.addr_cycle - t.rfcpb) {
+        allowed += t.rfcpb;
+      }
+    }
+    for (const auto& [ack, ack_pc] : track.update_acks)
+      if (ack_pc == pc && ack >= r.addr_cycle && ack <= r.done_cycle) allowed += kPhyUpdMax;
+    return allowed;
+  }
+
+  // Check one read and return the state it met
+  int judge(Env& env, const PowerTrack& track, const Txn& r, const char* label) {
+    if (r.done_cycle == kNever || r.addr_cycle == kNever) return -1;
+    const int pc = r.beats[0].pc;
+    const int found = track.deepest(pc, r.addr_cycle, r.done_cycle, env.pc(pc).checker().params());
+    const int64_t latency = r.done_cycle - r.addr_cycle;
+    reads[found]++;
+    worst[found] = std::max(worst[found], latency);
+    if (found == 0) return found;
+    const int64_t allowed = bound(env, track, r, found);
+    if (latency > allowed)
+      TB_FAIL("cycle %lld: %s: read of PC %d that met it in %s took %lld cycles, bound %lld (A = %lld)",
+              (long long)env.cycle(), label, pc, kStateNames[found], (long long)latency, (long long)allowed,
+              (long long)active);
+    else Report::get().pass_check();
+
+    // Owed refreshes wait behind the queue after an entry, so at most one issues once the read is queued
+    const int late = track.refreshes_between(pc, r.addr_cycle + kQueueDelay, r.done_cycle);
+    most_refreshes = std::max(most_refreshes, late);
+    if (late > 1 && ++crowded <= 3)
+      TB_FAIL("cycle %lld: %s: %d refreshes issued on PC %d while a read that met %s was queued",
+              (long long)env.cycle(), label, late, pc, kStateNames[found]);
+    else if (late <= 1) Report::get().pass_check();
+    return found;
+  }
+
+  void print(const char* test) const {
+    for (int s = 0; s < 3; s++)
+      std::printf("%s: %d reads met their PC in %s, longest %lld cycles (A = %lld)\n", test, reads[s],
+                  kStateNames[s], (long long)worst[s], (long long)active);
+    std::printf("%s: at most %d refreshes issued while a waking read was queued\n", test, most_refreshes);
+    if (crowded > 3) TB_FAIL("%s: %d waking reads in all had more than one refresh issued while queued", test, crowded);
+  }
+};
+
+// Measure A, the latency of a closed-bank read of an active idle PC with no refresh in its SID, on banks
+// that nothing has opened. A first read wakes each PC, because clearing the enables does not.
+void measure_active(Env& env, const PowerTrack& track, WakeCheck& wake) {
+  power_config(env, false, false);
+  for (int pc = 0; pc < 2; pc++) wait_done(env, read_line(env, 0, 5, line_at(env, pc, 39, 8999, 3)));
+  env.run(200);
+  std::vector<int64_t> samples;
+  for (int k = 0; k < 16; k++) {
+    const int pc = k % 2;
+    const int bank = 40 + k;
+    TxnPtr r = read_line(env, 0, 5, line_at(env, pc, bank, 9000 + k, 3));
+    wait_done(env, r);
+    bool met = track.deepest(pc, r->addr_cycle, r->done_cycle, env.pc(pc).checker().params()) != 0;
+    for (const PowerTrack::Refresh& f : track.refreshes)
+      if (f.pc == pc && f.cycle >= r->addr_cycle && f.cycle <= r->done_cycle &&
+          (f.bank < 0 || f.bank >> 4 == bank >> 4))
+        met = true;
+    const int64_t latency = r->done_cycle - r->addr_cycle;
+    if (!met) samples.push_back(latency);
+    env.run(40);
+  }
+  // A refresh in another SID can still take the row slot, so the shortest sample is the idle latency
+  if (!samples.empty()) wake.active = *std::min_element(samples.begin(), samples.end());
+  std::printf("progress: A is %lld, measured on %zu of 16 closed-bank reads:", (long long)wake.active, samples.size());
+  for (int64_t sample : samples) std::printf(" %lld", (long long)sample);
+  std::printf(" cycles\n");
+  check(wake.active > 0, "no closed-bank read of an active PC was measured without a refresh in its SID");
+}
+
+// Refresh owed at every PDE and SRE of a PC in a window: the PC enters only when it owes nothing, and a
+// bank may be dealt one refresh between the decision and the command. In all-bank mode the banks owe
+// zero or one at the decision.
+void check_entry_credit(const PowerTrack& track, int pc, int64_t from, int64_t until, bool all_bank,
+                        const char* label) {
+  const double limit = all_bank ? 3.0 : 2.0;
+  int entries = 0, owing = 0;
+  double worst = 0;
+  for (const PowerTrack::Change& c : track.changes) {
+    if (c.pc != pc || c.cycle < from || c.cycle > until || c.state == 0) continue;
+    entries++;
+    worst = std::max(worst, c.debt);
+    if (c.debt >= limit && ++owing <= 3)
+      TB_FAIL("%s: PC %d entered %s at cycle %lld with refresh debt %.2f, which needs refreshes owed", label, pc,
+              kStateNames[c.state], (long long)c.cycle, c.debt);
+    else if (c.debt < limit) Report::get().pass_check();
+  }
+  std::printf("%s: %d entries of PC %d, %d with refreshes owed, highest debt at an entry %.2f\n", label, entries,
+              pc, owing, worst);
+  if (owing > 3) TB_FAIL("%s: %d entries of PC %d in all were made with refreshes owed", label, owing, pc);
+}
+
+// Read POWER_STATUS back to back until a cycle and compare each read with the command stream. A read
+// returns the state of its setup cycle, and the register shows each change 3 cycles before its command,
+// so a read set up at s shows the PHY state at s + 3. Reads whose window holds the end of tXP or tXS are
+// left out, because that change has no command.
+struct StatusPoll {
+  std::vector<std::pair<int64_t, uint32_t>> samples;
+  int compared = 0;
+  int skipped = 0;
+  int mismatches = 0;
+
+  void poll(Env& env, int64_t until) {
+    while (env.cycle() + 2 < until) {
+      const int64_t setup = env.cycle();
+      samples.push_back({setup, env.apb_read(LK_CSR_POWER_STATUS)});
+    }
+    if (env.cycle() < until) env.run(until - env.cycle());
+  }
+
+  void compare(Env& env, const PowerTrack& track) {
+    for (const auto& [setup, value] : samples) {
+      if (setup + 3 >= env.cycle()) continue;
+      for (int pc = 0; pc < kPcs; pc++) {
+        const TimingParams& t = env.pc(pc).checker().params();
+        if (track.wake_ends(pc, setup, setup + 4, t)) {
+          skipped++;
+          continue;
+        }
+        const uint32_t seen = (value & LK_CSR_POWER_STATUS_PC_MASK(pc)) >> LK_CSR_POWER_STATUS_PC_SHIFT(pc);
+        const int expected = track.status_at(pc, setup + 3, t);
+        compared++;
+        if (int(seen) != expected && ++mismatches <= 5)
+          TB_FAIL("POWER_STATUS read set up at cycle %lld shows %u for PC %d, expected %d from the command stream",
+                  (long long)setup, seen, pc, expected);
+        else if (int(seen) == expected) Report::get().pass_check();
+      }
+    }
+    samples.clear();
+  }
+};
+
+// Start a test with written lines on PC 0 and the active read latency measured
+void power_setup(Env& env, PowerTrack& track, WakeCheck& wake, std::vector<uint64_t>& lines) {
+  env.set_fill(Fill::kCodeword);
+  env.start();
+  track.attach(env);
+  const int banks[4] = {3, 17, 34, 60};
+  for (int k = 0; k < 8; k++) lines.push_back(line_at(env, k % 2, banks[k / 2], 1234 + k, 5 + k));
+  std::vector<TxnPtr> writes;
+  for (size_t k = 0; k < lines.size(); k++)
+    writes.push_back(write_line(env, int(k % kPorts), 1, lines[k], Strobe::kFull));
+  env.drain();
+  for (const TxnPtr& w : writes) wait_written(env, w);
+  measure_active(env, track, wake);
+}
+
+// Self-refresh entry racing a request
+// A round starts with a read that wakes PC 0 from self-refresh. In all-bank refresh the PC then passes PDX
+// and SRE at fixed distances from the end of that read, so calibration rounds give the SRE cycle of the
+// next round. In per-bank refresh the PDE moves with the refreshes owed, but the PDX that starts the
+// self-refresh entry follows the PDE at a fixed distance, so the sweep is aimed at that PDX. A round counts
+// only when the commands that came before the request fell where the calibration put them.
+TB_TEST(sre_request_race, kBothBuilds, 600000,
+        "a read arriving in each cycle from 10 before to 3 after the SRE of PC 0 in all-bank refresh, and from 6 "
+        "before to 6 after the PDX that starts the entry and later up to the SRE in per-bank refresh; every read "
+        "returns its data within the wake bound, POWER_STATUS follows the command stream, and the PC enters only "
+        "with nothing owed") {
+  PowerTrack track;
+  WakeCheck wake;
+  std::vector<uint64_t> lines;
+  power_setup(env, track, wake, lines);
+  const uint64_t line = lines[0];
+  int max_lead = -1;
+  StatusPoll status;
+  auto poll_until = [&](const std::function<bool()>& done) {
+    const int64_t start = env.cycle();
+    while (!done() && env.cycle() - start < kStateLimit) status.poll(env, env.cycle() + 3);
+    check(done(), "PC 0 did not reach the state it was waited for");
+    return done();
+  };
+  auto in_self_refresh = [&] { return track.state[0] == 2; };
+
+  for (int mode = 0; mode < 2; mode++) {
+    const bool all_bank = mode == 0;
+    const char* mode_name = all_bank ? "all-bank" : "per-bank";
+    const char* target_name = all_bank ? "SRE" : "PDX";
+    refresh_mode(env, all_bank);
+    power_config(env, true, true);
+    const int64_t mode_start = env.cycle();
+
+    // Calibrate PDX and SRE against the end of a waking read, or PDX against the PDE
+    std::map<std::array<int64_t, 2>, int> patterns;
+    for (int k = 0; k < 6; k++) {
+      TxnPtr r = read_line(env, 0, 4, line);
+      wait_done(env, r);
+      wake.judge(env, track, *r, "calibration");
+      const int64_t end = r->done_cycle;
+      if (!poll_until(in_self_refresh)) break;
+      status.compare(env, track);
+      const int64_t sre = track.entry(0, 2, end);
+      const int64_t pde = track.entry(0, 1, end, sre);
+      int64_t pdx = kNever;
+      for (const PowerTrack::Change& c : track.changes)
+        if (c.pc == 0 && c.state == 0 && c.cycle > pde && c.cycle < sre) pdx = c.cycle;
+      const bool clean = k > 0 && pde != kNever && pdx != kNever && track.changes_between(0, end + 1, sre) == 3;
+      std::printf("sre_request_race: calibration %d: PDE +%lld, PDX +%lld, SRE +%lld after the read%s\n", k,
+                  (long long)(pde - end), (long long)(pdx - end), (long long)(sre - end), clean ? "" : " (not clean)");
+      if (!clean) continue;
+      if (all_bank) patterns[{pdx - end, sre - end}]++;
+      else patterns[{pdx - pde, 0}]++;
+    }
+    std::array<int64_t, 2> pattern{};
+    int best = 0;
+    for (const auto& [p, n] : patterns)
+      if (n > best) pattern = p, best = n;
+    if (best < 2) {
+      TB_FAIL("sre_request_race: no entry pattern repeated in %s refresh", mode_name);
+      continue;
+    }
+    if (all_bank)
+      std::printf("sre_request_race: PDX +%lld and SRE +%lld after the waking read in %d rounds\n",
+                  (long long)pattern[0], (long long)pattern[1], best);
+    else
+      std::printf("sre_request_race: PDX +%lld after the PDE in %d rounds\n", (long long)pattern[0], best);
+
+    // Sweep the arrival over the entry. In per-bank refresh the SRE follows the PDX only after the refreshes
+    // owed, so later arrivals in steps of 10 cycles reach it.
+    const int lowest = all_bank ? -10 : -6;
+    const int highest = all_bank ? 3 : 6;
+    std::vector<int> offsets;
+    for (int offset = lowest; offset <= highest; offset++) offsets.push_back(offset);
+    if (!all_bank)
+      for (int offset = 10; offset <= 120; offset += 10) offsets.push_back(offset);
+    std::map<int64_t, int> covered;
+    std::map<int64_t, int> from_sre;
+    int entries_taken = 0, entries_cancelled = 0;
+    for (int offset : offsets) {
+      for (int attempt = 0; attempt < (offset > highest ? 1 : 8) && !covered.count(offset); attempt++) {
+        if (!poll_until(in_self_refresh)) break;
+        TxnPtr first = read_line(env, 0, 4, line);
+        wait_done(env, first);
+        wake.judge(env, track, *first, "round start");
+        const int64_t end = first->done_cycle;
+
+        // Find the anchor and the predicted target
+        int64_t anchor = end;
+        if (!all_bank) {
+          if (!poll_until([&] { return track.entry(0, 1, end) != kNever; })) break;
+          anchor = track.entry(0, 1, end);
+        }
+        const int64_t target = anchor + (all_bank ? pattern[1] : pattern[0]);
+        const int64_t aim = target + offset;
+        if (aim <= env.cycle()) {
+          TB_FAIL("sre_request_race: the round could not aim at %s %+d", target_name, offset);
+          break;
+        }
+        status.poll(env, aim);
+        TxnPtr race = read_line(env, 0, 6, line);
+        wait_done(env, race);
+        env.run(4);
+        status.compare(env, track);
+        const int found = wake.judge(env, track, *race, "race");
+        const int64_t arrival = race->addr_cycle;
+        const int64_t sre = track.entry(0, 2, end, race->done_cycle);
+        const int64_t pdx = track.entry(0, 0, end + 1, race->done_cycle);
+
+        // Keep the round only if it followed the calibrated pattern up to the arrival
+        bool clean = true;
+        if (all_bank) {
+          // A REFAB owed at the PDX issues before the SRE and moves it
+          if (end + pattern[0] < arrival) clean &= pdx == end + pattern[0];
+          if (end + pattern[0] < arrival) clean &= track.refreshes_between(0, end + pattern[0], arrival) == 0;
+          if (sre != kNever && sre <= arrival) clean &= sre == target;
+        } else if (target < arrival) {
+          clean &= pdx == target;
+        }
+        const int64_t seen = arrival - target;
+        std::printf("sre_request_race: aim %s %+d, AR at %s %+lld, %s, found %s, %lld cycles%s\n", target_name,
+                    offset, target_name, (long long)seen, sre != kNever ? "SRE issued" : "entry cancelled",
+                    found >= 0 ? kStateNames[found] : "-", (long long)(race->done_cycle - arrival),
+                    clean ? "" : " (not clean)");
+        if (!clean) continue;
+        covered[seen]++;
+        if (sre != kNever) {
+          entries_taken++;
+          from_sre[arrival - sre]++;
+        } else {
+          entries_cancelled++;
+        }
+        if (sre != kNever && arrival < sre) max_lead = std::max(max_lead, int(sre - arrival));
+        if (sre != kNever && arrival >= sre) {
+          const int64_t srx = track.entry(0, 0, sre + 1, race->done_cycle);
+          check(srx != kNever, "a read that arrived at or after SRE was served without SRX");
+        }
+      }
+    }
+    for (int offset = lowest + (all_bank ? 2 : 0); offset <= highest; offset++)
+      if (!covered.count(offset))
+        TB_FAIL("sre_request_race: no clean round had its AR %d cycles from %s in %s refresh", offset, target_name,
+                mode_name);
+      else Report::get().pass_check();
+    std::printf("sre_request_race: %s refresh: %d rounds entered self-refresh, %d cancelled the entry; AR against "
+                "SRE (cycles: rounds):",
+                mode_name, entries_taken, entries_cancelled);
+    for (const auto& [offset, n] : from_sre) std::printf(" %lld:%d", (long long)offset, n);
+    std::printf("\n");
+    check(entries_taken > 0, "no raced round entered self-refresh");
+    check(entries_cancelled > 0, "no raced request cancelled the self-refresh entry");
+    check_entry_credit(track, 0, mode_start, env.cycle(), all_bank, "sre_request_race");
+  }
+  if (max_lead >= 0)
+    std::printf("sre_request_race: SRE still issued after a read arrived up to %d cycles before it\n", max_lead);
+  wake.print("sre_request_race");
+  std::printf("sre_request_race: %d POWER_STATUS fields compared, %d left out at the end of tXP or tXS, %d wrong\n",
+              status.compared, status.skipped, status.mismatches);
+  if (status.mismatches > 5)
+    TB_FAIL("%d POWER_STATUS fields in all differed from the command stream", status.mismatches);
+  check(status.compared > 1000, "fewer than 1,000 POWER_STATUS fields compared");
+  check(wake.reads[2] > 0, "no read found PC 0 in self-refresh");
+  env.drain();
+}
+
+// Power states with the refresh credit full, partly owed and near urgent
+// Full credit comes from an active idle PC, which refreshes every bank that owes one. Partly owed credit
+// builds in power-down, where the PC postpones refresh. Near-urgent credit comes from a row-hit streak at
+// the 4x rate, the traffic that postpones refresh furthest.
+TB_TEST(refresh_credit_power, kBothBuilds, 900000,
+        "power-down and self-refresh entered with the refresh credit full, partly owed and near urgent in per-bank "
+        "refresh, full and near urgent in all-bank refresh; refresh keeps up from power-down at 1x and 4x, "
+        "self-refresh holds until a request, and the refresh after exit meets the deadline under a row-hit streak") {
+  PowerTrack track;
+  WakeCheck wake;
+  std::vector<uint64_t> lines;
+  power_setup(env, track, wake, lines);
+  const char* const level_names[3] = {"full", "partly owed", "near urgent"};
+  const int bank = 3;
+  const int row = 77;
+
+  // Run all-bank refresh first. A switch from per-bank to all-bank refresh leaves the owed counts of the
+  // banks apart, and a PC then stays awake with one bank owing about 4 for as long as it is idle.
+  for (int mode = 0; mode < 2; mode++) {
+    const bool all_bank = mode == 0;
+    refresh_mode(env, all_bank);
+    const int64_t mode_start = env.cycle();
+
+    // Stay in power-down across refresh intervals at 1x and at 4x. The PC must leave before a bank owes 5,
+    // which keeps the debt below 6. Clearing SR_EN does not wake a PC, so a read wakes each first.
+    power_config(env, true, false);
+    for (int pc = 0; pc < 2; pc++) wait_done(env, read_line(env, 0, 4, lines[pc]));
+    for (int code : {0, 3}) {
+      env.temp = code;
+      const int64_t from = env.cycle();
+      track.peak.fill(0);
+      env.run(code == 0 ? 5L * kRefi : 2L * kRefi);
+      for (int pc = 0; pc < kPcs; pc++) {
+        const int pde = track.entries(pc, 1, from);
+        const int refreshes = track.refreshes_between(pc, from, env.cycle());
+        std::printf("refresh_credit_power: temp_i %d: PC %d entered power-down %d times, %d refreshes in %lld "
+                    "cycles, highest debt %.2f\n",
+                    code, pc, pde, refreshes, (long long)(env.cycle() - from), track.peak[pc]);
+        if (pde == 0)
+          TB_FAIL("PC %d never entered power-down in %lld idle cycles", pc, (long long)(env.cycle() - from));
+        else Report::get().pass_check();
+        if (track.peak[pc] >= 6.0)
+          TB_FAIL("PC %d reached refresh debt %.2f in power-down, so a bank owed 5 or more", pc, track.peak[pc]);
+        else Report::get().pass_check();
+      }
+    }
+    env.temp = 0;
+
+    // Self-refresh from each credit level
+    for (int level = 0; level < 3; level++) {
+      if (all_bank && level == 1) continue;
+      progress(env, level_names[level]);
+      if (level == 0) {
+        power_config(env, false, false);
+        wait_done(env, read_line(env, 0, 4, lines[0]));
+        env.wait([&] { return env.pc(0).checker().current_debt() < 1.1; }, 3L * kRefi, "refresh credit to fill");
+        power_config(env, true, true, kPdIdle, 256);
+      } else if (level == 1) {
+        power_config(env, true, false);
+        wait_state(env, track, 0, 1);
+        env.run(kRefi);
+        power_config(env, true, true, kPdIdle, 256);
+      } else {
+        power_config(env, true, true, kPdIdle, 256);
+        env.temp = 2;
+        build_debt(env, 5.0, bank, row);
+        env.temp = 0;
+      }
+      const int64_t from = env.cycle();
+      const double debt_before = env.pc(0).checker().current_debt();
+      if (!wait_state(env, track, 0, 2)) continue;
+      const PowerTrack::Change* sre = track.entry_change(0, 2, from);
+      std::printf("refresh_credit_power: %s: PC 0 debt %.2f when self-refresh was enabled, %.2f at SRE\n",
+                  level_names[level], debt_before, sre ? sre->debt : 0.0);
+
+      // Stay until a request
+      const int64_t entered = env.cycle();
+      env.run(kRefi);
+      check(track.changes_between(0, entered, env.cycle()) == 0, "PC 0 left self-refresh without a request");
+      check(track.refreshes_between(0, entered, env.cycle()) == 0, "PC 0 issued a refresh in self-refresh");
+
+      // Wake on a read of the streak's bank, then run the streak again
+      TxnPtr r = read_line(env, 0, 4, line_at(env, 0, bank, row, 2));
+      wait_done(env, r);
+      wake.judge(env, track, *r, level_names[level]);
+      const int64_t srx = track.entry(0, 0, entered);
+      std::printf("refresh_credit_power: %s: woken at %lld, SRX at %lld, debt %.2f, %d refreshes before the read "
+                  "returned\n",
+                  level_names[level], (long long)r->addr_cycle, (long long)srx, env.pc(0).checker().current_debt(),
+                  track.refreshes_between(0, srx, r->done_cycle));
+      attach_streak(env, bank, row);
+      env.run(2L * kRefi);
+      detach_all(env);
+      env.drain();
+      std::printf("refresh_credit_power: %s: highest PC 0 debt so far %.2f\n", level_names[level],
+                  env.pc(0).checker().max_debt());
+    }
+    check_entry_credit(track, 0, mode_start, env.cycle(), all_bank, "refresh_credit_power");
+  }
+  wake.print("refresh_credit_power");
+  check(wake.reads[2] > 0, "no read found PC 0 in self-refresh");
+}
+
+// Temperature changes in and after self-refresh
+TB_TEST(temperature_self_refresh, kBothBuilds, 600000,
+        "temp_i steps while both PCs are in self-refresh, which they keep until a request; after the exit the "
+        "refresh follows the new rate under a row-hit streak; temp_i rises in power-down and at SRX") {
+  PowerTrack track;
+  WakeCheck wake;
+  std::vector<uint64_t> lines;
+  power_setup(env, track, wake, lines);
+  power_config(env, true, true);
+  const int bank = 3;
+  const int row = 77;
+  const uint64_t streak_line = line_at(env, 0, bank, row, 1);
+
+  // Step temp_i in self-refresh, then leave at the 4x rate
+  progress(env, "temperature steps in self-refresh");
+  for (int pc = 0; pc < kPcs; pc++) wait_state(env, track, pc, 2);
+  const int64_t entered = env.cycle();
+  for (int code : {3, 1, 3}) {
+    env.temp = code;
+    env.run(kRefi);
+    expect_reg(env, LK_CSR_TEMP, uint32_t(code), "TEMP in self-refresh");
+  }
+  for (int pc = 0; pc < kPcs; pc++)
+    check(track.changes_between(pc, entered, env.cycle()) == 0, "a temperature step took a PC out of self-refresh");
+  TxnPtr r = read_line(env, 0, 4, streak_line);
+  wait_done(env, r);
+  wake.judge(env, track, *r, "exit at 4x");
+  const int64_t exit_cycle = env.cycle();
+  attach_streak(env, bank, row);
+  env.run(4L * kRefi);
+  detach_all(env);
+  env.drain();
+  int refreshes = track.refreshes_between(0, exit_cycle, env.cycle());
+  std::printf("temperature_self_refresh: %d refreshes of PC 0 in the %lld cycles after the exit at 4x, debt %.2f\n",
+              refreshes, (long long)(env.cycle() - exit_cycle), env.pc(0).checker().current_debt());
+
+  // Fall in self-refresh, then leave at 1x
+  progress(env, "temperature fall in self-refresh");
+  wait_state(env, track, 0, 2);
+  env.temp = 0;
+  env.run(kRefi);
+  r = read_line(env, 0, 4, streak_line);
+  wait_done(env, r);
+  wake.judge(env, track, *r, "exit at 1x");
+  attach_streak(env, bank, row);
+  env.run(2L * kRefi);
+  detach_all(env);
+  env.drain();
+
+  // Rise in the cycle of SRX
+  progress(env, "temperature rise at SRX");
+  wait_state(env, track, 0, 2);
+  const int64_t before = env.cycle();
+  r = read_line(env, 0, 4, streak_line);
+  env.wait([&] { return track.state[0] != 2; }, 2000, "SRX");
+  env.temp = 3;
+  wait_done(env, r);
+  wake.judge(env, track, *r, "rise at SRX");
+  check(track.entry(0, 0, before) != kNever, "no SRX after the waking read");
+  attach_streak(env, bank, row);
+  env.run(3L * kRefi);
+  detach_all(env);
+  env.drain();
+
+  // Rise in power-down, with self-refresh off
+  progress(env, "temperature rise in power-down");
+  env.temp = 0;
+  power_config(env, true, false);
+  wait_state(env, track, 0, 1);
+  const int64_t pd_from = env.cycle();
+  env.temp = 3;
+  env.run(3L * kRefi);
+  refreshes = track.refreshes_between(0, pd_from, env.cycle());
+  std::printf("temperature_self_refresh: %d refreshes and %d power-down entries of PC 0 in three intervals at 4x\n",
+              refreshes, track.entries(0, 1, pd_from));
+  check(track.entries(0, 1, pd_from) > 0, "PC 0 did not return to power-down at 4x");
+  env.temp = 0;
+  check_entry_credit(track, 0, 0, env.cycle(), false, "temperature_self_refresh");
+  wake.print("temperature_self_refresh");
+  std::printf("temperature_self_refresh: highest PC 0 refresh debt %.2f\n", env.pc(0).checker().max_debt());
+}
+
+// PHY updates while powered down and in self-refresh
+TB_TEST(phy_update_power, kBothBuilds, 600000,
+        "PHY update requests at each of several cycles after PDE and after SRE, with refreshes owed and together "
+        "with a waking read; each is acknowledged in time, nothing issues while acknowledged, self-refresh is "
+        "kept until a request, and the next read returns within its bound") {
+  PowerTrack track;
+  WakeCheck wake;
+  std::vector<uint64_t> lines;
+  power_setup(env, track, wake, lines);
+  power_config(env, true, true);
+  const uint64_t line = lines[0];
+  const int delays[] = {0, 1, 2, 3, 4, 5, 6, 8, 9, 12, 20, 60};
+  int acked_in[3] = {0, 0, 0};
+  int64_t last_ack = kNever;
+
+  auto update = [&](int hold, const char* where) {
+    const int acks = env.pc(0).checker().upd_acks();
+    const int64_t asked = env.cycle() + 1;
+    env.pc(0).request_update(asked, hold);
+    const bool acked = env.wait([&] { return env.pc(0).checker().upd_acks() > acks; }, kPhyUpdAckLimit + 16,
+                                "PHY update acknowledge");
+    const int64_t ack = env.pc(0).last_ack_cycle();
+    const int state = track.deepest(0, ack, ack, env.pc(0).checker().params());
+    last_ack = ack;
+    if (acked) acked_in[state]++;
+    env.wait([&] { return env.pc(0).update_idle(); }, hold + 64, "PHY update release");
+    std::printf("phy_update_power: %s: acknowledged %lld cycles after the request, in %s\n", where,
+                (long long)(ack - asked), kStateNames[state]);
+    return state;
+  };
+
+  for (int state = 1; state <= 2; state++) {
+    progress(env, state == 1 ? "updates in power-down" : "updates in self-refresh");
+    for (int delay : delays) {
+      TxnPtr r = read_line(env, 0, 4, line);
+      wait_done(env, r);
+      wake.judge(env, track, *r, "before update");
+      if (!wait_state(env, track, 0, state)) continue;
+      const int64_t entered = env.cycle();
+      env.run(delay);
+      // A PC with its credit in hand stays in its state for the update
+      const int acked = update(int(env.rng().range(1, 400)), state == 1 ? "after PDE" : "after SRE");
+      check(acked == state, "the PHY update was not acknowledged in the state the PC was in");
+      if (state == 1)
+        check(track.changes_between(0, entered, last_ack) == 0, "PC 0 left power-down for a PHY update");
+      else check(track.changes_between(0, entered, env.cycle()) == 0, "PC 0 left self-refresh for a PHY update");
+      r = read_line(env, 0, 4, line);
+      wait_done(env, r);
+      wake.judge(env, track, *r, "after update");
+    }
+  }
+
+  // Update and waking read in one cycle
+  progress(env, "update together with a waking read");
+  for (int state = 1; state <= 2; state++) {
+    wait_state(env, track, 0, state);
+    env.run(50);
+    const int acks = env.pc(0).checker().upd_acks();
+    env.pc(0).request_update(env.cycle() + 1, 200);
+    TxnPtr r = read_line(env, 0, 4, line);
+    wait_done(env, r, 20000);
+    env.wait([&] { return env.pc(0).checker().upd_acks() > acks && env.pc(0).update_idle(); },
+             kPhyUpdAckLimit + 400, "PHY update acknowledge and release");
+    std::printf("phy_update_power: read woke PC 0 from %s beside an update in %lld cycles\n", kStateNames[state],
+                (long long)(r->done_cycle - r->addr_cycle));
+  }
+
+  // Self-refresh entered after a streak, then an update
+  progress(env, "update in self-refresh after a streak");
+  env.temp = 2;
+  build_debt(env, 5.0, 3, 77);
+  env.temp = 0;
+  const int64_t from = env.cycle();
+  if (wait_state(env, track, 0, 2)) {
+    const PowerTrack::Change* sre = track.entry_change(0, 2, from);
+    if (sre) std::printf("phy_update_power: SRE with PC 0 refresh debt %.2f\n", sre->debt);
+    const int64_t entered = env.cycle();
+    update(kPhyUpdMax, "in self-refresh after a streak");
+    std::printf("phy_update_power: PC 0 %s self-refresh for the update, %d refreshes meanwhile\n",
+                track.changes_between(0, entered, env.cycle()) ? "left" : "stayed in",
+                track.refreshes_between(0, entered, env.cycle()));
+    TxnPtr r = read_line(env, 0, 4, line);
+    wait_done(env, r);
+    wake.judge(env, track, *r, "after update");
+  }
+  std::printf("phy_update_power: updates acknowledged while active %d, in power-down %d, in self-refresh %d\n",
+              acked_in[0], acked_in[1], acked_in[2]);
+  wake.print("phy_update_power");
+}
+
+// Completion bound of a read that wakes a PC from power-down
+TB_TEST(wake_bound_power_down, kBothBuilds, 600000,
+        "reads arriving at each of the first 24 cycles of power-down and later, to one or both PCs, behind a write, "
+        "and after a refresh exit; each returns within the wake bound") {
+  PowerTrack track;
+  WakeCheck wake;
+  std::vector<uint64_t> lines;
+  power_setup(env, track, wake, lines);
+  power_config(env, true, false);
+  Rng& rng = env.rng();
+
+  // Arrival at each cycle after PDE
+  progress(env, "reads at each cycle after PDE");
+  for (int round = 0; round < 2; round++) {
+    for (int delay = 0; delay < 24; delay++) {
+      TxnPtr r = read_line(env, 0, 4, lines[0]);
+      wait_done(env, r);
+      wake.judge(env, track, *r, "round start");
+      if (!wait_state(env, track, 0, 1)) continue;
+      env.run(delay);
+      const uint64_t line = lines[2 * rng.range(0, 3)];
+      TxnPtr probe = read_line(env, 0, 5, line);
+      TxnPtr other;
+      if (round == 1) other = read_line(env, kPorts - 1, 5, lines[1 + 2 * rng.range(0, 3)]);
+      wait_done(env, probe);
+      wake.judge(env, track, *probe, "PDE + delay");
+      if (other) {
+        wait_done(env, other);
+        wake.judge(env, track, *other, "other PC");
+      }
+    }
+  }
+
+  // Write then read of one line
+  progress(env, "write that wakes the PC, then a read");
+  for (int k = 0; k < 8; k++) {
+    wait_state(env, track, 0, 1);
+    env.run(rng.range(0, 12));
+    TxnPtr w = write_line(env, 0, 6, lines[2 * (k % 4)], k % 2 ? Strobe::kPartial : Strobe::kFull);
+    TxnPtr r = read_line(env, kPorts - 1, 6, lines[2 * (k % 4)]);
+    wait_done(env, w);
+    wait_done(env, r);
+  }
+
+  // Arrival after a PDX that no request caused
+  progress(env, "reads after a refresh exit");
+  int refresh_exits = 0;
+  for (int k = 0; k < 4; k++) {
+    wait_state(env, track, 0, 1);
+    const int64_t from = env.cycle();
+    while (track.state[0] != 0 && env.cycle() - from < 9L * kRefi) env.step();
+    if (track.state[0] != 0) break;
+    refresh_exits++;
+    env.run(k % 8);
+    TxnPtr r = read_line(env, 0, 4, lines[2 * (k % 4)]);
+    wait_done(env, r);
+    wake.judge(env, track, *r, "after a refresh exit");
+    std::printf("wake_bound_power_down: PDX %lld cycles into power-down, %d refreshes followed\n",
+                (long long)(track.entry(0, 0, from) - from), track.refreshes_between(0, from, r->done_cycle));
+  }
+  std::printf("wake_bound_power_down: %d power-down exits without a request\n", refresh_exits);
+  check_entry_credit(track, 0, 0, env.cycle(), false, "wake_bound_power_down");
+  wake.print("wake_bound_power_down");
+  check(wake.reads[1] > 24, "fewer than 24 reads found PC 0 in power-down");
+}
+
+// Check READY and APB timing around the end of a reset, with an AR, an AW and its W presented in the first
+// cycle after rst_ni rises and an APB read set up a given number of cycles after it
+void after_reset(Env& env, const std::vector<uint64_t>& lines, int apb_offset, bool ras_window) {
+  const int64_t rise = env.release_cycle();
+  const int aw_port = kPorts - 1;
+  int64_t first_aw = kNever, first_ar = kNever;
+  auto saved = env.monitor;
+  env.monitor = [&] {
+    if (saved) saved();
+    const int64_t c = env.cycle() - 1;
+    if (env.port_out(aw_port).awready && first_aw == kNever) first_aw = c;
+    if (env.port_out(0).arready && first_ar == kNever) first_ar = c;
+  };
+
+  TxnPtr r = read_line(env, 0, 9, lines[0]);
+  TxnPtr w = write_line(env, aw_port, 9, lines[1], Strobe::kPartial);
+  env.run(apb_offset);
+
+  // Expect the register chapter's wait states, plus one when the setup phase fell in reset
+  const int64_t setup = env.cycle();
+  const uint32_t addr = ras_window ? LK_RAS_SCRUB_INTERVAL : LK_CSR_ID;
+  const uint32_t value = env.apb_read(addr);
+  const int64_t ready = env.cycle() - 1;
+  const int64_t expected = setup + 1 + (ras_window ? 1 : 0) + (setup < rise + 2 ? 1 : 0);
+  std::printf("progress: APB %s read set up at rst_ni rise + %lld, PREADY at + %lld, expected + %lld\n",
+              ras_window ? "RAS window" : "controller window", (long long)(setup - rise), (long long)(ready - rise),
+              (long long)(expected - rise));
+  if (ready != expected)
+    TB_FAIL("cycle %lld: APB read set up at rst_ni rise + %lld completed at + %lld, the register chapter gives + %lld",
+            (long long)ready, (long long)(setup - rise), (long long)(ready - rise), (long long)(expected - rise));
+  else Report::get().pass_check();
+  check(value == (ras_window ? 0u : LK_CSR_ID_RESET), "the first APB read after reset returned a wrong value");
+
+  // Cycle 1 is rst_ni rise + 2; READY stays low in it and the transfer is taken when READY first rises
+  wait_done(env, r);
+  wait_done(env, w);
+  env.monitor = saved;
+  std::printf("progress: first ARREADY at rst_ni rise + %lld, AR taken at + %lld, first AWREADY at + %lld, AW taken "
+              "at + %lld\n",
+              (long long)(first_ar - rise), (long long)(r->addr_cycle - rise), (long long)(first_aw - rise),
+              (long long)(w->addr_cycle - rise));
+  check(first_ar >= rise + 3 && first_aw >= rise + 3, "AWREADY or ARREADY was high in cycle 1 after reset");
+  check(r->addr_cycle == first_ar && w->addr_cycle == first_aw,
+        "an AR or AW held from the first cycle after reset was not taken in the first cycle READY was high");
+
+  // Registers are back at their reset values
+  expect_reg(env, LK_CSR_POWER_CFG, LK_CSR_POWER_CFG_RESET, "POWER_CFG after reset");
+  expect_reg(env, LK_CSR_PD_IDLE, LK_CSR_PD_IDLE_RESET, "PD_IDLE after reset");
+  expect_reg(env, LK_CSR_SR_IDLE, LK_CSR_SR_IDLE_RESET, "SR_IDLE after reset");
+  expect_reg(env, LK_CSR_REFRESH_CFG, LK_CSR_REFRESH_CFG_RESET, "REFRESH_CFG after reset");
+  expect_reg(env, LK_RAS_SCRUB_INTERVAL, 0, "SCRUB_INTERVAL after reset");
+}
+
+TB_TEST(reset_power_states, kBothBuilds, 900000,
+        "reset asserted with PCs in power-down, in self-refresh, waking from self-refresh, during a PHY update, "
+        "during the init sequence and as a one-cycle pulse, each with writes, partial writes and a scrub in "
+        "flight; READY and PREADY follow the reset rules and memory keeps only written values") {
+  env.set_fill(Fill::kCodeword);
+  env.start();
+  PowerTrack track;
+  track.attach(env);
+  env.run(kTrfcab);
+  expect_reg(env, LK_CSR_INIT_STATUS, (1u << kPcs) - 1, "INIT_STATUS after the first init sequence");
+  std::vector<uint64_t> lines;
+  for (int k = 0; k < 16; k++) lines.push_back(line_at(env, k % kPcs, (7 * k) % 64, 2000 + k, k % 16));
+  std::vector<uint64_t> scrub_lines;
+  for (int p = 0; p < kPorts; p++) env.port(p).cfg.rready = env.port(p).cfg.bready = 0.9;
+  const char* const cases[] = {"self-refresh and power-down", "waking from self-refresh", "PHY update acknowledged",
+                               "init sequence", "one-cycle pulse", "scrub write-back"};
+
+  for (int round = 0; round < 6; round++) {
+    std::printf("progress: cycle %lld: round %d, reset during %s\n", (long long)env.cycle(), round, cases[round]);
+
+    // Traffic first, so that a reset finds data to lose
+    attach_mixed(env, lines, 0.6);
+    env.run(1500);
+    switch (round) {
+      case 0: {
+        // PC 0 in self-refresh and PC 1 powered down, with writes outstanding elsewhere
+        detach_all(env);
+        env.drain();
+        power_config(env, true, true, kPdIdle, 256);
+        wait_state(env, track, 0, 2);
+        if (kPcs > 1) {
+          TxnPtr r = read_line(env, 0, 3, lines[1]);
+          wait_done(env, r);
+          wait_state(env, track, 1, 1);
+        }
+        write_line(env, 0, 2, lines[0], Strobe::kPartial);
+        env.run(2);
+        break;
+      }
+      case 1: {
+        detach_all(env);
+        env.drain();
+        power_config(env, true, true, kPdIdle, 256);
+        wait_state(env, track, 0, 2);
+        write_line(env, 0, 2, lines[0], Strobe::kPartial);
+        read_line(env, kPorts - 1, 2, lines[2]);
+        env.wait([&] { return track.state[0] == 0; }, 2000, "SRX");
+        env.run(env.rng().range(1, 20));
+        break;
+      }
+      case 2: {
+        env.pc(0).request_update(env.cycle() + 1, kPhyUpdMax);
+        const int acks = env.pc(0).checker().upd_acks();
+        env.wait([&] { return env.pc(0).checker().upd_acks() > acks; }, kPhyUpdAckLimit + 16, "PHY update acknowledge");
+        env.run(env.rng().range(1, 50));
+        detach_all(env);
+        break;
+      }
+      case 3: {
+        // Reset once, then again before the init sequence ends
+        detach_all(env);
+        env.apply_reset(4);
+        env.run(env.rng().range(3, 12));
+        check(!env.pc(0).checker().running(), "PC 0 finished its init sequence before the second reset");
+        break;
+      }
+      case 4:
+      case 5: {
+        // Scrub a line with one flipped check bit, so that it writes back. A check bit keeps the data bytes
+        // that the reference model reloads at reset. Bank 0 and column 0 give the same SCRUB_ADDR under
+        // either line layout.
+        const uint64_t line = line_at(env, 0, 0, 3000 + round, 0);
+        TxnPtr first = write_line(env, 0, 1, line, Strobe::kFull);
+        wait_done(env, first);
+        wait_written(env, first);
+        scrub_lines.push_back(line);
+        const DramAddr d = dram_of(env, line);
+        Column stored = env.pc(0).peek(d.key());
+        stored.sb ^= uint64_t{1} << (10 + round);
+        env.pc(0).poke(d.key(), stored);
+        env.apb_write(LK_RAS_SCRUB_ADDR(0), uint32_t(d.row) << 10);
+        const int64_t writes = env.pc(0).writes_to(d.key());
+        const size_t reads = env.pc(0).read_log(d.key()) ? env.pc(0).read_log(d.key())->size() : 0;
+        env.apb_write(LK_RAS_SCRUB_INTERVAL, 16);
+        if (round == 4)
+          env.wait([&] { return env.pc(0).read_log(d.key()) && env.pc(0).read_log(d.key())->size() > reads; }, 4000,
+                   "scrub read");
+        else
+          env.wait([&] { return env.pc(0).writes_to(d.key()) > writes; }, 6000, "scrub write-back");
+        env.run(env.rng().range(0, 4));
+        detach_all(env);
+        break;
+      }
+    }
+    int writes_out = 0;
+    for (int p = 0; p < kPorts; p++) writes_out += env.port(p).writes_outstanding();
+    std::printf("progress: cycle %lld: reset with %d writes outstanding, PC 0 in %s\n", (long long)env.cycle(),
+                writes_out, kStateNames[track.state[0]]);
+    env.apply_reset(round == 4 ? 1 : 3 + round % 3);
+    after_reset(env, lines, round % 3, round % 2 == 1);
+    env.wait(
+        [&] {
+          for (int pc = 0; pc < kPcs; pc++)
+            if (!env.pc(pc).checker().running()) return false;
+          return true;
+        },
+        4000, "init sequence after reset");
+    expect_reg(env, LK_CSR_INIT_STATUS, (1u << kPcs) - 1, "INIT_STATUS after the init sequence");
+
+    // Traffic after the reset, then read everything back
+    attach_mixed(env, lines, 0.5);
+    env.run(2000);
+    detach_all(env);
+    env.drain();
+    readback(env, lines);
+    if (!scrub_lines.empty()) readback(env, scrub_lines);
+  }
+}
+
+}  // namespace
+
+}  // namespace tb
