@@ -6,6 +6,7 @@ VERILATOR   ?= verilator
 FULL_F      := rtl/lk_hbmc_full.f
 REDUCED_F   := rtl/lk_hbmc_reduced.f
 LINT_JOBS   ?= 2
+RESULTS     := $(BUILD)/results
 export TMPDIR ?= /tmp
 
 # Turn off the DFG peephole rule that removes a select from the right side of a concatenation. Verilator
@@ -13,7 +14,14 @@ export TMPDIR ?= /tmp
 # conversion time.
 VERILATOR_OPT := -fno-dfg-peephole-remove-sel-from-rhs-of-concat
 
-.PHONY: all lint test elab model synth pnr mutants clean
+# Run a command that needs several GB in one of HEAVY_JOBS lock slots. A waiting command polls the slots,
+# because flock waits on one file only.
+HEAVY_JOBS ?= 1
+HEAVY = heavy() { local slot=0 status; while :; do slot=$$((slot % $(HEAVY_JOBS) + 1)); \
+	  flock -n -E 75 $(abspath $(BUILD))/heavy.$$slot "$$@"; status=$$?; [ $$status -ne 75 ] && return $$status; \
+	  [ $$slot -eq $(HEAVY_JOBS) ] && sleep 2; done; }; heavy
+
+.PHONY: all lint test elab model synth pnr mutants clean ci
 all: lint test elab
 
 TEST_TARGETS :=
@@ -29,11 +37,12 @@ lint:
 	@$(MAKE) --no-print-directory --output-sync=target -j$(LINT_JOBS) $(LINT_STEPS)
 	@echo "lint: clean"
 
+# Convert serially, because the hierarchical makefile converts a block twice at once under a parallel make
 lint-verilator-full:
 	@echo "lint: verilator -Wall, full build"
 	@rm -rf $(BUILD)/lint/full && mkdir -p $(BUILD)/lint/full
-	@$(VERILATOR) --cc --hierarchical --quiet -Wall $(VERILATOR_OPT) --top-module lk_hbmc \
-	  rtl/lint.vlt rtl/lint_hier.vlt -f $(FULL_F) --Mdir $(BUILD)/lint/full
+	@env -u MAKEFLAGS $(VERILATOR) --cc --hierarchical --quiet -Wall $(VERILATOR_OPT) \
+	  --top-module lk_hbmc rtl/lint.vlt rtl/lint_hier.vlt -f $(FULL_F) --Mdir $(BUILD)/lint/full
 	@echo "lint: verilator full build clean"
 
 lint-verilator-reduced:
@@ -51,35 +60,84 @@ lint-slang-reduced:
 	@slang -q --top lk_hbmc -f $(REDUCED_F)
 	@echo "lint: slang reduced build clean"
 
-# Unit tests run four at a time, then the top-level testbenches are built, each compile on TB_BUILD_JOBS
-# cores. The top-level tests then run together inside tb-run, and each test target afterwards only reports
-# its stored result.
-TEST_JOBS ?= 4
-UNIT_TARGETS := $(filter-out tb-%,$(TEST_TARGETS))
-TB_REPORTS := $(filter-out tb-build tb-selftest tb-run,$(filter tb-%,$(TEST_TARGETS)))
-
-test:
-	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
-	@echo "test: $(words $(TEST_TARGETS)) targets"
-	@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(addprefix run-,$(UNIT_TARGETS)) || true
-	@$(MAKE) --no-print-directory -k $(addprefix run-,$(filter tb-build,$(TEST_TARGETS))) || true
-	@$(MAKE) --no-print-directory -k $(addprefix run-,$(filter tb-selftest tb-run,$(TEST_TARGETS))) || true
-	@$(MAKE) --no-print-directory -k $(addprefix run-,$(TB_REPORTS)) || true
-	@dv/summarize.sh $(BUILD)/results $(TEST_TARGETS)
-
-run-%:
-	@echo "test: start $*"
-	@if $(MAKE) --no-print-directory $* > $(BUILD)/results/$*.log 2>&1; \
-	  then touch $(BUILD)/results/$*.pass; echo "test: done $*"; \
-	  else touch $(BUILD)/results/$*.fail; echo "test: FAILED $*"; fi
-
 # The full build takes lk_pc as a black box, because read_slang flattens as it reads and eight copies of
 # the PC need more memory than the machine has. lk_pc has no parameters, so its two copies in the reduced
 # build are the same logic, and paths through the PC ports are caught there.
-elab:
+ELAB_STEPS := elab-full elab-reduced
+.PHONY: $(ELAB_STEPS)
+
+elab: $(ELAB_STEPS)
+
+elab-full:
 	@mkdir -p $(BUILD)/elab
-	@syn/elab_check.sh $(FULL_F) $(BUILD)/elab/full lk_pc
+	@$(HEAVY) syn/elab_check.sh $(FULL_F) $(BUILD)/elab/full lk_pc
+
+elab-reduced:
+	@mkdir -p $(BUILD)/elab
 	@syn/elab_check.sh $(REDUCED_F) $(BUILD)/elab/reduced
+
+# One target per mutant row that runs in CI
+MUTANT_IDS = $(shell python3 dv/mutants/run.py --list)
+MUTANT_STEPS = $(addprefix mutant-,$(MUTANT_IDS))
+
+mutant-%:
+	@python3 dv/mutants/run.py --work $(abspath $(BUILD))/mutants --only $*
+
+print-stages-%:
+	@echo $(or $(MUTANT_STAGES_$*),$*)
+
+# Every check runs as run-<target>, which keeps the target's log, result and usage in RESULTS and never
+# fails itself, so one failed check does not stop the targets that wait on it.
+step_of = $(if $(filter lint-%,$(1)),lint,$(if $(filter elab-%,$(1)),elab,$(if $(filter mutant-%,$(1)),mutants,test)))
+TIMER = $(if $(wildcard /usr/bin/time),/usr/bin/time -q -f '%e %U %S %M' -o $(RESULTS)/$*.usage)
+
+run-%:
+	@mkdir -p $(RESULTS)
+	@echo "$(call step_of,$*): start $*"
+	@start=$$(date +%s); \
+	if $(TIMER) $(MAKE) --no-print-directory $* > $(RESULTS)/$*.log 2>&1; \
+	  then result=pass; word=done; else result=fail; word=FAILED; fi; \
+	touch $(RESULTS)/$*.$$result; \
+	read wall user system memory < $(RESULTS)/$*.usage 2>/dev/null || wall=$$(( $$(date +%s) - start )); \
+	cpu=$$(awk -v u="$${user:-0}" -v s="$${system:-0}" 'BEGIN { printf "%.0f", u + s }'); \
+	echo "$$start $$(date +%s) $${wall%.*} $$cpu $$(( $${memory:-0} / 1024 ))" > $(RESULTS)/$*.time; \
+	echo "$(call step_of,$*): $$word $* in $${wall%.*} s (CPU $$cpu s, largest process $$(( $${memory:-0} / 1024 )) MB)"
+
+# A top-level test waits for its own testbench only, so the reduced tests run while the full build compiles
+$(addprefix run-,$(TB_REDUCED_TARGETS)): run-tb-build-reduced
+$(addprefix run-,$(TB_FULL_TARGETS)): run-tb-build-full
+run-tb-build: run-tb-build-reduced run-tb-build-full run-tb-selftest
+run-tb-run: $(addprefix run-,$(TB_REDUCED_TARGETS) $(TB_FULL_TARGETS))
+
+# Start the longest targets first, because make starts ready targets in the order given. Every bench
+# compile shares the JOBS limit, because Verilator leaves out its own -j when it finds make's job server.
+# The top-level testbenches compile on their own TB_BUILD_JOBS cores on top, as they are on the longest path.
+FIRST_STEPS := tb-build-full tb-build-reduced test-sched test-pc-smoke test-defect test-sched-smoke test-csr \
+  test-march lint-verilator-full elab-full
+TEST_STEPS = $(filter-out tb-%,$(TEST_TARGETS)) $(filter tb-%,$(TEST_TARGETS))
+order = $(filter $(1),$(FIRST_STEPS)) $(filter-out $(FIRST_STEPS),$(1))
+
+test:
+	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
+	@echo "test: $(words $(TEST_TARGETS)) targets, $(JOBS) jobs"
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix run-,$(call order,tb-build-full tb-build-reduced $(TEST_STEPS)))
+	@dv/summarize.sh $(RESULTS) $(TEST_TARGETS)
+
+mutants:
+	@mkdir -p $(RESULTS) && rm -f $(RESULTS)/mutant-*
+	@echo "mutants: $(words $(MUTANT_STEPS)) rows, $(JOBS) jobs"
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix run-,$(MUTANT_STEPS))
+	@dv/summarize.sh $(RESULTS) $(MUTANT_STEPS)
+
+# CI runs lint, elaboration, mutants and tests as one graph under one job limit
+CI_STEPS = $(LINT_STEPS) $(ELAB_STEPS) $(MUTANT_STEPS) $(TEST_TARGETS)
+
+ci:
+	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
+	@echo "ci: $(words $(CI_STEPS)) targets, $(JOBS) jobs, $(HEAVY_JOBS) memory-heavy jobs"
+	@$(MAKE) --no-print-directory -j$(JOBS) \
+	  $(addprefix run-,$(call order,tb-build-full tb-build-reduced $(TEST_STEPS) $(LINT_STEPS) $(ELAB_STEPS) $(MUTANT_STEPS)))
+	@dv/summarize.sh $(RESULTS) $(CI_STEPS)
 
 model:
 	@model/run $(BUILD)/model
@@ -87,13 +145,11 @@ model:
 clean:
 	rm -rf $(BUILD)
 
-mutants:
-	@python3 dv/mutants/run.py --work $(abspath $(BUILD))/mutants
-
-# Synthesize lk_pc once for all eight PCs, and map with ABC's area script, because the speed script
+# Synthesize each large block once, lk_pc for all eight PCs, and map with ABC's area script, because the speed script
 # did not finish on lk_sched alone in 40 minutes.
 synth:
-	@SYN_WORK=$(abspath $(BUILD))/syn ABC_AREA=1 SYN_BLOCKS=lk_pc syn/synth.sh $(FULL_F)
+	@SYN_WORK=$(abspath $(BUILD))/syn ABC_AREA=1 \
+	  SYN_BLOCKS="lk_pc lk_sched lk_ols_codec lk_timing lk_xbar lk_axi_port lk_ras lk_defect" syn/synth.sh $(FULL_F)
 
 synth-%:
 	@SYN_WORK=$(abspath $(BUILD))/syn syn/synth.sh $*

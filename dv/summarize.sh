@@ -47,5 +47,30 @@ for target in "$@"; do
   total_fail=$((total_fail + fail))
 done
 [[ "$total_known" -ne 0 ]] && echo "known failures (listed in the known issues, not counted): $total_known"
+
+# Show where the time went, per step and for the slowest targets, from the usage that run-% records
+if compgen -G "$results/*.time" >/dev/null; then
+  for file in "$results"/*.time; do
+    name=$(basename "$file" .time)
+    case $name in
+      lint-*) step=lint ;;
+      elab-*) step=elab ;;
+      mutant-*) step=mutants ;;
+      *) step=test ;;
+    esac
+    echo "$step $name $(cat "$file")"
+  done > "$results/usage.txt"
+  echo
+  echo "step      targets  first start to last end  CPU s   largest process MB"
+  awk '{ n[$1]++; cpu[$1] += $6; if (!($1 in first) || $3 < first[$1]) first[$1] = $3
+         if ($4 > last[$1]) last[$1] = $4; if ($7 > memory[$1]) memory[$1] = $7
+         if (start == "" || $3 < start) start = $3; if ($4 > end) end = $4; total += $6 }
+       END { for (s in n) printf "%-9s %7d  %19d s  %7d  %7d\n", s, n[s], last[s] - first[s], cpu[s], memory[s]
+             printf "%-9s %7d  %19d s  %7d\n", "all", NR, end - start, total }' "$results/usage.txt"
+  echo
+  echo "slowest targets                              wall s    CPU s  largest process MB"
+  sort -k5,5nr "$results/usage.txt" | head -n 10 | awk '{ printf "%-42s %8d %8d %8d\n", $2, $5, $6, $7 }'
+fi
+
 echo "$total_pass passed, $total_fail failed"
 [[ "$total_fail" -eq 0 ]]

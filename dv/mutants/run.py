@@ -5,8 +5,10 @@ import concurrent.futures
 import csv
 import os
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 
@@ -40,22 +42,56 @@ def apply(row, tree):
     return True
 
 
-def run_one(row, work, timeout):
-    tree = os.path.join(work, row["id"], "src")
-    build = os.path.join(work, row["id"], "build")
+def run(command, timeout=None):
+    # Start a new process group, so that a time-out also stops the simulator under make
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return None, ""
+    return process.returncode, output
+
+
+def stages(make, test):
+    # A test may name stages in its rules.mk (MUTANT_STAGES_<test>), each built and run on its own
+    code, output = run(make + ["-s", f"print-stages-{test}"])
+    names = output.split() if code == 0 else []
+    return names or [test]
+
+
+def run_one(row, work, timeout, keep):
+    start = time.monotonic()
+    folder = os.path.join(work, row["id"])
+    tree = os.path.join(folder, "src")
+    build = os.path.join(folder, "build")
     copy_tree(tree)
     if not apply(row, tree):
-        return row["id"], "line-gone", ""
+        return row["id"], "line-gone", "", "", time.monotonic() - start
     make = ["make", "--no-print-directory", "-C", tree, f"BUILD={build}"]
-    built = subprocess.run(make + [row["test"] + "-build"], capture_output=True, text=True)
-    if built.returncode != 0:
-        return row["id"], "build-error", built.stdout[-2000:] + built.stderr[-2000:]
-    try:
-        result = subprocess.run(make + [row["test"]], capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return row["id"], "survived-timeout", ""
-    status = "killed" if result.returncode != 0 else "survived"
-    return row["id"], status, result.stdout[-1500:]
+
+    # Stop at the first stage whose test fails, because the row is then killed whatever the rest would show
+    status, tail, stage = "survived", "", ""
+    for stage in stages(make, row["test"]):
+        code, output = run(make + [stage + "-build"])
+        if code != 0:
+            status, tail = "build-error", output[-3000:]
+            break
+        code, output = run(make + [stage], timeout)
+        if code is None:
+            status, tail = "survived-timeout", ""
+            break
+        tail = output[-1500:]
+        if code != 0:
+            status = "killed"
+            break
+
+    # Remove the copy of a killed row to save disk, and keep the others for a look
+    if status == "killed" and not keep:
+        shutil.rmtree(folder, ignore_errors=True)
+    return row["id"], status, tail, stage, time.monotonic() - start
 
 
 def main():
@@ -68,6 +104,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--list", action="store_true", help="print the ids of the rows that would run")
+    parser.add_argument("--keep", action="store_true", help="keep the copies of killed rows")
     args = parser.parse_args()
 
     units = {line.split("#")[0].strip() for line in open(args.units)} - {""}
@@ -76,19 +114,22 @@ def main():
     rows = [row for row in load(args.table) if row["unit"] in units]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
+    if args.list:
+        print(" ".join(row["id"] for row in rows))
+        return
     print(f"mutants: {len(rows)} rows for units {' '.join(sorted(units))}", flush=True)
 
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, row, os.path.abspath(args.work), args.timeout) for row in rows]
+        jobs = [pool.submit(run_one, row, os.path.abspath(args.work), args.timeout, args.keep) for row in rows]
         for job in concurrent.futures.as_completed(jobs):
-            ident, status, tail = job.result()
+            ident, status, tail, stage, seconds = job.result()
             note = ""
             if status != "killed" and ident in proved:
                 note = " (proved equivalent, see equivalent.csv)"
             elif status != "killed" and ident in waived:
                 note = " (waived)"
-            print(f"mutants: {ident} {status}{note}", flush=True)
+            print(f"mutants: {ident} {status}{note} at {stage or 'copy'} in {seconds:.0f} s", flush=True)
             if status != "killed" and not note:
                 failures += 1
                 if tail:
