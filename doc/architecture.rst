@@ -160,13 +160,15 @@ Pseudo-channel
 Host input
 ~~~~~~~~~~
 
-``lk_pc`` registers each host descriptor, binds it to the profile of its region from the region table,
-and allocates a write-data store (WDS) slot for a write. Write data arrives one cycle after the descriptor
-and is stored raw with its strobes. A full write whose strobes are all set becomes ``REQ_HOST_WR``, a
-partial write ``REQ_HOST_RMW`` and a read ``REQ_HOST_RD``. The descriptor waits in a 4-entry input FIFO
-when ``lk_sched`` takes a check-column or maintenance request instead. ``buf_ready_valid_i`` tells the
-scheduler that the data of a WDS slot has been written, and a write may not issue, or be forwarded from,
-before that.
+``lk_pc`` registers each host descriptor, binds it to the profile and carve-out slot of its region from
+the region table, and allocates a write-data store (WDS) slot for a write. Write data arrives one cycle
+after the descriptor and is stored raw with its strobes. A full write whose strobes are all set becomes
+``REQ_HOST_WR``, a partial write ``REQ_HOST_RMW`` and a read ``REQ_HOST_RD``. A descriptor of a degraded
+region pins its check column in ``lk_cbcache`` before it enters the queue, which adds one cycle (Inline
+ECC chapter, "Connection in the pseudo-channel"). Descriptors wait in arrival order in a 56-entry input
+queue, one entry per host credit, when ``lk_sched`` takes a check-column or maintenance request instead
+or a lookup ahead of them waits. ``buf_ready_valid_i`` tells the scheduler that the data of a WDS slot
+has been written, and a write may not issue, or be forwarded from, before that.
 
 While the logic is in reset, ``host_credit_o``, ``wr_credit_o``, ``maint_req_ready_o``, ``rsp_avail_o``
 and every valid output of ``lk_pc`` are low, and both PHY slots carry NOP. Host and maintenance requests
@@ -191,7 +193,9 @@ PHY slot, so every timing rule holds at the PHY exactly as ``lk_timing`` counts 
 
 For a write, ``lk_pc`` reads the WDS slot and the merge buffer entry named by ``col_info_o.buf_idx`` in
 cycle i, merges the new bytes over the old line in cycle i + 1 by the stored strobes, and encodes the
-result in the codec's two stages, whose output register is the PHY slot in cycle i + 3. Maintenance writes
+result in the codec's two stages, whose output register is the PHY slot in cycle i + 3. The inline slot of
+a degraded line goes from the encoder to ``lk_cbcache`` RL cycles later, and a check-column writeback takes
+its payload from ``lk_cbcache`` in cycle i + 1 in place of the merged line. Maintenance writes
 (``buf_idx`` of 32 and above) take the whole line from the merge buffer. A forward (``REQ_FORWARD``, with
 ``COL_NOP``) reads the WDS slot in cycle i and writes the return pool. The scheduler issues a forward only
 in a cycle in which it issues no column command, and WDS slot of a write is released only after every
@@ -206,8 +210,10 @@ for a request that needs one, and for a request with write data also in any cycl
 buffer takes a decoded line or the WDS takes host write data. The data of an accepted write goes into the
 merge buffer in the acceptance cycle. An index is
 freed when a WR with its buffer index issues, and when a scrub completes without writing (its line
-decoded clean, or uncorrectable for the second time). A request whose profile needs inline slots is
-carried out with profile 0.
+decoded clean, or uncorrectable for the second time). Scrubs, maintenance reads and maintenance writes
+are bound to their region's profile from a copy of the region table and, in a degraded region, pin their
+check column, so they are accepted two cycles after they are presented at the earliest. A migration
+whose profile needs inline slots is carried out with profile 0.
 
 Read return
 ~~~~~~~~~~~
@@ -217,8 +223,9 @@ A FIFO of ``col_info_t`` written at column issue names the owner of each returni
 decodes the column in two stages with the profile from its ``col_info_t``, and the result goes to its
 consumer: the return pool for a host read, the merge buffer for the read phase of a partial write or a
 maintenance read-modify-write, ``lk_cbcache`` for a fill, and ``maint_rsp_o`` for scrub, march and raw
-reads. ``rd_done_o`` of the datapath (``rd_done_i`` of ``lk_sched``) reports every decoded read with its
-entry and uncorrectable flag.
+reads. A column of a degraded line is decoded with its inline slot, which ``lk_cbcache`` returns in the
+cycle that the data enters the decoder. ``rd_done_o`` of the datapath (``rd_done_i`` of ``lk_sched``)
+reports every decoded read with its entry and uncorrectable flag.
 
 A host read holds a return-pool slot from its column issue, and the scheduler issues a host read or a
 forward only while it holds a pool credit. A host read whose first decode is uncorrectable does not write
@@ -320,6 +327,69 @@ turn. Counted from the later of those two events, at most four plain reads issue
 scheduler testbench checks this count for every forcing write, and restarts it when the write stops being
 issuable (for example while its bank is refreshed).
 
+Check-column traffic
+~~~~~~~~~~~~~~~~~~~~
+
+An entry of a degraded line arrives with the ``ccol`` reference that the lookup in ``lk_cbcache`` gave it,
+and the scheduler keeps its ``pinned`` bit and line in the entry. The rest of the reference travels in
+the payload RAM and comes back on ``col_info_o.ccol`` with every column command and forward of the entry.
+
+A pinned entry takes a reading column (a read, or the read phase of a partial write, scrub or
+migration) only while ``ccol_read_ok_i`` of its line is high, and a writing column only while
+``ccol_write_ok_i`` is high. Each entry registers the two flags of its line, and the first pick level
+applies them with the rest of the readiness, so the one-cycle loop is unchanged. An entry whose flag is low is neither ready nor issuable, so it asks for no row, forces no
+turn and counts toward no watermark. ``write_ok`` stays high while the line is pinned, and ``read_ok``
+rises no earlier than 3 cycles after the fill's column command, so the late sample only delays an issue.
+When ``read_ok`` falls because a fill is repeated, a read can still issue from the older sample. The
+datapath then reports it with ``rd_done_i.held`` set, and the entry returns to its read phase without
+using its retry. The decode is not counted, its ``ue`` and ``ce`` flags are ignored, and a host read gives
+its pool credit back in that cycle, so the datapath must not write the return pool for it.
+
+An entry that held a pin reports its line on ``ccol_unpin_valid_o`` and ``ccol_unpin_line_o`` once, when
+it completes. Slot 0 carries the entries that complete by a column command or a forward, and slot 1 those
+that complete at a decode. One entry of each kind can complete per cycle, and an assertion checks that no
+more than two pinned entries depart together. The datapath delays the releases by the slot-access depth
+before ``lk_cbcache`` sees them.
+
+Fills (``REQ_CB_FILL``) and writebacks (``REQ_CB_WB``) enter the 4 reserved entries. A fill is read again
+once after an uncorrectable decode, with ``col_info_o.retry`` set, may issue in either direction and
+completes at its final decode. A writeback is a write and completes at its WR. The same-line rules of
+`Hazards and completion`_ order the fills and writebacks of one column by its address. A fill behind a
+writeback waits for the WR and forces the turn to writes, and a writeback behind a fill waits for the
+fill's final decode. A read that waits for ``read_ok`` is not waiting on an entry, so it forces nothing.
+
+The oldest entry does not become urgent while the flag that its next column needs is low. Its urgency
+would stop the fills queued in its bank, and once those fills hold all 4 reserved entries, the fill that
+the oldest entry waits for could never enter.
+
+The cycles below are counted from the scheduler's ports, with the column command on ``col_cmd_o`` in
+cycle t.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - Pinned read on ``col_cmd_o``
+     - t, only if ``ccol_read_ok_i`` of its line was high in t - 3
+   * - Pinned write on ``col_cmd_o``
+     - t, only if ``ccol_write_ok_i`` of its line was high in t - 3
+   * - ACT or PRE for a pinned entry on ``row_cmd_o``
+     - t, only if the flag that its next column needs was high in t - 3
+   * - Earliest pinned read after its fill's RD in cycle f
+     - f + 6
+   * - Release of an entry that completes by a column command or forward
+     - t, on slot 0
+   * - Release of an entry that completes at ``rd_done_valid_i`` in cycle r
+     - r + 1, on slot 1
+   * - Earliest repeat of a read answered with ``held`` in cycle r
+     - r + 3
+   * - Fill or writeback presented from cycle c, with fewer than 4 queued
+     - taken by c + 1, or in c + 2 when aged maintenance takes c + 1
+
+Because host requests are limited to 52 entries and maintenance to 8, a fill always finds a free entry,
+even while every host entry waits for that fill.
+
 Timing
 ~~~~~~
 
@@ -347,7 +417,8 @@ In per-bank mode a bank is blocked when any of these holds:
 
 * it owes 8 (urgent),
 * a pull-in for a PHY update or timing apply runs and the bank owes at least the pull-in level,
-* it owes at least one and no queued entry uses it (idle-bank refresh).
+* it owes at least one and no queued entry uses it (idle-bank refresh), unless idle-bank refresh is
+  held back after a power-down or self-refresh entry (see below).
 
 A bank that has been blocked for two cycles is precharged if open and refreshed once closed. Among the
 banks whose timing allows the command, urgent banks go first, then the other banks that a pull-in blocks,
@@ -362,13 +433,26 @@ The pull-in level is 6 - n, where n is the number of multiples m x tREFI (m = 1 
 will owe more than the level in the next cycle. The level is taken at the 4x rate, so the credit covers
 ``PHY_UPD_MAX`` + 256 cycles whatever ``temp_i`` does meanwhile.
 
+``need_o`` asks ``lk_power`` to keep the PC awake. It is set while the credit is short, and also, while
+refresh may issue, whenever a refresh is owed (in all-bank mode, when every bank owes one). A powered-down
+PC is therefore woken only by the credit, and an active PC starts a power-down or self-refresh entry only
+when it owes nothing.
+
+A PDE or SRE on the row slot starts a hold-back of idle-bank refresh. While it lasts, no bank is blocked
+for idle-bank refresh in a cycle in which any queued entry uses a bank. It ends when the queue empties
+after holding an entry, or after 256 such cycles. A request that wakes the PC therefore never waits for
+the refreshes that built up in power-down or during tXS, which would otherwise take the row slot from
+its ACT one cycle at a time. At most one refresh request that was already registered can still issue.
+Urgent and pulled-in refreshes are not held back.
+
 PHY update, timing apply and init
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``lk_phy_if`` runs the init sequence on its own slots while ``hold_o`` keeps the scheduler silent. A
-PHY-update request and a timing-apply quiesce are handled the same way: ``lk_phy_if`` raises ``pull_in_o``
-until ``credit_ok_o`` is set, then holds the scheduler, waits until the command pipe is empty and every
-read in flight has returned, and acknowledges. A request that drops during the pull-in is abandoned.
+PHY-update request and a timing-apply quiesce are handled the same way: if ``credit_ok_o`` is clear,
+``lk_phy_if`` raises ``pull_in_o`` until it is set. It then holds the scheduler, waits until the command
+pipe is empty and every read in flight has returned, and acknowledges. A request that drops during the
+pull-in is abandoned.
 
 A timing apply (``timing_apply_req_i``) that arrives before the init sequence starts loads the shadow set
 at once. Otherwise the PC waits for a safe point, at which every bank is precharged, every timer of
@@ -382,17 +466,26 @@ idle-bank refresh and power-down entry stop, so only urgent and pulled-in refres
 Power-down and self-refresh
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``lk_power`` counts the cycles in which the PC is idle: queue, intake, write-data store and read path
-empty, no host or maintenance request arriving, no refresh urgent or needed, no pull-in for a PHY update,
-the init sequence done and no timing apply pending. When the count reaches ``PD_IDLE`` it issues PREA if a
-bank is open and then PDE, and when it reaches ``SR_IDLE`` the PC leaves power-down and enters
-self-refresh the same way. ``block_o`` holds the queue until the PC is active again. A request that
-arrives before PDE or SRE issues cancels the entry.
+``lk_power`` counts the cycles since the PC last held a request: the count is cleared while the queue,
+intake, write-data store or read path holds anything, before the init sequence ends and while a timing
+apply is pending. Refresh does not clear it, because a PC that leaves power-down every 4 tREFI to refresh
+would otherwise never reach the default ``SR_IDLE`` of 8,192 cycles.
 
-The PC leaves power-down when a request arrives, a refresh is needed or urgent, or a PHY update asks for a
-pull-in. PDX is issued at least tXP after PDE, and the PC is active tXP after PDX. In self-refresh the owed
-counts do not change, and the PC leaves only for a request: SRX at least ``T_CKESR`` after SRE, then tXS.
-A request that wakes the PC can then find refreshes owed to its bank, which the PC issues first.
+An entry starts once the count has reached ``PD_IDLE`` and the PC is quiet: no host or maintenance request
+arriving, no refresh owed or needed, no pull-in for a PHY update. The PC issues PREA if a bank is open and
+then PDE. When the count reaches ``SR_IDLE``, a PC in power-down issues PDX, waits tXP and enters
+self-refresh the same way with SRE, carrying what it owes. ``block_o`` holds the queue from the start of an
+entry until the PC is active again. A request that arrives before PDE or SRE issues cancels the entry.
+
+The PC leaves power-down when a request arrives, the refresh credit runs short, a refresh is urgent, a
+pull-in is asked for or a timing apply is pending. PDX is issued at least tXP after PDE, and the PC is
+active tXP after PDX. After a refresh exit the idle count is still past ``PD_IDLE``, so the PC enters
+power-down again as soon as nothing is owed. In self-refresh the owed counts do not change, and the PC
+leaves only for a request or a timing apply: SRX at least ``T_CKESR`` after SRE, then tXS.
+
+A PHY update that finds the credit in hand skips the pull-in, so ``lk_phy_if`` holds and acknowledges
+without waking the PC. A PC in power-down or self-refresh stays there through the update, and a request
+that arrives meanwhile waits for the release before PDX or SRX.
 
 Codec
 -----
@@ -416,6 +509,44 @@ request stays on the port with its fields unchanged until the PC takes it. A scr
 outstanding. It counts the scrub as returned when the PC sends the scrub response with its tag (see Read
 return), and only then can it present the next one. The data of the scrub response is not used yet.
 Online migration and the solve requests to ``lk_defect`` are not built, and their outputs stay idle.
+
+Persistent errors are found by ``lk_ras_suspect``, which keeps a suspect table per PC and watches the
+same ECC events and maintenance responses. Its targeted scrubs and verify reads take the scrub side of the
+maintenance port in turn with the patrol scrubber, so the defect unit keeps its priority and a waiting
+patrol scrub lets at most one targeted request pass. The failing positions of a persistent word are found
+by walking its 256 data bits and 32 sideband rows one per cycle against the verify syndrome and the
+profile mask. The walk takes about 290 cycles and avoids a second copy of the decoder's vote logic. The
+table, rate and outcome rules are given in the register chapter (RAS window, Persistent errors).
+
+Records go to ``lk_defect`` round-robin over the PCs. A presented record stays unchanged until it is
+taken. The defect unit appends it to the region's erasure list and decides from the region's current mask
+whether the region must be solved again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Description
+   * - ``persist_valid_o``
+     - out
+     - A record is presented.
+   * - ``persist_ready_i``
+     - in
+     - The defect unit takes the record in this cycle.
+   * - ``persist_pc_o``
+     - out
+     - PC of the word.
+   * - ``persist_region_o``
+     - out
+     - Region of the word.
+   * - ``persist_record_o``
+     - out
+     - Erasure record (``erasure_rec_t``): word offset in the region, count and the lowest 4 positions.
+
+``lk_ras`` holds ``persist_ready_i`` high and counts each record in ``PERSIST_COUNT``. The defect unit
+keeps the erasure list of one region only, so it cannot yet take a record online, and the record is
+dropped after it is counted.
 
 March engine
 ~~~~~~~~~~~~

@@ -27,8 +27,9 @@ First review
        slot reads, fills and slot writes in column-issue order. A line is unpinned after its last user
        passes that point.
      - Pipeline model of ``make model``. The cache's own testbench (``test-cbcache``) checks that slot
-       reads, fills and slot writes reach the array at read-latency depth in column-issue order. The
-       top-level test needs the cache wired into the pseudo-channel, which is not done yet.
+       reads, fills and slot writes reach the array at read-latency depth in column-issue order. At the
+       top level, ``ecc_random`` and ``order_fill_spacing`` run reads and full writes of degraded lines
+       against the stack model, which decodes every read with the C++ codec.
    * - 2
      - 24 partial writes to one bank reach the write watermark. Write mode takes only writes, but each
        partial write needs its read first, so no column command issues again.
@@ -54,8 +55,10 @@ First review
      - Each new entry is resolved against the youngest older entry of its line only. Only a full-line
        host write forwards. A cache lookup that hits a line awaiting writeback reclaims it.
      - Message model of ``make model`` and top-level test ``dr4_write_partial_read`` pass. The cache's
-       own testbench (``test-cbcache``) checks reclaim of a line awaiting writeback. The top-level
-       writeback case needs the cache wired into the pseudo-channel.
+       own testbench (``test-cbcache``) checks reclaim of a line awaiting writeback, and the top-level
+       tests ``ecc_writeback_reclaim`` and ``order_reclaim_writeback`` run it through the pseudo-channel.
+       ``order_reclaim_at_writeback``, which sweeps the lookup over the writeback's own cycle, fails its
+       coverage check (known issue).
    * - 5
      - At the reference bit-error rates nearly every region needs inline rows, and fixed slot counts run
        out. Check lines in defective carve-out cells fail on an erasure plus one soft error.
@@ -63,8 +66,9 @@ First review
      - The carve-out size is a boot register. Slot pools per class keep a spare slot. Profiles are
        shared. Check columns carry one payload under the full code. An exhausted pool raises the
        interrupt.
-     - Not built yet at the top level (boot flow, slot pools, cache in the pseudo-channel). The march
-       engine (``test-march``) and row selection (``test-defect``) pass their own testbenches.
+     - The cache runs in the pseudo-channel and the carve-out size is ``CARVE_K``. Slot pools with a
+       spare and the exhaustion interrupt pass the defect testbench (``test-defect``). The boot flow has
+       not run at the top level.
    * - 6
      - A single flipped sideband check bit leaves a residual of one row, which the plan called
        uncorrectable, and scrub or partial writes then write the line poisoned.
@@ -77,7 +81,9 @@ First review
      - loss of protection
      - The word joins the erasure list, but the region is solved and migrated only if the word fails the
        current mask. Targeted scrubs are rate-limited.
-     - Not built yet (persistent-error detection).
+     - ``lk_ras`` finds persistent words with targeted scrubs and verify reads, rate-limited per region
+       (``test-ras-suspect``). The defect unit does not yet take the records online, so neither the
+       check against the current mask nor the re-solve and migration is built.
    * - 8
      - Refresh credit is spent, then a PHY update holds the interface past the deadline. A temperature
        rise with eight intervals owed leaves rows overdue.
@@ -91,13 +97,13 @@ First review
      - A scrub that finds nothing never issues its write, and a younger read of the line waits for it.
      - hang
      - An entry completes when its last column command issues or when it decides not to write.
-     - Message model of ``make model`` passes. Top-level test ``dr9_clean_scrub_then_read`` fails,
-       because programmed patrol scrubs do not reach the PHY (known issue).
+     - Message model of ``make model`` and top-level test ``dr9_clean_scrub_then_read`` pass.
    * - 10
      - Degraded regions need check-column reads beside data reads and miss the bandwidth targets.
      - target miss
      - The targets are measured on profile-0 regions. Degraded-region bandwidth is reported beside them.
-     - Not built yet (needs the check-column cache).
+     - The cache is built into the pseudo-channel. The measurement (``make tb-ecc-bandwidth``) has not
+       been run.
    * - 11
      - One column per cycle is 20 percent above the pin rate, so 85 percent of slots exceeds the pins.
      - other
@@ -108,8 +114,9 @@ First review
        3.5 ns.
      - timing
      - Two-level pick with registered per-group candidates and a 16-way final pick.
-     - ``make synth-lk_sched``: the pick loop misses 480 MHz by 1,149 ps at the slow corner. The fix
-       (one-hot winner muxes, registered group candidates) is not made yet (known issue).
+     - ``make synth-lk_sched`` measured a miss of 1,149 ps at the slow corner before the winner muxes of
+       the pick became one-hot AND-OR trees with registered timing flags. The new pick has not been
+       synthesized to the end (known issue).
    * - 13
      - Online re-profiling re-solves from folded words only, so the other erasure words of the region
        are never checked against the new mask.
@@ -137,7 +144,9 @@ Second review
      - data corruption
      - Before the AXI map opens, the controller writes zeros, sideband included, to every data and
        check column. All-zero is a valid codeword under every profile.
-     - Not built yet (initialization fill). Listed as a known issue.
+     - The boot flow's zero fill writes data and slot columns (``test-march``, ``test-defect``). The
+       top-level stack model powers up with random contents, so a test that reads a line it never wrote
+       accepts any data. The boot flow has not run at the top level.
    * - 15
      - A transient error on the read phase of a partial write or a migration writes the merged line
        poisoned, destroying data that was stored correctly.
@@ -150,7 +159,8 @@ Second review
      - data corruption
      - A poison flag per slot, kept in the cache and as voted copies in the column's unused bits. A
        full-line write clears its own flag.
-     - Built in ``lk_cbcache`` and checked by ``test-cbcache``. Not yet at the top level.
+     - Built in ``lk_cbcache`` and checked by ``test-cbcache``. At the top level ``ecc_poisoned_column``
+       passes, and ``order_poisoned_writeback`` fails (known issue).
    * - 17
      - A word with data bits 1, 16 and 17 erased under e = 1 can never reach good minus bad of 4 for
        bit 0, so the greedy solve never ends.
@@ -158,8 +168,7 @@ Second review
      - The solve stops when no remaining row can make the folded words pass. The region takes profile 7
        and is logged, and is not solved again while it has profile 7.
      - ``test-defect`` case with erasures at bits 1, 16 and 17 ends in a failed solve and profile 7, as
-       the C++ selector does. The engine does not yet refuse a second selection of a region on profile
-       7 (known issue).
+       the C++ selector does, and a second selection of a region on profile 7 is refused.
    * - 18
      - An address-map change holds AW while a W beat that leads its AW sits in the buffer. The port never
        becomes empty and every port stays blocked.

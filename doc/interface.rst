@@ -9,18 +9,54 @@ listed in the register chapter and in ``sw/lk_hbmc_regs.h``.
 Clock and reset
 ---------------
 
-Every port is synchronous to ``clk_i`` (480 MHz, 2.083 ns). ``rst_ni`` is active low and asynchronous. It is
-released to the logic through a two-stage synchronizer, so the logic leaves reset on the second rising
-edge after ``rst_ni`` rises. There is one clock domain and one reset, and a reset clears the whole block:
-every queued and outstanding transaction is lost, the registers return to their reset values, and the
-stack contents are not touched (the controller issues nothing while in reset, so refresh stops for the
-length of the reset).
+Every port is synchronous to ``clk_i`` (480 MHz, 2.083 ns). There is one clock domain and one reset.
+``rst_ni`` is active low. It is asserted asynchronously and released through a two-stage synchronizer,
+so the logic leaves reset at the second rising edge of ``clk_i`` after ``rst_ni`` rises. In this section,
+cycle 1 is the clock cycle that starts at that edge. Every unit leaves reset at the same edge.
 
-While the logic is in reset, every READY output and ``apb_pready_o`` are low, and no VALID output is
-asserted. After power-up the outputs are defined from the first falling edge of ``rst_ni`` or the first
-rising edge of ``clk_i`` with ``rst_ni`` low, whichever comes first. The AXI READY outputs rise in the second cycle after the logic leaves reset. A manager may hold
-VALID from the first cycle after ``rst_ni`` rises, and the transfer is accepted as soon as READY rises. After reset each PC runs its init sequence before it issues traffic, and
-requests accepted meanwhile wait in the queues.
+A reset clears the whole block. Every queued and outstanding transaction is lost, an APB transfer in
+progress is abandoned, and the registers return to their reset values. The stack contents are not
+touched, but the controller issues nothing while in reset, so refresh stops for the length of the reset.
+After power-up the outputs are defined from the first falling edge of ``rst_ni`` or the first rising edge
+of ``clk_i`` with ``rst_ni`` low, whichever comes first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - While in reset
+     - After reset
+   * - AXI slave ports
+     - ``s_awready_o``, ``s_wready_o``, ``s_arready_o``, ``s_bvalid_o`` and ``s_rvalid_o`` are low.
+     - READY is low in cycle 1 and may rise from cycle 2. A manager may hold VALID from the cycle after
+       ``rst_ni`` rises, and the transfer is accepted in the first cycle in which READY is high.
+   * - APB4 port
+     - ``apb_pready_o`` and ``apb_pslverr_o`` are low and ``apb_prdata_o`` is zero.
+     - A transfer whose setup phase is in cycle 1 or later completes as described in the register chapter.
+       A transfer whose setup phase fell in reset completes with one extra wait state.
+   * - PHY row and column slots
+     - NOP, from the cycle in which reset is asserted. Commands that had not reached the slots are dropped.
+     - NOP until the init sequence issues its MRS commands.
+   * - ``phy_wdata_o``, ``phy_wsb_o``
+     - Undefined.
+     - Defined only in the cycle of a WR or WRA.
+   * - ``phy_init_req_o``
+     - Low.
+     - Rises in cycle 2 while ``INIT_CTRL.START`` is set, which is its reset value.
+   * - ``phy_upd_ack_o``
+     - Low.
+     - Low until the init sequence has ended and the PHY asks for an update.
+   * - ``phy_rvalid_i``, ``phy_rdata_i``, ``phy_rsb_i``
+     - Ignored.
+     - Ignored until the PC's init sequence ends, so data of reads issued before the reset is dropped.
+   * - ``irq_o``
+     - Low.
+     - Low until an interrupt source is enabled and raised.
+
+A reset can leave the stack in power-down or self-refresh, or with banks open. The PHY's init sequence
+(from ``phy_init_req_o`` to ``phy_init_done_i``) must return the stack to the idle state with every bank
+precharged, because the PC then issues MRS and REFAB without PDX, SRX or PREA. Requests accepted before
+the init sequence ends wait in the queues.
 
 Top-level ports
 ---------------
@@ -149,6 +185,39 @@ plus ``PHY_UPD_MAX`` (1,024) cycles for each PHY update that is acknowledged mea
 burst uses. Refresh, scrub and check-column traffic are included in the bound. Bursts with different IDs
 whose data is ready are started round robin on R and B.
 
+A read that meets its PC in power-down or self-refresh has a tighter bound, stated against the latency A
+of the same read to a closed bank of an active, idle PC with no refresh in its SID. The read meets a
+state if its PC is in that state, or waking from it, at any cycle from the read's AR handshake to its last
+beat. This includes a read whose AR handshake falls in the cycle in which SRE issues or shortly before it,
+because a request reaches its PC some cycles after the handshake. Counted from the AR handshake, the last
+beat returns within A plus the extra cycles below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State met
+     - Extra cycles
+     - Default set
+   * - Power-down
+     - 2 tXP + 2
+     - 10
+   * - Self-refresh
+     - ``T_CKESR`` + tXS + 2
+     - 183
+
+In power-down, PDX may have to wait tXP after the PDE before it, and the ACT waits tXP after PDX (4 + 4).
+In self-refresh, SRX waits ``T_CKESR`` after SRE and the ACT waits tXS after SRX (8 + 173). The last two
+cycles are the exit decision and its row slot.
+
+Refresh adds to this only as follows. For each refresh command issued from the AR handshake to the last
+beat, add tRFCpb (96) for a REFPB to the read's bank, tRREFD (4) for a REFPB to another bank, and tRFCab
+(168) for a REFAB. A REFPB to the read's bank that issued less than tRFCpb before the AR handshake adds
+tRFCpb as well. Owed refreshes are held back behind the queue after PDE and SRE (see Power-down and
+self-refresh), so at most one refresh command issues after a waking read is queued. A PHY update
+acknowledged meanwhile adds ``PHY_UPD_MAX`` as above. With per-bank refresh and the default set, a read
+that wakes its PC from power-down therefore returns within A + 10 cycles, or A + 110 when its own bank
+was being refreshed and one more refresh issued.
+
 Pseudo-channel geometry
 -----------------------
 
@@ -231,12 +300,73 @@ is issued before the MRS sequence.
 PHY update
 ~~~~~~~~~~
 
-The PHY raises ``phy_upd_req_i`` to ask for an idle interface. The PC may first issue refreshes, then
-stops issuing, waits until every read in flight has returned, and raises ``phy_upd_ack_o`` within 2,048
-cycles of the request. While ``phy_upd_ack_o`` is high, the PC issues nothing. The PHY must drop
-``phy_upd_req_i`` within ``PHY_UPD_MAX`` (1,024) cycles of the acknowledge, and the PC then drops
-``phy_upd_ack_o`` in the next cycle and resumes. Before it acknowledges, the PC holds enough refresh
-credit that no refresh deadline can pass during the window.
+The PHY raises ``phy_upd_req_i`` to ask for an idle interface. If the PC's refresh credit is short, it
+first issues refreshes until it is not. It then stops issuing, waits until every read in flight has
+returned, and raises ``phy_upd_ack_o`` within 2,048 cycles of the request, or of the end of the init
+sequence for a request that came earlier. While ``phy_upd_ack_o`` is high, the PC issues nothing. The PHY
+must drop ``phy_upd_req_i`` within ``PHY_UPD_MAX`` (1,024) cycles of the acknowledge, and the PC then drops
+``phy_upd_ack_o`` in the next cycle and resumes. Before it acknowledges, the PC holds enough refresh credit
+that no refresh deadline can pass during the window.
+
+A PC in power-down or self-refresh acknowledges without PDX or SRX and stays in that state through the
+update. Only a PC in power-down whose credit is short leaves power-down first to refresh. A request that
+arrives while ``phy_upd_ack_o`` is high waits until the PC resumes.
+
+Power-down and self-refresh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each PC enters power-down and self-refresh on its own idle count, which is the number of cycles since
+the PC last held a request. The count is zero while the PC's queue, intake, write-data store or read path
+holds anything, before its init sequence ends and while a timing apply is pending. Refresh and PHY
+updates do not restart it.
+
+When the count has reached ``PD_IDLE`` with ``POWER_CFG.PD_EN`` set, the PC starts an entry in the first
+cycle in which it is also quiet, which means all of these hold:
+
+* no host or maintenance request is presented to it,
+* no refresh is owed (in per-bank mode no bank owes one, in all-bank mode not every bank owes one),
+* no PHY update is pulling in refreshes.
+
+The PC then stops its queue, issues PREA if a bank is open, and issues PDE once tRP allows. When the count
+reaches ``SR_IDLE`` with ``POWER_CFG.SR_EN`` set, an active PC enters self-refresh the same way with SRE.
+A PC in power-down issues PDX, waits tXP and issues SRE, and the refreshes it owes at that point are
+carried into self-refresh. A request that arrives before PDE or SRE issues cancels the entry (a PREA
+already issued stays). Writes to ``POWER_CFG``, ``PD_IDLE`` and ``SR_IDLE`` act at the next entry, so
+clearing an enable does not wake a PC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Leaves on
+     - Exit
+   * - Power-down
+     - a request, a pending timing apply, or refresh credit running out (a bank would owe more than the
+       pull-in level of the microarchitecture chapter, 4 with the default tREFI)
+     - PDX no earlier than tXP after PDE, then the first other command no earlier than tXP after PDX
+   * - Self-refresh
+     - a request or a pending timing apply
+     - SRX no earlier than ``T_CKESR`` (8) after SRE, then the first other command no earlier than tXS
+       after SRX
+
+Here a request is a host read or write, or a maintenance request such as a patrol scrub. A change of
+``temp_i`` does not wake a PC.
+
+In power-down the owed refreshes grow as in the active state, so a PC that stays idle leaves power-down
+when its credit runs out, refreshes until nothing is owed and enters power-down again without waiting for
+a new idle time. This happens about every 4 tREFI / R cycles (7,488 at the default tREFI and the 1x
+rate). In self-refresh the stack refreshes itself, the owed refreshes do not change, and they grow again
+from SRX, including during tXS.
+
+After PDE or SRE, owed refreshes that are not urgent do not take the row slot from queued requests. They
+wait until the queue is empty, or until the requests have been queued for 256 cycles in total after the
+entry, whichever comes first. Urgent refreshes and the pull-in of a PHY update are not held back. No
+refresh is urgent at a wake. A PC leaves power-down when a bank comes to owe 5, and it enters
+self-refresh owing at most 4 per bank, so a bank owes at most 5 after tXS, well below the urgent 8.
+
+``POWER_STATUS`` reads 1 from PDE until PDX, 2 from SRE until SRX, and 3 for the tXP or tXS after PDX or
+SRX. Each change is seen in the register 3 cycles before the command that causes it reaches the PHY row
+slot. A read of ``POWER_STATUS`` returns the state of its setup cycle.
 
 Timing rules
 ~~~~~~~~~~~~

@@ -2,7 +2,8 @@
 CSR_BUILD   := $(BUILD)/csr
 # Every module of rtl/ras is taken, so a unit split into new files builds here without a list change
 CSR_RTL     := rtl/pkg/lk_pkg.sv rtl/ecc/lk_ols_h_pkg.sv rtl/common/lk_ram_1r1w.sv rtl/ras/lk_ras_pkg.sv \
-               rtl/ras/lk_defect_pkg.sv rtl/ras/lk_march_pkg.sv $(filter-out %_pkg.sv,$(wildcard rtl/ras/*.sv)) \
+               rtl/ras/lk_defect_pkg.sv rtl/ras/lk_ras_suspect_pkg.sv rtl/ras/lk_march_pkg.sv \
+               $(filter-out %_pkg.sv,$(wildcard rtl/ras/*.sv)) \
                rtl/top/lk_csr.sv dv/csr/tb_csr_top.sv
 CSR_SOURCES := $(CSR_RTL) dv/csr/tb_csr.cpp sw/lk_hbmc_regs.h
 CSR_BUILDS  := 2 8

@@ -218,7 +218,8 @@ module tb_csr_top
       .solve_done_i      (solve_done),
       .solve_migrate_i   (solve_migrate),
       .solve_profile_i   (solve_profile),
-      .slot_exhausted_i  (slot_exhausted || slot_exhausted_i)
+      .slot_exhausted_i  (slot_exhausted || slot_exhausted_i),
+      .profile_mask_i    (profile_mask_o)
   );
 
   lk_defect #(

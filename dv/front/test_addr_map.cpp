@@ -16,7 +16,7 @@ namespace {
 
 class Bench {
  public:
-  Bench() : dut_(new Vtb_addr_map) {}
+  Bench() : dut_(new Vtb_addr_map) { dut_->closed_i = 0; }
   long checks = 0;
   long errors = 0;
 

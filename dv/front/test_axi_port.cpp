@@ -219,6 +219,7 @@ class Bench {
   void set_cfg(const Cfg& c) {
     cfg = c;
     dut_->map_cfg_i = cfg_word(cfg);
+    dut_->map_closed_i = 0;
   }
 
   uint64_t capacity() const { return uint64_t(8) * uint64_t(1024 - cfg.carve_k) << 20; }

@@ -5,8 +5,7 @@ module lk_addr_map
     parameter int unsigned NUM_PCS = 8
 ) (
     input  map_cfg_t                  cfg_i,
-    // Tied open by default, so instances that predate the boot flow keep an open map
-    input  logic                      closed_i = 1'b0,
+    input  logic                      closed_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The byte offset takes no part in the map
     input  logic     [AXI_ADDR_W-1:0] addr_i,

@@ -11,6 +11,7 @@ module lk_axi_rd_split
     input  logic                        active_i,
     input  logic                        hold_i,
     input  map_cfg_t                    map_cfg_i,
+    input  logic                        map_closed_i,
     input  logic                        arvalid_i,
     output logic                        arready_o,
     input  logic       [  AXI_ID_W-1:0] arid_i,
@@ -136,6 +137,7 @@ module lk_axi_rd_split
       .NUM_PCS(NUM_PCS)
   ) u_map (
       .cfg_i    (map_cfg_i),
+      .closed_i (map_closed_i),
       .addr_i   ({source.burst.line, LINE_OFFSET_W'(0)}),
       .pc_o     (map_pc),
       .pc_addr_o(map_addr),

@@ -10,6 +10,7 @@ module lk_axi_wr_data
     input  logic                        active_i,
     input  logic                        hold_i,
     input  map_cfg_t                    map_cfg_i,
+    input  logic                        map_closed_i,
     input  logic                        awvalid_i,
     output logic                        awready_o,
     input  logic       [  AXI_ID_W-1:0] awid_i,
@@ -258,6 +259,7 @@ module lk_axi_wr_data
       .NUM_PCS(NUM_PCS)
   ) u_map (
       .cfg_i    (map_cfg_i),
+      .closed_i (map_closed_i),
       .addr_i   ({current.burst.line, LINE_OFFSET_W'(0)}),
       .pc_o     (map_pc),
       .pc_addr_o(map_addr),

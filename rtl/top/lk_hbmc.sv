@@ -5,65 +5,65 @@ module lk_hbmc
     parameter int unsigned NUM_PORTS = 8,
     parameter int unsigned NUM_PCS   = 8
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic [NUM_PORTS-1:0]                   s_awvalid_i,
-    output logic [NUM_PORTS-1:0]                   s_awready_o,
-    input  logic [NUM_PORTS-1:0][AXI_ID_W-1:0]     s_awid_i,
-    input  logic [NUM_PORTS-1:0][AXI_ADDR_W-1:0]   s_awaddr_i,
-    input  logic [NUM_PORTS-1:0][AXI_LEN_W-1:0]    s_awlen_i,
-    input  logic [NUM_PORTS-1:0][AXI_SIZE_W-1:0]   s_awsize_i,
-    input  logic [NUM_PORTS-1:0][1:0]              s_awburst_i,
-    input  logic [NUM_PORTS-1:0]                   s_awlock_i,
-    input  logic [NUM_PORTS-1:0]                   s_wvalid_i,
-    output logic [NUM_PORTS-1:0]                   s_wready_o,
-    input  logic [NUM_PORTS-1:0][AXI_DATA_W-1:0]   s_wdata_i,
-    input  logic [NUM_PORTS-1:0][AXI_STRB_W-1:0]   s_wstrb_i,
-    input  logic [NUM_PORTS-1:0]                   s_wlast_i,
-    output logic [NUM_PORTS-1:0]                   s_bvalid_o,
-    input  logic [NUM_PORTS-1:0]                   s_bready_i,
-    output logic [NUM_PORTS-1:0][AXI_ID_W-1:0]     s_bid_o,
-    output logic [NUM_PORTS-1:0][1:0]              s_bresp_o,
-    input  logic [NUM_PORTS-1:0]                   s_arvalid_i,
-    output logic [NUM_PORTS-1:0]                   s_arready_o,
-    input  logic [NUM_PORTS-1:0][AXI_ID_W-1:0]     s_arid_i,
-    input  logic [NUM_PORTS-1:0][AXI_ADDR_W-1:0]   s_araddr_i,
-    input  logic [NUM_PORTS-1:0][AXI_LEN_W-1:0]    s_arlen_i,
-    input  logic [NUM_PORTS-1:0][AXI_SIZE_W-1:0]   s_arsize_i,
-    input  logic [NUM_PORTS-1:0][1:0]              s_arburst_i,
-    input  logic [NUM_PORTS-1:0]                   s_arlock_i,
-    output logic [NUM_PORTS-1:0]                   s_rvalid_o,
-    input  logic [NUM_PORTS-1:0]                   s_rready_i,
-    output logic [NUM_PORTS-1:0][AXI_ID_W-1:0]     s_rid_o,
-    output logic [NUM_PORTS-1:0][AXI_DATA_W-1:0]   s_rdata_o,
-    output logic [NUM_PORTS-1:0][1:0]              s_rresp_o,
-    output logic [NUM_PORTS-1:0]                   s_rlast_o,
-    input  logic                                   apb_psel_i,
-    input  logic                                   apb_penable_i,
-    input  logic                                   apb_pwrite_i,
-    input  logic [APB_ADDR_W-1:0]                  apb_paddr_i,
-    input  logic [APB_DATA_W-1:0]                  apb_pwdata_i,
-    input  logic [APB_DATA_W/8-1:0]                apb_pstrb_i,
-    output logic                                   apb_pready_o,
-    output logic [APB_DATA_W-1:0]                  apb_prdata_o,
-    output logic                                   apb_pslverr_o,
-    output logic [NUM_PCS-1:0][3:0]                phy_row_cmd_o,
-    output logic [NUM_PCS-1:0][BANK_W-1:0]         phy_row_bank_o,
-    output logic [NUM_PCS-1:0][ROW_W-1:0]          phy_row_addr_o,
-    output logic [NUM_PCS-1:0][2:0]                phy_col_cmd_o,
-    output logic [NUM_PCS-1:0][BANK_W-1:0]         phy_col_bank_o,
-    output logic [NUM_PCS-1:0][COL_W-1:0]          phy_col_addr_o,
-    output logic [NUM_PCS-1:0][AXI_DATA_W-1:0]     phy_wdata_o,
-    output logic [NUM_PCS-1:0][SIDEBAND_W-1:0]     phy_wsb_o,
-    input  logic [NUM_PCS-1:0]                     phy_rvalid_i,
-    input  logic [NUM_PCS-1:0][AXI_DATA_W-1:0]     phy_rdata_i,
-    input  logic [NUM_PCS-1:0][SIDEBAND_W-1:0]     phy_rsb_i,
-    output logic [NUM_PCS-1:0]                     phy_init_req_o,
-    input  logic [NUM_PCS-1:0]                     phy_init_done_i,
-    input  logic [NUM_PCS-1:0]                     phy_upd_req_i,
-    output logic [NUM_PCS-1:0]                     phy_upd_ack_o,
-    input  logic [1:0]                             temp_i,
-    output logic                                   irq_o
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic [   NUM_PORTS-1:0]                 s_awvalid_i,
+    output logic [   NUM_PORTS-1:0]                 s_awready_o,
+    input  logic [   NUM_PORTS-1:0][  AXI_ID_W-1:0] s_awid_i,
+    input  logic [   NUM_PORTS-1:0][AXI_ADDR_W-1:0] s_awaddr_i,
+    input  logic [   NUM_PORTS-1:0][ AXI_LEN_W-1:0] s_awlen_i,
+    input  logic [   NUM_PORTS-1:0][AXI_SIZE_W-1:0] s_awsize_i,
+    input  logic [   NUM_PORTS-1:0][           1:0] s_awburst_i,
+    input  logic [   NUM_PORTS-1:0]                 s_awlock_i,
+    input  logic [   NUM_PORTS-1:0]                 s_wvalid_i,
+    output logic [   NUM_PORTS-1:0]                 s_wready_o,
+    input  logic [   NUM_PORTS-1:0][AXI_DATA_W-1:0] s_wdata_i,
+    input  logic [   NUM_PORTS-1:0][AXI_STRB_W-1:0] s_wstrb_i,
+    input  logic [   NUM_PORTS-1:0]                 s_wlast_i,
+    output logic [   NUM_PORTS-1:0]                 s_bvalid_o,
+    input  logic [   NUM_PORTS-1:0]                 s_bready_i,
+    output logic [   NUM_PORTS-1:0][  AXI_ID_W-1:0] s_bid_o,
+    output logic [   NUM_PORTS-1:0][           1:0] s_bresp_o,
+    input  logic [   NUM_PORTS-1:0]                 s_arvalid_i,
+    output logic [   NUM_PORTS-1:0]                 s_arready_o,
+    input  logic [   NUM_PORTS-1:0][  AXI_ID_W-1:0] s_arid_i,
+    input  logic [   NUM_PORTS-1:0][AXI_ADDR_W-1:0] s_araddr_i,
+    input  logic [   NUM_PORTS-1:0][ AXI_LEN_W-1:0] s_arlen_i,
+    input  logic [   NUM_PORTS-1:0][AXI_SIZE_W-1:0] s_arsize_i,
+    input  logic [   NUM_PORTS-1:0][           1:0] s_arburst_i,
+    input  logic [   NUM_PORTS-1:0]                 s_arlock_i,
+    output logic [   NUM_PORTS-1:0]                 s_rvalid_o,
+    input  logic [   NUM_PORTS-1:0]                 s_rready_i,
+    output logic [   NUM_PORTS-1:0][  AXI_ID_W-1:0] s_rid_o,
+    output logic [   NUM_PORTS-1:0][AXI_DATA_W-1:0] s_rdata_o,
+    output logic [   NUM_PORTS-1:0][           1:0] s_rresp_o,
+    output logic [   NUM_PORTS-1:0]                 s_rlast_o,
+    input  logic                                    apb_psel_i,
+    input  logic                                    apb_penable_i,
+    input  logic                                    apb_pwrite_i,
+    input  logic [  APB_ADDR_W-1:0]                 apb_paddr_i,
+    input  logic [  APB_DATA_W-1:0]                 apb_pwdata_i,
+    input  logic [APB_DATA_W/8-1:0]                 apb_pstrb_i,
+    output logic                                    apb_pready_o,
+    output logic [  APB_DATA_W-1:0]                 apb_prdata_o,
+    output logic                                    apb_pslverr_o,
+    output logic [     NUM_PCS-1:0][           3:0] phy_row_cmd_o,
+    output logic [     NUM_PCS-1:0][    BANK_W-1:0] phy_row_bank_o,
+    output logic [     NUM_PCS-1:0][     ROW_W-1:0] phy_row_addr_o,
+    output logic [     NUM_PCS-1:0][           2:0] phy_col_cmd_o,
+    output logic [     NUM_PCS-1:0][    BANK_W-1:0] phy_col_bank_o,
+    output logic [     NUM_PCS-1:0][     COL_W-1:0] phy_col_addr_o,
+    output logic [     NUM_PCS-1:0][AXI_DATA_W-1:0] phy_wdata_o,
+    output logic [     NUM_PCS-1:0][SIDEBAND_W-1:0] phy_wsb_o,
+    input  logic [     NUM_PCS-1:0]                 phy_rvalid_i,
+    input  logic [     NUM_PCS-1:0][AXI_DATA_W-1:0] phy_rdata_i,
+    input  logic [     NUM_PCS-1:0][SIDEBAND_W-1:0] phy_rsb_i,
+    output logic [     NUM_PCS-1:0]                 phy_init_req_o,
+    input  logic [     NUM_PCS-1:0]                 phy_init_done_i,
+    input  logic [     NUM_PCS-1:0]                 phy_upd_req_i,
+    output logic [     NUM_PCS-1:0]                 phy_upd_ack_o,
+    input  logic [             1:0]                 temp_i,
+    output logic                                    irq_o
 );
   `include "lk_assert.svh"
 
@@ -77,94 +77,91 @@ module lk_hbmc
   );
 
   // Configuration from the register port
-  map_cfg_t                              map_cfg;
-  logic                                  map_hold;
-  timing_t                               timing_shadow;
-  logic         [NUM_PCS-1:0]            timing_apply_req;
-  logic         [NUM_PCS-1:0]            timing_apply_ack;
-  sched_cfg_t                            sched_cfg;
-  refresh_cfg_t                          refresh_cfg;
-  power_cfg_t                            power_cfg;
-  logic         [                   2:0] ecc_e;
-  logic [NUM_PROFILES-1:0][NUM_ROWS-1:0] profile_mask;
+  map_cfg_t                                      map_cfg;
+  logic                                          map_hold;
+  timing_t                                       timing_shadow;
+  logic         [     NUM_PCS-1:0]               timing_apply_req;
+  logic         [     NUM_PCS-1:0]               timing_apply_ack;
+  sched_cfg_t                                    sched_cfg;
+  refresh_cfg_t                                  refresh_cfg;
+  power_cfg_t                                    power_cfg;
+  logic         [             2:0]               ecc_e;
+  logic         [NUM_PROFILES-1:0][NUM_ROWS-1:0] profile_mask;
   /* verilator lint_off UNUSEDSIGNAL */
   // lk_defect refuses writes to busy profiles itself, so the top only carries the flags
-  logic [NUM_PROFILES-1:0]               profile_busy;
+  logic         [NUM_PROFILES-1:0]               profile_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  ecc_cfg_t                              ecc_cfg;
-  logic                                  init_start;
-  logic         [NUM_PCS-1:0]            init_done;
-  logic         [NUM_PCS-1:0]            pc_idle;
-  logic         [NUM_PORTS-1:0]          port_idle;
-  power_state_e [NUM_PCS-1:0]            power_state;
-  reg_req_t                              ras_reg_req;
-  reg_rsp_t                              ras_reg_rsp;
-  reg_req_t                              defect_reg_req;
-  reg_rsp_t                              defect_reg_rsp;
-  logic                                  ras_irq;
+  ecc_cfg_t                                      ecc_cfg;
+  logic                                          init_start;
+  logic         [     NUM_PCS-1:0]               init_done;
+  logic         [     NUM_PCS-1:0]               pc_idle;
+  logic         [   NUM_PORTS-1:0]               port_idle;
+  power_state_e [     NUM_PCS-1:0]               power_state;
+  reg_req_t                                      ras_reg_req;
+  reg_rsp_t                                      ras_reg_rsp;
+  reg_req_t                                      defect_reg_req;
+  reg_rsp_t                                      defect_reg_rsp;
+  logic                                          ras_irq;
 
   assign ecc_cfg.e     = ecc_e;
   assign ecc_cfg.masks = profile_mask;
 
   // Port to switch
-  logic      [NUM_PORTS-1:0]            req_valid;
-  host_req_t [NUM_PORTS-1:0]            req;
-  logic      [NUM_PORTS-1:0]            req_ready;
-  logic      [NUM_PORTS-1:0]            wdb_rd_valid;
-  logic      [NUM_PORTS-1:0][WDB_W-1:0] wdb_rd_idx;
-  wdata_t    [NUM_PORTS-1:0]            wdb_rd_data;
-  logic      [NUM_PORTS-1:0]            wr_accept_valid;
-  logic      [NUM_PORTS-1:0][TAG_W-1:0] wr_accept_tag;
-  logic      [NUM_PORTS-1:0]            rsp_valid;
-  rd_rsp_t   [NUM_PORTS-1:0]            rsp;
+  logic          [NUM_PORTS-1:0]                req_valid;
+  host_req_t     [NUM_PORTS-1:0]                req;
+  logic          [NUM_PORTS-1:0]                req_ready;
+  logic          [NUM_PORTS-1:0]                wdb_rd_valid;
+  logic          [NUM_PORTS-1:0][    WDB_W-1:0] wdb_rd_idx;
+  wdata_t        [NUM_PORTS-1:0]                wdb_rd_data;
+  logic          [NUM_PORTS-1:0]                wr_accept_valid;
+  logic          [NUM_PORTS-1:0][    TAG_W-1:0] wr_accept_tag;
+  logic          [NUM_PORTS-1:0]                rsp_valid;
+  rd_rsp_t       [NUM_PORTS-1:0]                rsp;
 
   // Switch to pseudo-channels
-  logic      [NUM_PCS-1:0]                pc_req_valid;
-  host_req_t [NUM_PCS-1:0]                pc_req;
-  logic      [NUM_PCS-1:0]                pc_wdata_valid;
-  wdata_t    [NUM_PCS-1:0]                pc_wdata;
-  logic      [NUM_PCS-1:0]                pc_host_credit;
-  logic      [NUM_PCS-1:0]                pc_wr_credit;
-  logic      [NUM_PCS-1:0][MAX_PORTS-1:0] pc_rsp_avail;
-  logic      [NUM_PCS-1:0]                pc_rsp_pop;
-  logic      [NUM_PCS-1:0][PORT_W-1:0]    pc_rsp_pop_port;
-  logic      [NUM_PCS-1:0]                pc_rsp_valid;
-  rd_rsp_t   [NUM_PCS-1:0]                pc_rsp;
+  logic          [  NUM_PCS-1:0]                pc_req_valid;
+  host_req_t     [  NUM_PCS-1:0]                pc_req;
+  logic          [  NUM_PCS-1:0]                pc_wdata_valid;
+  wdata_t        [  NUM_PCS-1:0]                pc_wdata;
+  logic          [  NUM_PCS-1:0]                pc_host_credit;
+  logic          [  NUM_PCS-1:0]                pc_wr_credit;
+  logic          [  NUM_PCS-1:0][MAX_PORTS-1:0] pc_rsp_avail;
+  logic          [  NUM_PCS-1:0]                pc_rsp_pop;
+  logic          [  NUM_PCS-1:0][   PORT_W-1:0] pc_rsp_pop_port;
+  logic          [  NUM_PCS-1:0]                pc_rsp_valid;
+  rd_rsp_t       [  NUM_PCS-1:0]                pc_rsp;
 
   // Maintenance, events and region tables
-  logic          [NUM_PCS-1:0] maint_req_valid;
-  sched_req_t    [NUM_PCS-1:0] maint_req;
-  maint_wdata_t  [NUM_PCS-1:0] maint_wdata;
-  logic          [NUM_PCS-1:0] maint_req_ready;
-  logic          [NUM_PCS-1:0] maint_rsp_valid;
-  maint_rsp_t    [NUM_PCS-1:0] maint_rsp;
-  logic          [NUM_PCS-1:0] ecc_event_valid;
-  ecc_event_t    [NUM_PCS-1:0] ecc_event;
-  migr_state_t   [NUM_PCS-1:0] migr;
-  logic                        region_wr_valid;
-  logic          [   PC_W-1:0] region_wr_pc;
-  region_t                     region_wr_idx;
-  region_entry_t               region_wr;
-  logic                        defect_req_valid;
-  logic          [   PC_W-1:0] defect_req_pc;
-  sched_req_t                  defect_req;
-  maint_wdata_t                defect_wdata;
-  logic                        defect_req_ready;
-  logic                        solve_req;
-  logic          [   PC_W-1:0] solve_pc;
-  region_t                     solve_region;
-  logic                        solve_done;
-  logic                        solve_migrate;
-  profile_id_t                 solve_profile;
-  logic                        slot_exhausted;
+  logic          [  NUM_PCS-1:0]                maint_req_valid;
+  sched_req_t    [  NUM_PCS-1:0]                maint_req;
+  maint_wdata_t  [  NUM_PCS-1:0]                maint_wdata;
+  logic          [  NUM_PCS-1:0]                maint_req_ready;
+  logic          [  NUM_PCS-1:0]                maint_rsp_valid;
+  maint_rsp_t    [  NUM_PCS-1:0]                maint_rsp;
+  logic          [  NUM_PCS-1:0]                ecc_event_valid;
+  ecc_event_t    [  NUM_PCS-1:0]                ecc_event;
+  migr_state_t   [  NUM_PCS-1:0]                migr;
+  logic                                         region_wr_valid;
+  logic          [     PC_W-1:0]                region_wr_pc;
+  region_t                                      region_wr_idx;
+  region_entry_t                                region_wr;
+  logic                                         defect_req_valid;
+  logic          [     PC_W-1:0]                defect_req_pc;
+  sched_req_t                                   defect_req;
+  maint_wdata_t                                 defect_wdata;
+  logic                                         defect_req_ready;
+  logic                                         solve_req;
+  logic          [     PC_W-1:0]                solve_pc;
+  region_t                                      solve_region;
+  logic                                         solve_done;
+  logic                                         solve_migrate;
+  profile_id_t                                  solve_profile;
+  logic                                         slot_exhausted;
   // Selection events reach software through the defect window only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                        select_event;
+  logic                                         select_event;
   /* verilator lint_on UNUSEDSIGNAL */
-  // The map gate of the boot flow waits for a closed_i input on the host ports
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                        map_closed;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         map_closed;
 
   // Register port
   lk_csr #(
@@ -215,6 +212,7 @@ module lk_hbmc
         .clk_i            (clk_i),
         .rst_ni           (rst_n),
         .map_cfg_i        (map_cfg),
+        .map_closed_i     (map_closed),
         .hold_i           (map_hold),
         .idle_o           (port_idle[p]),
         .awvalid_i        (s_awvalid_i[p]),

@@ -8,9 +8,10 @@ on one 480 MHz clock, including the command-level PHY interface and the APB4 reg
   AXI4 x8 --> lk_axi_port --> lk_xbar --> lk_pc x8 --> PHY slots (one row + one column per PC)
   (512 b)     map, WDB, ROB   VOQ+iSLIP   lk_sched, lk_timing, lk_refresh, lk_power,
                                           lk_phy_if, lk_ols_codec, WDS, merge buffer, return pool
-  APB4 -----> lk_csr -------> lk_ras (error log, counters, patrol scrub)
-                              lk_defect (profiles, erasure list, row selection, march engine)
-              lk_cbcache (check-column cache, unit level, not yet in lk_pc)
+                                          lk_cbcache (check-column cache)
+  APB4 -----> lk_csr -------> lk_ras (error log, counters, patrol scrub, persistent-error detection)
+                              lk_defect (profiles, erasure list, row selection, march engine,
+                                         slot pools, zero fill, boot flow)
 ```
 
 ## Features
@@ -27,15 +28,21 @@ on one 480 MHz clock, including the command-level PHY interface and the APB4 reg
   bus. Refresh is per bank or all bank with temperature scaling, and power-down, self-refresh and the
   PHY init and update handshakes are handled.
 - An OLS codec of t = 4 on 256-bit words with profile-selected check rows, adjustable-threshold
-  voters and residual-syndrome detection. Every access at the top level still uses profile 0 (rows 0 to
-  31 in the sideband), because the check-column cache is not yet wired into the pseudo-channel.
+  voters and residual-syndrome detection. A region on any of the eight profiles keeps rows 0 to 31 in the
+  sideband and its enabled rows above 31 in an inline slot of the carve-out at the top of its PC.
 - Patrol scrub that writes back only corrected lines, and completes without a write when its read is
   uncorrectable twice.
-- The check-column cache (`lk_cbcache`): 64 lines, 4-way, write-back, array accesses at read-latency
-  depth, reclaim of lines awaiting writeback, per-slot poison. It is built and tested at unit level.
+- A check-column cache (`lk_cbcache`) in every pseudo-channel: 64 lines, 4-way, write-back, lookup
+  and pin at enqueue, fills and writebacks through the scheduler's four reserved entries, every array
+  access at read-latency depth in column-issue order, reclaim of lines awaiting writeback, per-slot
+  poison and replay of a read whose fill is repeated.
 - Row selection in hardware (`lk_defect`): an erasure-list store, the greedy good-row and bad-row
-  selection of the specification with its fold loop, and the profile choice with reference counts,
-  run through the defect window. A march engine with an erasure scan is built and tested at unit level.
+  selection of the specification with its fold loop, and the profile choice with reference counts. A
+  march engine with an erasure scan, slot pools per class with a spare, a zero fill of data and slot
+  columns, and a boot flow that runs march, selection, slot assignment and fill over a range of regions
+  while the AXI map is closed. These run through the defect window and are tested at unit level.
+- Persistent-error detection (`lk_ras`): a suspect table per PC, targeted scrubs and verify reads,
+  rate-limited per region, and an erasure record for each persistent word, counted per PC.
 - Register port with shadowed timing applied at safe points, an error log, CE and UE counters, an
   interrupt, and software-installed profiles.
 
@@ -56,17 +63,19 @@ interface, timing rules and parameter set. The other chapters are `architecture.
 The test command is:
 
 ```
-make lint elab mutants test
+make ci
 ```
 
-`make test` runs every unit and top-level test and ends with `N passed, N failed`. Tests listed in
+`make ci` runs lint, elaboration, the mutants and every unit and top-level test as one make graph
+(`make lint`, `make elab`, `make mutants` and `make test` run each part alone), prints each target's
+wall time, CPU time and memory as it ends, and ends with `N passed, N failed`. Tests listed in
 `dv/known_failures.txt` are reported as known and do not fail the run, and they are listed below.
 Most top-level tests run on the reduced build. The full build runs the measured targets, random
 traffic, reset in mid-traffic and one error test. Each `lk_pc` is one hierarchical Verilator block, so
 the eight copies are converted and compiled once. `make model` runs the Murphi ordering models and
 installs the Debian package `rumur` if it is missing. `make synth-<unit>` and `make synth` run the
 OpenROAD flow on ASAP7 (see `syn/`). CI runs `.ci/run`, which installs the Python package `galois` and
-runs the four checks above one after another.
+runs `make ci`.
 
 ## Measured results
 
@@ -104,10 +113,10 @@ noted, slow corner):
 | Unit | Cells | Worst setup slack | Notes |
 | --- | --- | --- | --- |
 | `lk_timing` | 22,771 | +459 ps | timed after floorplan |
-| `lk_sched` | 175,393 | -1,149 ps | the pick loop fails, see known issues |
+| `lk_sched` | 175,393 | -1,149 ps | measured before the one-hot rewrite of the pick, see known issues |
 | `lk_ols_codec` | 94,734 | +45 ps | |
-| `lk_xbar` (8 x 8) | 188,750 | -854 ps | input to output path through both iSLIP iterations |
-| `lk_axi_port` | 76,470 | -41 ps | 19 register-file macros |
+| `lk_xbar` (8 x 8) | 188,750 | -854 ps | measured before the switch outputs were registered, see known issues |
+| `lk_axi_port` | 75,217 | +110 ps | timed after floorplan, 19 register-file macros |
 | `lk_csr` (8 x 8) | 4,184 | +574 ps | |
 | `lk_cbcache` | 120,086 | +52 ps | |
 | `lk_defect_select` | 86,332 | +970 ps | |
@@ -117,20 +126,24 @@ noted, slow corner):
 
 | Item | Reason |
 | --- | --- |
-| `tb-reduced-dr9-clean-scrub-then-read-s1` fails | The pseudo-channel now answers every scrub and the two new scrub tests pass, but a later patrol scrub is presented and not accepted, so fewer than 20 scrubs return. Design review row 9 is covered by the ordering model. |
-| `tb-reduced-register-walk-s1` fails | `ASSIGN` keeps its reserved bits on write. Several header constants have no access type or reset value in the register chapter. |
-| `tb-reduced-interrupts-s1` fails | `LOG_HEAD0.LINE` holds row, bank and column packed, and the register chapter does not say whether it holds that or the PC-local line address. |
-| `test-pc-smoke` fails in `tb_pc` (8 of 19 checks) | The bench still expects no response to a patrol scrub, and the pseudo-channel now answers every scrub as the RAS unit needs. The bench's scrub checks have not been updated, so the pseudo-channel mutant rows (M17 to M23) are drawn but not yet counted in CI. |
-| The scheduler mutant rows are not yet counted in CI | `test-sched` now passes. M25 to M28 are killed and M24 is proved equivalent, but M29 (the reset value of `col_write_q`) survives and has neither a test nor a proof yet, and M30 has not finished a run. |
-| The row-selection and march engine mutant rows (M35 to M40) are drawn but not yet run | Their testbenches first passed in this state. A first run filled the disk with copies of local build folders and was stopped, and the runner now leaves those folders out. |
-| CI takes longer than its 30-minute aim | Each pseudo-channel is now converted once, which cut the full-build lint from 642 s to 94 s and the testbench builds from about 39 to about 16 minutes, but the unit tests and the mutant builds still take most of the run. One attempt so far. |
-| Not built into the pseudo-channel: the check-column cache, carve-out translation and the inline slots, so every region at the top level uses profile 0 | The cache passes its own testbench. Review rows 1, 5, 10 and 16 and six of the seven ordering-model counterexamples need it wired in. Degraded-region bandwidth and the one-million-read codec run are therefore not measured. |
-| Not built: slot pools, the zero fill before the AXI map opens, and the boot flow at the top level | Review rows 5 and 14. The march engine is not yet driven from the defect window, and a selection assigns the slot written in `ASSIGN_SLOT`. |
-| Not built: persistent-error detection, targeted scrubs and online migration in `lk_ras` | Review row 7 and the re-profiling target. |
-| A region that ends on profile 7 after a failed selection can be selected again through the registers | The specification says it is not solved again while it has profile 7. The engine does not check it. |
-| The completion bound of a request that wakes a pseudo-channel from power-down is not stated | A read after a power-down exit can wait behind refreshes owed to its bank (61 cycles seen). Pulling refreshes in before power-down entry bounded it but raised idle-read latency above 30 cycles, so that change was not kept. |
-| `lk_sched` misses 480 MHz by 1,149 ps and `lk_xbar` by 854 ps (unit synthesis) | The scheduler's one-cycle pick still muxes winner fields with priority chains and yields the row pick to the column winner in the same cycle. The switch path runs from `req_i` through both iSLIP iterations to the write-data read outputs. RTL fixes are identified (one-hot muxes and registered group candidates in the pick, registered switch outputs) but not made. One attempt so far. |
-| `make synth` of the full build has not finished | Flat synthesis of `lk_pc` ran past 34 minutes in ABC. `make synth` now synthesizes `lk_pc` once and the top with `lk_pc` as a black box, and this flow has not run to the end. |
+| `tb-reduced-register-walk-s1` fails | The walk reports defect-window constants of the C header (the refused selection outcome, the boot steps, and the reset values of four command and status registers) that the register chapter gives without a description, access type or reset value. |
+| `tb-reduced-reset-power-states-s1` fails | `INIT_STATUS` reads 0 after the resets of this test, although the other tests read every PC done. An APB transfer whose setup phase falls in the first cycle after reset completes one cycle later than the interface chapter says, and the chapter gives no rule for it. The reference model is rebased after a one-cycle reset before writes issued ahead of the reset have landed. |
+| `tb-reduced-order-poisoned-writeback-s1` fails | After the test poisons check column C in the stack, the full write of line L does not refill C. The test's eviction of C may leave C cached, and the fault has not been placed in the RTL or the test. |
+| `tb-reduced-order-reclaim-at-writeback-s1` fails | Writebacks wait for a write turn, so the sweep of the lookup's arrival never lands within 3 cycles of the writeback's WR and the test's coverage check fails. No data check fails. |
+| Not run: one million reads against the C++ codec (`make tb-million`) and degraded-region bandwidth (`make tb-ecc-bandwidth`) | Both targets are built. Under the load of this state's work a simulation ran at 20 to 100 cycles per second, so neither was run. |
+| A lookup can wait a long time behind a victim writeback | A lookup that needs a victim's writeback gives that write no priority. A lookup waited about 1,200 cycles behind 52 queued reads of one bank, and about 200 cycles in random traffic. The writeback should force the turn to writes as a waited-on write does. |
+| The check-column cache keeps a region's columns after the region is reassigned, and a reset drops dirty columns | A slot that one region used may be given to a region of another class only after a reset. The cache's flush is not used. |
+| Persistent words are counted and dropped | `lk_ras` finds persistent words and counts them in `PERSIST_COUNT`, but the defect unit holds the erasure list of one region only, so a record is not appended online, and the check against the current mask, the re-solve and online migration are not built. The re-profiling target is not measured. |
+| The boot flow has not run at the top level | The flow (march, selection, pool slot, zero fill, map gate) passes the defect and march testbenches. The defect maps at the three bit-error rates have not been run through it at the top, and the defect unit keeps one erasure list, so each region's list is replaced by the next region's. |
+| Slot pools can lose slots | A free queue holds 8 returned slots, and a ninth is dropped and flagged in `POOL_EVENT.LOST`. A slot given through `ASSIGN` is never returned to a pool, and a region moved off a pool slot through `ASSIGN` leaves that slot unused. |
+| The zero fill bypasses the check-column cache | The fill writes raw columns, so it must run only on regions without traffic, as the register chapter says. |
+| Maintenance slot numbers | The suspect table's requests use maintenance slot 5, which the architecture also gives to migration. This holds only while migration is not built. |
+| The scheduler and PC mutant rows are not yet counted in CI | M29 (the reset value of `col_write_q`) survives and M30 has not finished a run. The PC rows M18 to M20 lost their lines when the host intake was rewritten and must be drawn again. |
+| The row-selection and march engine mutant rows (M35 to M40) are drawn but not yet run | The defect testbench is now slow (about 200 cycles per second under load), which makes each row's run long. |
+| CI time | A clean-clone `.ci/run` runs the checks as one make graph. Its time on an idle eight-core machine is given under Measured results. |
+| `lk_sched` and `lk_xbar` have not been synthesized since their timing fixes | The pick's winner fields are now one-hot AND-OR trees with registered timing flags, and the switch's write-line and accept outputs are registered. Both tests pass, but synthesis of both units was stopped before timing. The last measured slacks (-1,149 ps and -854 ps) predate the fixes. The switch's path from `req_i` through iSLIP to its request register may still fail. The path from the cache's tag compare through the lookup arbiter into the scheduler's host input has not been timed. |
+| `make synth` of the full build has not finished | The nested block flow synthesized the top's glue (3,762 cells) and `lk_pc`'s glue (32,654 cells) with the large blocks as black boxes, and was stopped inside `lk_sched`. |
+| The self-refresh wake has little margin | A read that wakes a PC from self-refresh was measured at 182 cycles above the idle latency, against the stated bound of 183. |
 | Outputs are random in simulation before the first clock edge when `rst_ni` starts low | The asynchronous reset of the synchronizer needs an edge in simulation. The interface chapter states when outputs become defined. |
 | Not run: coverage and formal targets | They join CI once every unit runs at the top level. |
 | A word with three or more errors can be miscorrected at a bit-error rate of 10^-3 | This is a property of profile 0 (t = 1). The reference model treats such a line as unknown until rewritten. |
