@@ -56,9 +56,8 @@ First review
        host write forwards. A cache lookup that hits a line awaiting writeback reclaims it.
      - Message model of ``make model`` and top-level test ``dr4_write_partial_read`` pass. The cache's
        own testbench (``test-cbcache``) checks reclaim of a line awaiting writeback, and the top-level
-       tests ``ecc_writeback_reclaim`` and ``order_reclaim_writeback`` run it through the pseudo-channel.
-       ``order_reclaim_at_writeback``, which sweeps the lookup over the writeback's own cycle, fails its
-       coverage check (known issue).
+       tests ``ecc_writeback_reclaim``, ``order_reclaim_writeback`` and ``order_reclaim_at_writeback``
+       (the lookup swept over the writeback's own cycle) pass through the pseudo-channel.
    * - 5
      - At the reference bit-error rates nearly every region needs inline rows, and fixed slot counts run
        out. Check lines in defective carve-out cells fail on an erasure plus one soft error.

@@ -29,12 +29,29 @@ $(DEFECT_DIR)/fold%/Vtb_defect_top: $(DEFECT_DEPS)
 	  -CFLAGS "-O1 -std=c++17 -I$(CURDIR) -I$(CURDIR)/dv/model -DTB_FOLD_LIMIT=$*" \
 	  $(DEFECT_RTL) $(abspath $(DEFECT_CXX)) >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
+# Run the short fold limit and the three parts of the spec's limit side by side, because the whole-region
+# boot alone simulates for several minutes, then add up their results
+DEFECT_RUNS := fold2:all fold16:select fold16:boot fold16:duration
+
 test-defect: test-defect-build
-	@status=0; for n in $(DEFECT_LIMITS); do \
-	  echo "defect: running with fold limit $$n"; \
-	  $(DEFECT_DIR)/fold$$n/Vtb_defect_top +verilator+rand+reset+2 2>&1 | tee $(DEFECT_DIR)/fold$$n/run.log; \
-	  test $${PIPESTATUS[0]} -eq 0 || status=1; \
-	done; exit $$status
+	@for run in $(DEFECT_RUNS); do \
+	  build=$${run%%:*}; part=$${run##*:}; log=$(DEFECT_DIR)/$$build/run-$$part.log; \
+	  echo "defect: running $$build, part $$part"; \
+	  if [ $$part = all ]; then args=; else args="--part $$part"; fi; \
+	  { $(DEFECT_DIR)/$$build/Vtb_defect_top $$args +verilator+rand+reset+2 > $$log 2>&1; \
+	    echo $$? > $$log.status; } & \
+	done; wait; \
+	status=0; passed=0; failed=0; \
+	for run in $(DEFECT_RUNS); do \
+	  build=$${run%%:*}; part=$${run##*:}; log=$(DEFECT_DIR)/$$build/run-$$part.log; \
+	  cat $$log; \
+	  line=$$(grep -E '^defect: [0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
+	  if [ -z "$$line" ] || [ "$$(cat $$log.status)" != 0 ]; then status=1; fi; \
+	  passed=$$((passed + $$(echo "$$line" | sed -E 's/^defect: ([0-9]+) passed.*/\1/;t;s/.*/0/'))); \
+	  failed=$$((failed + $$(echo "$$line" | sed -E 's/^defect: [0-9]+ passed, ([0-9]+) failed.*/\1/;t;s/.*/1/'))); \
+	done; \
+	if [ $$status -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
+	echo "defect: $$passed passed, $$failed failed"; exit $$status
 
 # Lint the engine as its own top, beside the whole-design lint
 SELECT_RTL  := rtl/pkg/lk_pkg.sv rtl/ecc/lk_ols_h_pkg.sv rtl/ras/lk_defect_pkg.sv \

@@ -1368,11 +1368,25 @@ int main(int argc, char** argv) {
     return failed == 0 ? 0 : 1;
   }
 
-  // With --boot-only, skip to the refusal, pool and boot cases
-  bool boot_only = false;
-  for (int i = 1; i < argc; i++) boot_only = boot_only || std::string(argv[i]) == "--boot-only";
+  // Split the run into parts that can run side by side: --part select (selection, march and random
+  // regions), --part boot (refusal, pools and the short boot cases) and --part duration (the whole-region
+  // boot). Without --part every case runs. --boot-only is the boot and duration parts together.
+  bool run_select = true;
+  bool run_boot_cases = true;
+  bool run_duration = true;
+  for (int i = 1; i < argc; i++) {
+    const std::string arg = argv[i];
+    const std::string part = (arg == "--part" && i + 1 < argc) ? argv[i + 1] : "";
+    if (arg == "--boot-only") run_select = false;
+    if (!part.empty()) {
+      run_select = part == "select";
+      run_boot_cases = part == "boot";
+      run_duration = part == "duration";
+      std::printf("part %s\n", part.c_str());
+    }
+  }
   int march_failures = 0;
-  if (!boot_only) {
+  if (run_select) {
     // Directed cases
     std::printf("directed cases\n");
     checker.run("empty list", {}, limit, 1, region++, false, LK_SELECT_EMPTY);
@@ -1592,25 +1606,27 @@ int main(int argc, char** argv) {
   }
 
   // A region on profile 7 is refused until software moves it
-  std::printf("refusal cases\n");
-  {
-    const uint32_t target = region++;
-    checker.run("solve fails, region takes profile 7", {record(42, {1, 16, 17})}, limit, 1, target, false,
-                LK_SELECT_SOLVE_FAILED);
-    checker.run("profile 7 region selected again", {record(40, {100})}, limit, 1, target, false);
-    checker.run("profile 7 region selected from its current profile", {record(40, {100})}, limit, 1, target,
-                true);
-    checker.count("profile 7 region released through ASSIGN", checker.release(target));
-    checker.run("released region selected again", {record(40, {100})}, limit, 1, target, false,
-                LK_SELECT_SOLVED);
+  if (run_boot_cases) {
+    std::printf("refusal cases\n");
+    {
+      const uint32_t target = region++;
+      checker.run("solve fails, region takes profile 7", {record(42, {1, 16, 17})}, limit, 1, target, false,
+                  LK_SELECT_SOLVE_FAILED);
+      checker.run("profile 7 region selected again", {record(40, {100})}, limit, 1, target, false);
+      checker.run("profile 7 region selected from its current profile", {record(40, {100})}, limit, 1, target,
+                  true);
+      checker.count("profile 7 region released through ASSIGN", checker.release(target));
+      checker.run("released region selected again", {record(40, {100})}, limit, 1, target, false,
+                  LK_SELECT_SOLVED);
+    }
+
+    // Slot pools, then the boot flow with its zero fill
+    std::printf("pool cases\n");
+    run_pool_cases(bench, checker, region);
+
+    std::printf("boot cases\n");
   }
-
-  // Slot pools, then the boot flow with its zero fill
-  std::printf("pool cases\n");
-  run_pool_cases(bench, checker, region);
-
-  std::printf("boot cases\n");
-  {
+  if (run_boot_cases || run_duration) {
     BootCase boot;
     boot.name = "boot flow, March C-, 2 regions of 2 PCs";
     boot.elements = march_c_minus();
@@ -1620,7 +1636,7 @@ int main(int argc, char** argv) {
     boot.pools = {{{0, 16}, {16, 8}, {32, 8}}};
     boot.e = 0;
     boot.seed = 41;
-    run_boot(bench, checker, boot);
+    if (run_boot_cases) run_boot(bench, checker, boot);
 
     boot.name = "boot flow, scan only, ber 2e-3, 2 regions of PC 1";
     boot.elements.clear();
@@ -1635,7 +1651,7 @@ int main(int argc, char** argv) {
     boot.pools = {{{40, 4}, {4, 4}, {12, 7}}};
     boot.ready = 0.6;
     boot.seed = 42;
-    run_boot(bench, checker, boot);
+    if (run_boot_cases) run_boot(bench, checker, boot);
 
     boot.name = "boot duration, whole region, March C-, PC 0";
     boot.elements = march_c_minus();
@@ -1650,7 +1666,7 @@ int main(int argc, char** argv) {
     boot.ready = 1.0;
     boot.delay = 10;
     boot.seed = 43;
-    run_boot(bench, checker, boot);
+    if (run_duration) run_boot(bench, checker, boot);
   }
 
   const int failed =

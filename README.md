@@ -81,10 +81,10 @@ runs `make ci`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Column slots used, streaming 64-byte reads, 8 ports, 64 reads outstanding each, refresh on | at least 85% | 87.8% (worst PC), 87.8% mean | `make test` (`tb-full-perf-stream-s1`) |
-| Column slots used, uniform random reads over all banks, same load | at least 65% | 85.7% (worst PC), 86.5% mean | `make test` (`tb-full-perf-random-s1`) |
+| Column slots used, streaming 64-byte reads, 8 ports, 64 reads outstanding each, refresh on | at least 85% | 87.6% (worst PC), 87.6% mean | `make test` (`tb-full-perf-stream-s1`) |
+| Column slots used, uniform random reads over all banks, same load | at least 65% | 85.1% (worst PC), 85.9% mean | `make test` (`tb-full-perf-random-s1`) |
 | Idle read to a closed bank, AR to first R beat, PHY latency excluded | at most 30 cycles | 27 (both builds) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
-| Idle row-conflict read, same measure | at most 30 cycles | 29 full build, 30 reduced build | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
+| Idle row-conflict read, same measure | at most 30 cycles | 29 (both builds) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
 | Switch throughput per PC, uniform random saturation, 8 x 8 | at least 90% | 90.8% requests, 94.3% responses | `make test` (`test-front-xbar`) |
 | Ordering models, states explored | pass within 5 minutes each | 3,067,723 (75 s) and 574,295 (38 s) | `make model` |
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
@@ -129,7 +129,7 @@ noted, slow corner):
 | `tb-reduced-register-walk-s1` fails | The walk reports defect-window constants of the C header (the refused selection outcome, the boot steps, and the reset values of four command and status registers) that the register chapter gives without a description, access type or reset value. |
 | `tb-reduced-reset-power-states-s1` fails | `INIT_STATUS` reads 0 after the resets of this test, although the other tests read every PC done. An APB transfer whose setup phase falls in the first cycle after reset completes one cycle later than the interface chapter says, and the chapter gives no rule for it. The reference model is rebased after a one-cycle reset before writes issued ahead of the reset have landed. |
 | `tb-reduced-order-poisoned-writeback-s1` fails | After the test poisons check column C in the stack, the full write of line L does not refill C. The test's eviction of C may leave C cached, and the fault has not been placed in the RTL or the test. |
-| `tb-reduced-order-reclaim-at-writeback-s1` fails | Writebacks wait for a write turn, so the sweep of the lookup's arrival never lands within 3 cycles of the writeback's WR and the test's coverage check fails. No data check fails. |
+| `tb-reduced-sre-request-race-s1` fails | No clean round of the per-bank sweep had its AR exactly 1 cycle from the PDX that starts the self-refresh entry, so the sweep's coverage check fails. Every read that the test served returned its data within the wake bound. |
 | Not run: one million reads against the C++ codec (`make tb-million`) and degraded-region bandwidth (`make tb-ecc-bandwidth`) | Both targets are built. Under the load of this state's work a simulation ran at 20 to 100 cycles per second, so neither was run. |
 | A lookup can wait a long time behind a victim writeback | A lookup that needs a victim's writeback gives that write no priority. A lookup waited about 1,200 cycles behind 52 queued reads of one bank, and about 200 cycles in random traffic. The writeback should force the turn to writes as a waited-on write does. |
 | The check-column cache keeps a region's columns after the region is reassigned, and a reset drops dirty columns | A slot that one region used may be given to a region of another class only after a reset. The cache's flush is not used. |
