@@ -90,7 +90,7 @@ runs `make ci`.
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
 | March C- and erasure scan of one 1 MiB region, port always ready | none stated | 229,412 cycles (478 us) | `make test` (`test-march`) |
-| CI wall time, clean clone, eight cores | at most 30 minutes | not shown; 3,875 s on a loaded machine before the new unit tests were added | `.ci/run` |
+| CI wall time, clean clone, eight cores | at most 30 minutes | 2,000 s (33.3 minutes), 14,578 CPU seconds, not met | `.ci/run` |
 
 The latency figures leave out samples whose SID was refreshing, which the test prints separately.
 
@@ -140,7 +140,7 @@ noted, slow corner):
 | Maintenance slot numbers | The suspect table's requests use maintenance slot 5, which the architecture also gives to migration. This holds only while migration is not built. |
 | The scheduler and PC mutant rows are not yet counted in CI | M29 (the reset value of `col_write_q`) survives and M30 has not finished a run. The PC rows M18 to M20 lost their lines when the host intake was rewritten and must be drawn again. |
 | The row-selection and march engine mutant rows (M35 to M40) are drawn but not yet run | The defect testbench is now slow (about 200 cycles per second under load), which makes each row's run long. |
-| CI time | A clean-clone `.ci/run` runs the checks as one make graph. Its time on an idle eight-core machine is given under Measured results. |
+| CI takes 33.3 minutes on eight cores, above its 30-minute target | Two attempts: one Verilator block per PC, then one make graph for every check with the defect testbench split into parallel parts. The run is bound by total CPU (14,578 s), of which the unit testbenches that each compile their own scheduler or PC model (`test-sched`, `test-sched-smoke`, `test-pc-smoke`, `test-csr`, about 3,200 s together), the two top-level testbench builds (2,036 s), `test-defect` (1,933 s) and `order_reclaim_at_writeback` (748 s) take the most. Mutants start last and add a tail of about 8 minutes. |
 | `lk_sched` and `lk_xbar` have not been synthesized since their timing fixes | The pick's winner fields are now one-hot AND-OR trees with registered timing flags, and the switch's write-line and accept outputs are registered. Both tests pass, but synthesis of both units was stopped before timing. The last measured slacks (-1,149 ps and -854 ps) predate the fixes. The switch's path from `req_i` through iSLIP to its request register may still fail. The path from the cache's tag compare through the lookup arbiter into the scheduler's host input has not been timed. |
 | `make synth` of the full build has not finished | The nested block flow synthesized the top's glue (3,762 cells) and `lk_pc`'s glue (32,654 cells) with the large blocks as black boxes, and was stopped inside `lk_sched`. |
 | The self-refresh wake has little margin | A read that wakes a PC from self-refresh was measured at 182 cycles above the idle latency, against the stated bound of 183. |
