@@ -140,7 +140,7 @@ noted, slow corner):
 | Maintenance slot numbers | The suspect table's requests use maintenance slot 5, which the architecture also gives to migration. This holds only while migration is not built. |
 | The scheduler and PC mutant rows are not yet counted in CI | M29 (the reset value of `col_write_q`) survives and M30 has not finished a run. The PC rows M18 to M20 lost their lines when the host intake was rewritten and must be drawn again. |
 | The row-selection and march engine mutant rows (M35 to M40) are drawn but not yet run | The defect testbench is now slow (about 200 cycles per second under load), which makes each row's run long. |
-| CI takes 33.3 minutes on eight cores, above its 30-minute target | Two attempts: one Verilator block per PC, then one make graph for every check with the defect testbench split into parallel parts. The run is bound by total CPU (14,578 s), of which the unit testbenches that each compile their own scheduler or PC model (`test-sched`, `test-sched-smoke`, `test-pc-smoke`, `test-csr`, about 3,200 s together), the two top-level testbench builds (2,036 s), `test-defect` (1,933 s) and `order_reclaim_at_writeback` (748 s) take the most. Mutants start last and add a tail of about 8 minutes. |
+| CI takes 33.3 minutes on eight cores, above its 30-minute target | Two attempts: one Verilator block per PC, then one make graph for every check with the defect testbench split into parallel parts. The run is bound by total CPU (14,578 s), of which the unit testbenches that each compile their own scheduler or PC model (`test-sched`, `test-sched-smoke`, `test-pc-smoke`, `test-csr`, about 3,200 s together), the two top-level testbench builds (2,036 s), `test-defect` (1,933 s) and `order_reclaim_at_writeback` (748 s) take the most. The mutants (2,849 CPU s) start after the tests and overlap their end. |
 | `lk_sched` and `lk_xbar` have not been synthesized since their timing fixes | The pick's winner fields are now one-hot AND-OR trees with registered timing flags, and the switch's write-line and accept outputs are registered. Both tests pass, but synthesis of both units was stopped before timing. The last measured slacks (-1,149 ps and -854 ps) predate the fixes. The switch's path from `req_i` through iSLIP to its request register may still fail. The path from the cache's tag compare through the lookup arbiter into the scheduler's host input has not been timed. |
 | `make synth` of the full build has not finished | The nested block flow synthesized the top's glue (3,762 cells) and `lk_pc`'s glue (32,654 cells) with the large blocks as black boxes, and was stopped inside `lk_sched`. |
 | The self-refresh wake has little margin | A read that wakes a PC from self-refresh was measured at 182 cycles above the idle latency, against the stated bound of 183. |
