@@ -21,6 +21,75 @@ std::vector<TestInfo>& registry() {
   return tests;
 }
 
+uint64_t line_at(const Env& env, int pc, int bank, int row, int col) {
+  DramAddr d;
+  d.pc = pc;
+  d.bank = bank;
+  d.row = row;
+  d.col = col;
+  return env.map().encode(d);
+}
+
+DramAddr dram_of(const Env& env, uint64_t addr) {
+  DramAddr d;
+  env.map().decode(addr, d);
+  return d;
+}
+
+void detach_all(Env& env) {
+  for (int p = 0; p < kPorts; p++) env.port(p).generator = nullptr;
+}
+
+TxnPtr write_line(Env& env, int port, int id, uint64_t addr, Strobe strobe, int len) {
+  TxnPtr t = make_write(env.map(), env.rng(), port, id, addr, len, 6, kIncr, strobe);
+  env.port(port).submit(t);
+  return t;
+}
+
+bool wait_done(Env& env, const TxnPtr& t, int64_t limit) {
+  return env.wait([&t] { return t->done_cycle != kNever; }, limit, "transaction completion");
+}
+
+void progress(Env& env, const char* what) {
+  std::printf("progress: cycle %lld: %s\n", (long long)env.cycle(), what);
+  std::fflush(stdout);
+}
+
+// Run until every port is idle, printing progress
+void run_traffic(Env& env, int64_t limit) {
+  const int64_t start = env.cycle();
+  int64_t next = start + 5000;
+  auto busy = [&env] {
+    for (int p = 0; p < kPorts; p++)
+      if (!env.port(p).idle()) return true;
+    return false;
+  };
+  env.step();
+  while (busy()) {
+    if (env.cycle() - start > limit) {
+      TB_FAIL("traffic did not finish within %lld cycles", (long long)limit);
+      return;
+    }
+    if (env.cycle() >= next) {
+      int64_t reads = 0, writes = 0;
+      for (int p = 0; p < kPorts; p++) {
+        reads += env.port(p).reads_done();
+        writes += env.port(p).writes_done();
+      }
+      std::printf("progress: cycle %lld: %lld reads, %lld writes done\n", (long long)env.cycle(), (long long)reads,
+                  (long long)writes);
+      std::fflush(stdout);
+      next += 5000;
+    }
+    env.step();
+  }
+}
+
+void check(bool ok, const char* what) {
+  if (ok) Report::get().pass_check();
+  else TB_FAIL("%s", what);
+}
+
 namespace {
 
 constexpr int kRefi = 1872;
@@ -44,21 +113,6 @@ struct TrafficCfg {
   uint64_t window_size = 0;  // 0 is the whole capacity
   std::vector<TxnPtr>* log = nullptr;
 };
-
-uint64_t line_at(const Env& env, int pc, int bank, int row, int col) {
-  DramAddr d;
-  d.pc = pc;
-  d.bank = bank;
-  d.row = row;
-  d.col = col;
-  return env.map().encode(d);
-}
-
-DramAddr dram_of(const Env& env, uint64_t addr) {
-  DramAddr d;
-  env.map().decode(addr, d);
-  return d;
-}
 
 std::vector<uint64_t> make_hot(Env& env, int count) {
   std::vector<uint64_t> lines;
@@ -141,65 +195,16 @@ void attach(Env& env, int port, const TrafficCfg& cfg, int64_t count) {
   };
 }
 
-void detach_all(Env& env) {
-  for (int p = 0; p < kPorts; p++) env.port(p).generator = nullptr;
-}
-
 TxnPtr read_line(Env& env, int port, int id, uint64_t addr, int len = 0) {
   TxnPtr t = make_read(env.map(), port, id, addr, len, 6, kIncr);
   env.port(port).submit(t);
   return t;
 }
 
-TxnPtr write_line(Env& env, int port, int id, uint64_t addr, Strobe strobe, int len = 0) {
-  TxnPtr t = make_write(env.map(), env.rng(), port, id, addr, len, 6, kIncr, strobe);
-  env.port(port).submit(t);
-  return t;
-}
-
-bool wait_done(Env& env, const TxnPtr& t, int64_t limit = 20000) {
-  return env.wait([&t] { return t->done_cycle != kNever; }, limit, "transaction completion");
-}
-
 void readback(Env& env, const std::vector<uint64_t>& lines) {
   std::printf("readback: %zu lines\n", lines.size());
   for (size_t k = 0; k < lines.size(); k++) read_line(env, int(k % kPorts), 200, lines[k]);
   env.drain();
-}
-
-void progress(Env& env, const char* what) {
-  std::printf("progress: cycle %lld: %s\n", (long long)env.cycle(), what);
-  std::fflush(stdout);
-}
-
-// Run until every port is idle, printing progress
-void run_traffic(Env& env, int64_t limit) {
-  const int64_t start = env.cycle();
-  int64_t next = start + 5000;
-  auto busy = [&env] {
-    for (int p = 0; p < kPorts; p++)
-      if (!env.port(p).idle()) return true;
-    return false;
-  };
-  env.step();
-  while (busy()) {
-    if (env.cycle() - start > limit) {
-      TB_FAIL("traffic did not finish within %lld cycles", (long long)limit);
-      return;
-    }
-    if (env.cycle() >= next) {
-      int64_t reads = 0, writes = 0;
-      for (int p = 0; p < kPorts; p++) {
-        reads += env.port(p).reads_done();
-        writes += env.port(p).writes_done();
-      }
-      std::printf("progress: cycle %lld: %lld reads, %lld writes done\n", (long long)env.cycle(), (long long)reads,
-                  (long long)writes);
-      std::fflush(stdout);
-      next += 5000;
-    }
-    env.step();
-  }
 }
 
 // Wait until a column has taken its n-th write, data included
@@ -231,11 +236,6 @@ void make_uncorrectable(Env& env, const Beat& b) {
   const Column stored = env.pc(b.pc).peek(b.key);
   env.pc(b.pc).add_stuck(b.key, 3, !stored.data.bit(3));
   env.pc(b.pc).add_stuck(b.key, 9, !stored.data.bit(9));
-}
-
-void check(bool ok, const char* what) {
-  if (ok) Report::get().pass_check();
-  else TB_FAIL("%s", what);
 }
 
 // Every port reads the 16 columns of one row of one bank over and over
@@ -1250,7 +1250,6 @@ TB_TEST(latency, kBothBuilds, 200000,
   verdict("idle closed-bank", closed_worst);
   verdict("row-conflict", conflict_worst);
 }
-
 
 // Register access with the PSLVERR that the chapter asks for
 void apb_expect(const Env& env, bool error, bool expect_error, uint32_t addr, const char* op, const std::string& what) {

@@ -29,4 +29,16 @@ struct Registrar {
   static Registrar registrar_##name({#name, builds, watchdog, what, test_##name}); \
   static void test_##name(Env& env)
 
+// Helpers shared by the test files
+uint64_t line_at(const Env& env, int pc, int bank, int row, int col);
+DramAddr dram_of(const Env& env, uint64_t addr);
+TxnPtr write_line(Env& env, int port, int id, uint64_t addr, Strobe strobe, int len = 0);
+void detach_all(Env& env);
+bool wait_done(Env& env, const TxnPtr& t, int64_t limit = 20000);
+void progress(Env& env, const char* what);
+void check(bool ok, const char* what);
+
+// Run until every port is idle, printing progress
+void run_traffic(Env& env, int64_t limit);
+
 }  // namespace tb

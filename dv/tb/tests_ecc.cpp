@@ -19,72 +19,10 @@ namespace {
 constexpr int kCarveK = 8;
 constexpr int kErasureMargin = 1;  // e of the selection that the masks stand for
 
-uint64_t line_at(const Env& env, int pc, int bank, int row, int col) {
-  DramAddr d;
-  d.pc = pc;
-  d.bank = bank;
-  d.row = row;
-  d.col = col;
-  return env.map().encode(d);
-}
-
-DramAddr dram_of(const Env& env, uint64_t addr) {
-  DramAddr d;
-  env.map().decode(addr, d);
-  return d;
-}
-
 TxnPtr read_line(Env& env, int port, int id, uint64_t addr) {
   TxnPtr t = make_read(env.map(), port, id, addr, 0, 6, kIncr);
   env.port(port).submit(t);
   return t;
-}
-
-TxnPtr write_line(Env& env, int port, int id, uint64_t addr, Strobe strobe) {
-  TxnPtr t = make_write(env.map(), env.rng(), port, id, addr, 0, 6, kIncr, strobe);
-  env.port(port).submit(t);
-  return t;
-}
-
-void check(bool ok, const char* what) {
-  if (ok) Report::get().pass_check();
-  else TB_FAIL("%s", what);
-}
-
-void progress(Env& env, const char* what) {
-  std::printf("progress: cycle %lld: %s\n", (long long)env.cycle(), what);
-  std::fflush(stdout);
-}
-
-bool idle(Env& env) {
-  for (int p = 0; p < kPorts; p++)
-    if (!env.port(p).idle()) return false;
-  return true;
-}
-
-// Run until every port is idle
-void run_traffic(Env& env, int64_t limit) {
-  const int64_t start = env.cycle();
-  int64_t next = start + 10000;
-  env.step();
-  while (!idle(env)) {
-    if (env.cycle() - start > limit) {
-      TB_FAIL("traffic did not finish within %lld cycles", (long long)limit);
-      return;
-    }
-    if (env.cycle() >= next) {
-      int64_t reads = 0, writes = 0;
-      for (int p = 0; p < kPorts; p++) {
-        reads += env.port(p).reads_done();
-        writes += env.port(p).writes_done();
-      }
-      std::printf("progress: cycle %lld: %lld reads, %lld writes done\n", (long long)env.cycle(), (long long)reads,
-                  (long long)writes);
-      std::fflush(stdout);
-      next += 10000;
-    }
-    env.step();
-  }
 }
 
 // Cache set of a check column
@@ -308,10 +246,6 @@ void attach_windows(Env& env, const std::vector<Window>& windows, int64_t count,
       }
     };
   }
-}
-
-void detach_all(Env& env) {
-  for (int p = 0; p < kPorts; p++) env.port(p).generator = nullptr;
 }
 
 void backpressure(Env& env) {
@@ -833,7 +767,6 @@ TB_TEST(ecc_bandwidth, kReducedOnly, 3000000,
   }
   expect_cache_use(env);
 }
-
 
 // Draw an uncorrectable check-column error
 std::vector<int> ccol_ue_bits(Env& env, int pc, uint32_t ccol) {

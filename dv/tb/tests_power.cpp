@@ -31,20 +31,6 @@ constexpr int kQueueDelay = 8;
 const char* const kStateNames[] = {"active", "power-down", "self-refresh"};
 
 // Helpers
-uint64_t line_at(const Env& env, int pc, int bank, int row, int col) {
-  DramAddr d;
-  d.pc = pc;
-  d.bank = bank;
-  d.row = row;
-  d.col = col;
-  return env.map().encode(d);
-}
-
-DramAddr dram_of(const Env& env, uint64_t addr) {
-  DramAddr d;
-  env.map().decode(addr, d);
-  return d;
-}
 
 TxnPtr read_line(Env& env, int port, int id, uint64_t addr) {
   TxnPtr t = make_read(env.map(), port, id, addr, 0, 6, kIncr);
@@ -53,32 +39,12 @@ TxnPtr read_line(Env& env, int port, int id, uint64_t addr) {
   return t;
 }
 
-TxnPtr write_line(Env& env, int port, int id, uint64_t addr, Strobe strobe) {
-  TxnPtr t = make_write(env.map(), env.rng(), port, id, addr, 0, 6, kIncr, strobe);
-  env.port(port).submit(t);
-  return t;
-}
-
-bool wait_done(Env& env, const TxnPtr& t, int64_t limit = 20000) {
-  return env.wait([&t] { return t->done_cycle != kNever; }, limit, "transaction completion");
-}
-
 void wait_written(Env& env, const TxnPtr& t) {
   for (const Beat& b : t->beats) {
     if (!b.inside) continue;
     env.wait([&] { return env.pc(b.pc).writes_to(b.key) >= 1; }, 20000, "write to reach the stack");
   }
   env.run(kPhyWl + 1);
-}
-
-void check(bool ok, const char* what) {
-  if (ok) Report::get().pass_check();
-  else TB_FAIL("%s", what);
-}
-
-void progress(Env& env, const char* what) {
-  std::printf("progress: cycle %lld: %s\n", (long long)env.cycle(), what);
-  std::fflush(stdout);
 }
 
 void reg_write(Env& env, uint32_t addr, uint32_t data) {
@@ -119,10 +85,6 @@ void attach_streak(Env& env, int bank, int row) {
       }
     };
   }
-}
-
-void detach_all(Env& env) {
-  for (int p = 0; p < kPorts; p++) env.port(p).generator = nullptr;
 }
 
 // Run a row-hit streak on PC 0 until its refresh debt reaches a level
