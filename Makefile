@@ -14,6 +14,10 @@ export TMPDIR ?= /tmp
 # conversion time.
 VERILATOR_OPT := -fno-dfg-peephole-remove-sel-from-rhs-of-concat
 
+# Compile a bench's run-once setup code unoptimized and its per-cycle code at -O1. The setup files are one
+# fifth to a half of a bench's generated C++, and -O1 on them costs compile time that no test gets back.
+BENCH_CXX_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
 # Run a command that needs several GB in one of HEAVY_JOBS lock slots. A waiting command polls the slots,
 # because flock waits on one file only.
 HEAVY_JOBS ?= 1

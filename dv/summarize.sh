@@ -70,6 +70,47 @@ if compgen -G "$results/*.time" >/dev/null; then
   echo
   echo "slowest targets                              wall s    CPU s  largest process MB"
   sort -k5,5nr "$results/usage.txt" | head -n 10 | awk '{ printf "%-42s %8d %8d %8d\n", $2, $5, $6, $7 }'
+
+  # Replay the measured targets on 8 and 2 cores. Each target keeps its measured CPU time and its own
+  # parallelism (CPU over wall, 1 to 4), running targets share the cores, and make starts ready targets in
+  # the order they started here. A top-level test waits for its testbench, and the full testbench waits for
+  # the reduced one when it started after the reduced one ended.
+  echo
+  python3 - "$results/usage.txt" <<'PYTHON'
+import sys
+
+targets = {}
+for line in open(sys.argv[1]):
+    step, name, start, end, wall, cpu, memory = line.split()
+    targets[name] = (int(start), int(end), max(int(wall), 1), max(int(cpu), 1))
+order = sorted(targets, key=lambda name: targets[name][0])
+needs = {name: set() for name in targets}
+for name in targets:
+    for build in ("reduced", "full"):
+        if name.startswith(f"tb-{build}-") and f"tb-build-{build}" in targets:
+            needs[name].add(f"tb-build-{build}")
+if {"tb-build-full", "tb-build-reduced"} <= targets.keys():
+    if targets["tb-build-full"][0] >= targets["tb-build-reduced"][1]:
+        needs["tb-build-full"].add("tb-build-reduced")
+width = {name: min(4.0, max(1.0, cpu / wall)) for name, (_, _, wall, cpu) in targets.items()}
+for cores in (8, 2):
+    left = {name: float(targets[name][3]) for name in targets}
+    waiting, running, finished, clock = list(order), [], set(), 0.0
+    while waiting or running:
+        for name in list(waiting):
+            if len(running) < cores and needs[name] <= finished:
+                running.append(name)
+                waiting.remove(name)
+        share = min(1.0, cores / sum(width[name] for name in running))
+        step = min(left[name] / (width[name] * share) for name in running)
+        clock += step
+        for name in list(running):
+            left[name] -= width[name] * share * step
+            if left[name] < 1e-6:
+                running.remove(name)
+                finished.add(name)
+    print(f"estimated wall time on {cores} cores: {clock:.0f} s")
+PYTHON
 fi
 
 echo "$total_pass passed, $total_fail failed"

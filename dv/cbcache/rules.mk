@@ -15,7 +15,7 @@ $(CBCACHE_DIR)/Vlk_cbcache: $(CBCACHE_DEPS)
 	@echo "cbcache: building the check-column cache testbench in $(@D)"
 	@$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/common --top-module lk_cbcache \
-	  -Mdir $(@D) -o Vlk_cbcache -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/tb" \
+	  -Mdir $(@D) -o Vlk_cbcache $(BENCH_CXX_OPT) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/tb" \
 	  $(CBCACHE_RTL) $(abspath $(CBCACHE_CXX)) >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 # Run the fixed seeds and keep the log beside the binary

@@ -12,7 +12,7 @@ test-codec-build:
 	@$(VERILATOR) --cc --exe --build -j 4 --assert -Wno-fatal --top-module lk_ols_codec \
 	  +incdir+rtl/common --Mdir $(CODEC_BUILD) -o tb_codec $(CODEC_RTL) \
 	  dv/codec/tb_codec.cpp dv/model/ols_codec.cpp \
-	  -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model" > $(CODEC_BUILD)/build.log 2>&1 \
+	  $(BENCH_CXX_OPT) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model" > $(CODEC_BUILD)/build.log 2>&1 \
 	  || { tail -n 40 $(CODEC_BUILD)/build.log; exit 1; }
 
 test-codec: test-codec-build

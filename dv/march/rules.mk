@@ -18,7 +18,7 @@ $(MARCH_DIR)/Vtb_march_top: $(MARCH_DEPS)
 	@echo "march: building the march engine testbench in $(@D)"
 	@$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/common --top-module tb_march_top \
-	  -Mdir $(@D) -o Vtb_march_top -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model" \
+	  -Mdir $(@D) -o Vtb_march_top $(BENCH_CXX_OPT) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model" \
 	  $(MARCH_RTL) $(abspath $(MARCH_CXX)) >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 # Run with a fixed seed and keep the log beside the binary

@@ -77,17 +77,33 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--unit", required=True)
     parser.add_argument("--files", nargs="+", required=True)
-    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--count", type=int)
     parser.add_argument("--test", required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--replace", nargs="+", default=[],
+                        help="rows of the unit whose line is gone, each replaced by a new row of its kind")
     args = parser.parse_args()
+    if args.count is None and not args.replace:
+        sys.exit("draw: give --count for a new unit or --replace for gone rows")
 
     existing = []
     if os.path.exists(args.table):
         with open(args.table) as handle:
             existing = list(csv.DictReader(handle))
-    if any(row["unit"] == args.unit for row in existing):
+    if not args.replace and any(row["unit"] == args.unit for row in existing):
         sys.exit(f"draw: unit {args.unit} already drawn; later draws only add rows for new units")
+
+    # Drop only rows of this unit whose old text no longer occurs in their file
+    gone = []
+    for ident in args.replace:
+        row = next((r for r in existing if r["id"] == ident), None)
+        if row is None or row["unit"] != args.unit:
+            sys.exit(f"draw: {ident} is not a row of unit {args.unit}")
+        with open(row["file"]) as handle:
+            if any(text.strip() == row["old"] for text in handle):
+                sys.exit(f"draw: the line of {ident} is still in {row['file']}; only a gone line is redrawn")
+        gone.append(row)
+    existing = [row for row in existing if row not in gone]
 
     control, data = [], []
     for path in args.files:
@@ -96,13 +112,27 @@ def main():
     control = shuffled(control, args.seed)
     data = shuffled(data, args.seed + 1)
 
-    wanted_control = (args.count + 1) // 2
-    picks = [("control", c) for c in control[:wanted_control]]
-    picks += [("data", d) for d in data[:args.count - len(picks)]]
-    if len(picks) < args.count:
-        picks += [("control", c) for c in control[wanted_control:wanted_control + args.count - len(picks)]]
+    if gone:
+        # Walk the same shuffled lists and skip lines that already carry a row
+        taken = {(row["file"], row["old"]) for row in existing}
+        control = [c for c in control if (c[0], c[2].strip()) not in taken]
+        data = [d for d in data if (d[0], d[2].strip()) not in taken]
+        wanted_control = sum(row["kind"] == "control" for row in gone)
+        picks = [("control", c) for c in control[:wanted_control]]
+        picks += [("data", d) for d in data[:len(gone) - wanted_control]]
+        if len(picks) < len(gone):
+            sys.exit(f"draw: only {len(picks)} free lines for {len(gone)} rows")
+    else:
+        wanted_control = (args.count + 1) // 2
+        picks = [("control", c) for c in control[:wanted_control]]
+        picks += [("data", d) for d in data[:args.count - len(picks)]]
+        if len(picks) < args.count:
+            picks += [("control", c) for c in control[wanted_control:wanted_control + args.count - len(picks)]]
+    for row in gone:
+        print(f"draw: {row['id']} left the table, its line is gone from {row['file']}")
 
-    next_id = len(existing) + 1
+    # Number new rows after the highest id, so that an id is never reused
+    next_id = max([int(row["id"][1:]) for row in existing + gone] + [0]) + 1
     fields = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
     rows = list(existing)
     for index, (kind, (path, number, text)) in enumerate(picks):
