@@ -54,6 +54,14 @@ module lk_xbar
   port_pc_t                                   eligible;
   port_pc_t                                   req_match;
 
+  // The request side reads the matches per PC and has no use for the per-port flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [NUM_PORTS-1:0]                  port_matched;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic      [NUM_PORTS-1:0]                  port_load;
+  logic      [  NUM_PCS-1:0]                  pc_load;
+
   logic      [  NUM_PCS-1:0][HostCreditW-1:0] host_credit_q;
   logic      [  NUM_PCS-1:0][  WrCreditW-1:0] wr_credit_q;
   logic      [  NUM_PCS-1:0]                  host_ok_q;
@@ -112,6 +120,7 @@ module lk_xbar
       ) u_voq (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
+          .write_i(in_to[p][c]),
           .push_i (voq_push[p][c]),
           .data_i (req_i[p]),
           .pop_i  (voq_pop[p][c]),
@@ -128,10 +137,11 @@ module lk_xbar
       .NUM_OUT(NUM_PCS),
       .ITERS  (ITERS)
   ) u_req_islip (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (eligible),
-      .match_o(req_match)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (eligible),
+      .match_o     (req_match),
+      .in_matched_o(port_matched)
   );
 
   // Select the granted descriptor for each PC
@@ -169,6 +179,17 @@ module lk_xbar
     end
   end
 
+  // Enable the payload registers from the requests ahead of the match, because the grant itself
+  // arrives too late to fan out to them. A register loaded without a grant holds no valid data.
+  always_comb begin
+    port_load = '0;
+    pc_load   = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      port_load[p] = |eligible[p];
+      pc_load      = pc_load | eligible[p];
+    end
+  end
+
   // Register the line read and the accept, because the match settles too late in the cycle to
   // reach the port's write buffer. The line then reaches the PC without a register of its own.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -181,7 +202,7 @@ module lk_xbar
 
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      if (wdb_rd_valid_d[p]) begin
+      if (port_load[p]) begin
         wdb_rd_idx_q[p]    <= wdb_rd_idx_d[p];
         wr_accept_tag_q[p] <= wr_accept_tag_d[p];
       end
@@ -193,19 +214,28 @@ module lk_xbar
   assign wr_accept_valid_o = wdb_rd_valid_q;
   assign wr_accept_tag_o   = wr_accept_tag_q;
 
-  // Credits; the late grant only selects between precomputed counts
+  // Credits; the late grant only selects between precomputed counts and flags
   for (genvar c = 0; c < NUM_PCS; c++) begin : g_credit
     logic [HostCreditW-1:0] host_next;
+    logic [HostCreditW-1:0] host_kept;
+    logic [HostCreditW-1:0] host_taken;
     logic [  WrCreditW-1:0] wr_next;
+    logic [  WrCreditW-1:0] wr_kept;
+    logic [  WrCreditW-1:0] wr_taken;
+    logic                   host_ok_next;
+    logic                   wr_ok_next;
 
-    always_comb begin
-      host_next = host_credit_q[c];
-      if (pc_grant[c] && !pc_host_credit_i[c]) host_next = host_credit_q[c] - 1'b1;
-      if (!pc_grant[c] && pc_host_credit_i[c]) host_next = host_credit_q[c] + 1'b1;
-      wr_next = wr_credit_q[c];
-      if (pc_grant_write[c] && !pc_wr_credit_i[c]) wr_next = wr_credit_q[c] - 1'b1;
-      if (!pc_grant_write[c] && pc_wr_credit_i[c]) wr_next = wr_credit_q[c] + 1'b1;
-    end
+    // Count each case ahead of the grant
+    assign host_kept    = pc_host_credit_i[c] ? host_credit_q[c] + 1'b1 : host_credit_q[c];
+    assign host_taken   = pc_host_credit_i[c] ? host_credit_q[c] : host_credit_q[c] - 1'b1;
+    assign wr_kept      = pc_wr_credit_i[c] ? wr_credit_q[c] + 1'b1 : wr_credit_q[c];
+    assign wr_taken     = pc_wr_credit_i[c] ? wr_credit_q[c] : wr_credit_q[c] - 1'b1;
+
+    // Pick with the grant
+    assign host_next    = pc_grant[c] ? host_taken : host_kept;
+    assign wr_next      = pc_grant_write[c] ? wr_taken : wr_kept;
+    assign host_ok_next = pc_grant[c] ? (host_taken != '0) : (host_kept != '0);
+    assign wr_ok_next   = pc_grant_write[c] ? (wr_taken != '0) : (wr_kept != '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -216,8 +246,8 @@ module lk_xbar
       end else begin
         host_credit_q[c] <= host_next;
         wr_credit_q[c]   <= wr_next;
-        host_ok_q[c]     <= (host_next != '0);
-        wr_ok_q[c]       <= (wr_next != '0);
+        host_ok_q[c]     <= host_ok_next;
+        wr_ok_q[c]       <= wr_ok_next;
       end
     end
 
@@ -255,7 +285,7 @@ module lk_xbar
 
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < NUM_PCS; c++) begin
-      if (pc_grant[c]) pc_req_q[c] <= pc_req_d[c];
+      if (pc_load[c]) pc_req_q[c] <= pc_req_d[c];
     end
   end
 
@@ -285,15 +315,15 @@ module lk_xbar
       .NUM_OUT(NUM_PORTS),
       .ITERS  (ITERS)
   ) u_rsp_islip (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (rsp_req),
-      .match_o(rsp_match)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (rsp_req),
+      .match_o     (rsp_match),
+      .in_matched_o(pc_rsp_pop_o)
   );
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_PCS; c++) begin
-      pc_rsp_pop_o[c] = |rsp_match[c];
       pc_rsp_pop_port_o[c] = '0;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (rsp_match[c][p]) pc_rsp_pop_port_o[c] = pc_rsp_pop_port_o[c] | PORT_W'(p);

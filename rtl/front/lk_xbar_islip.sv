@@ -7,7 +7,8 @@ module lk_xbar_islip #(
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic [NUM_IN-1:0][NUM_OUT-1:0] req_i,
-    output logic [NUM_IN-1:0][NUM_OUT-1:0] match_o
+    output logic [NUM_IN-1:0][NUM_OUT-1:0] match_o,
+    output logic [NUM_IN-1:0]              in_matched_o
 );
   `include "lk_assert.svh"
 
@@ -22,23 +23,29 @@ module lk_xbar_islip #(
   out_vec_t [ NUM_IN-1:0] first_accept;
   out_vec_t               first_out_matched;
 
-  // Round-robin pick of the lowest request at or above the pointer, else the lowest
-  function automatic in_vec_t pick_in(input in_vec_t req, input in_vec_t mask);
-    in_vec_t from;
+  // Keep the lowest set bit
+  function automatic in_vec_t lowest_in(input in_vec_t req);
     in_vec_t below;
-    from  = (|(req & mask)) ? (req & mask) : req;
-    below = from << 1;
+    below = req << 1;
     for (int unsigned shift = 1; shift < NUM_IN; shift <<= 1) below = below | (below << shift);
-    return from & ~below;
+    return req & ~below;
+  endfunction
+
+  function automatic out_vec_t lowest_out(input out_vec_t req);
+    out_vec_t below;
+    below = req << 1;
+    for (int unsigned shift = 1; shift < NUM_OUT; shift <<= 1) below = below | (below << shift);
+    return req & ~below;
+  endfunction
+
+  // Round-robin pick of the lowest request at or above the pointer, else the lowest. Both searches
+  // run beside the test for a request above the pointer, which only picks between them at the end.
+  function automatic in_vec_t pick_in(input in_vec_t req, input in_vec_t mask);
+    return (|(req & mask)) ? lowest_in(req & mask) : lowest_in(req);
   endfunction
 
   function automatic out_vec_t pick_out(input out_vec_t req, input out_vec_t mask);
-    out_vec_t from;
-    out_vec_t below;
-    from  = (|(req & mask)) ? (req & mask) : req;
-    below = from << 1;
-    for (int unsigned shift = 1; shift < NUM_OUT; shift <<= 1) below = below | (below << shift);
-    return from & ~below;
+    return (|(req & mask)) ? lowest_out(req & mask) : lowest_out(req);
   endfunction
 
   // Mask of the positions above a one-hot grant
@@ -56,18 +63,22 @@ module lk_xbar_islip #(
     return mask;
   endfunction
 
-  // Grant and accept, repeated on the inputs and outputs still unmatched
+  // Grant and accept, repeated on the inputs and outputs still unmatched. An input that holds a
+  // grant always accepts one, so the input side is marked matched from the OR of its grants
+  // instead of waiting for the accept pick.
   always_comb begin
     in_vec_t  in_free;
     out_vec_t out_free;
     in_free      = '1;
     out_free     = '1;
     match_o      = '0;
+    in_matched_o = '0;
     first_grant  = '0;
     first_accept = '0;
     for (int unsigned iter = 0; iter < ITERS; iter++) begin
       in_vec_t  [NUM_OUT-1:0] grant;
       out_vec_t [ NUM_IN-1:0] accept;
+      in_vec_t                granted;
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
         in_vec_t column;
         for (int unsigned i = 0; i < NUM_IN; i++) column[i] = req_i[i][o] && in_free[i];
@@ -76,14 +87,16 @@ module lk_xbar_islip #(
       for (int unsigned i = 0; i < NUM_IN; i++) begin
         out_vec_t row;
         for (int unsigned o = 0; o < NUM_OUT; o++) row[o] = grant[o][i];
-        accept[i] = in_free[i] ? pick_out(row, accept_mask_q[i]) : '0;
+        granted[i] = |row;
+        accept[i]  = pick_out(row, accept_mask_q[i]);
       end
       if (iter == 0) begin
         first_grant  = grant;
         first_accept = accept;
       end
+      in_free      = in_free & ~granted;
+      in_matched_o = in_matched_o | granted;
       for (int unsigned i = 0; i < NUM_IN; i++) begin
-        if (|accept[i]) in_free[i] = 1'b0;
         out_free   = out_free & ~accept[i];
         match_o[i] = match_o[i] | accept[i];
       end
@@ -114,6 +127,7 @@ module lk_xbar_islip #(
   for (genvar i = 0; i < NUM_IN; i++) begin : g_check_in
     `LK_ASSERT(OneMatchPerInput, $onehot0(match_o[i]))
     `LK_ASSERT(MatchRequested, (match_o[i] & ~req_i[i]) == '0)
+    `LK_ASSERT(InMatchedAgrees, in_matched_o[i] == (|match_o[i]))
   end
 
   for (genvar o = 0; o < NUM_OUT; o++) begin : g_check_out

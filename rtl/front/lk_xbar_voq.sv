@@ -6,6 +6,7 @@ module lk_xbar_voq
 ) (
     input  logic      clk_i,
     input  logic      rst_ni,
+    input  logic      write_i,
     input  logic      push_i,
     input  host_req_t data_i,
     input  logic      pop_i,
@@ -41,16 +42,18 @@ module lk_xbar_voq
     end
   end
 
-  // Payload needs no reset
+  // Store at the tail on the early write and let the late push only move the pointer. The tail
+  // entry is free whenever the queue is not full, so a write without a push changes nothing.
   always_ff @(posedge clk_i) begin
-    if (push_i) entry_q[wr_ptr_q] <= data_i;
+    if (write_i) entry_q[wr_ptr_q] <= data_i;
   end
 
   assign valid_o = (count_q != '0);
   assign full_o  = (32'(count_q) == DEPTH);
   assign head_o  = entry_q[rd_ptr_q];
 
-  `LK_ASSERT(NoPushWhenFull, push_i |-> !full_o)
+  `LK_ASSERT(NoWriteWhenFull, write_i |-> !full_o)
+  `LK_ASSERT(PushWritten, push_i |-> write_i)
   `LK_ASSERT(NoPopWhenEmpty, pop_i |-> valid_o)
   `LK_ASSERT(CountInRange, 32'(count_q) <= DEPTH)
 endmodule
