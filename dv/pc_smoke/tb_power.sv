@@ -43,6 +43,10 @@ module tb_power;
   int                 sr_race_wait;
   int                 pde_count;
   int                 sre_count;
+  int                 wake_cycles;
+  int                 wake_expected;
+  int                 wake_count;
+  int                 wake_wrong;
   int unsigned        rng;
   int                 passed;
   int                 failed;
@@ -99,6 +103,17 @@ lk_power u_dut (
           entry_late_max = int'(cycle_now - idle_since) - int'(PD_IDLE);
       end
       if (row_q.cmd == ROW_SRE) sre_count++;
+
+      // Measure each wake state against tXP or tXS
+      if (row_q.cmd == ROW_PDX) wake_expected = int'(tp.xp);
+      if (row_q.cmd == ROW_SRX) wake_expected = int'(tp.xs);
+      if (state == PWR_WAKE) begin
+        wake_cycles++;
+      end else if (wake_cycles != 0) begin
+        wake_count++;
+        if (wake_cycles != wake_expected) wake_wrong++;
+        wake_cycles = 0;
+      end
 
       row_n = '{cmd: ROW_NOP, bank: '0, row: '0};
       col_n = '{cmd: COL_NOP, bank: '0, col: '0};
@@ -161,6 +176,10 @@ lk_power u_dut (
     sr_race_wait = -1;
     pde_count = 0;
     sre_count = 0;
+    wake_cycles = 0;
+    wake_expected = 0;
+    wake_count = 0;
+    wake_wrong = 0;
     model_reset();
     debt_frozen = 1;
     repeat (2) @(negedge clk);
@@ -224,6 +243,8 @@ lk_power u_dut (
     repeat (500) @(negedge clk);
     check("self_refresh_cycles", model_errors == 0 && sre_count >= 8 && work == 0, $sformatf(
           "violations %0d, SRE %0d, work left %0d", model_errors, sre_count, work));
+    check("wake_state_length", wake_count >= 16 && wake_wrong == 0, $sformatf(
+          "%0d wake states, %0d not exactly tXP or tXS", wake_count, wake_wrong));
 
     $display("power: request in the cycle that SRE issues");
     restart();

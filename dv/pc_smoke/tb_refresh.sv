@@ -324,6 +324,41 @@ lk_refresh u_dut (
     run(30000);
     check("self_refresh_resume", model_errors == 0, summary());
 
+    $display("refresh: no debt before the init sequence ends");
+    restart('{enable: 1'b1, mode: REF_PER_BANK}, 2'd3);
+    @(negedge clk);
+    rst_n = 0;
+    enable = 0;
+    debt_frozen = 1;
+    run(2);
+    rst_n = 1;
+    run(20000);
+    check("init_no_debt", u_dut.debt_q == '0 && !req_valid && !need, summary());
+    enable = 1;
+    debt_frozen = 0;
+    run(20000);
+    check("init_then_refresh", model_errors == 0 && refpb_count > 0, summary());
+
+    $display("refresh: switch to all-bank mode with one bank far behind");
+    restart('{enable: 1'b1, mode: REF_PER_BANK}, 2'd3);
+    streak_bank = 5;
+    pending = '0;
+    pending[5] = 1'b1;
+    traffic = TRAFFIC_STREAK;
+    run(20000);
+    traffic = TRAFFIC_NONE;
+    pending = '0;
+    cfg.mode = REF_ALL_BANK;
+    temp = 2'd1;
+    run(4000);
+    lat = 0;
+    for (int k = 0; k < 2000; k++) begin
+      @(negedge clk);
+      if (!need) lat++;
+    end
+    check("all_bank_switch", model_errors == 0 && lat >= 1800, $sformatf(
+          "%s, %0d of 2000 idle cycles without need", summary(), lat));
+
     $display("refresh: rate changes under random traffic");
     restart('{enable: 1'b1, mode: REF_PER_BANK}, 2'd0);
     pending = '1;

@@ -126,10 +126,13 @@ module lk_power
           to_sr_d = !leave;
         end
       end
+      // Leave the wake state one cycle early, so that the status leads the end of tXP and tXS by
+      // the same 3 cycles as every command. The timing unit still holds the next command for the
+      // whole tXP or tXS.
       ST_PD_EXIT: begin
         if (take) begin
           state_d = ST_XP;
-          wait_d  = WAIT_W'(timing_i.xp);
+          wait_d  = WAIT_W'(timing_i.xp) - 1'b1;
         end
       end
       ST_XP: begin
@@ -148,7 +151,7 @@ module lk_power
       ST_SR_EXIT: begin
         if (take) begin
           state_d = ST_XS;
-          wait_d  = timing_i.xs;
+          wait_d  = timing_i.xs - 1'b1;
         end
       end
       ST_XS: begin

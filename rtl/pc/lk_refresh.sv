@@ -9,7 +9,7 @@ module lk_refresh
     /* verilator lint_on SYNCASYNCNET */
     input  refresh_cfg_t                 cfg_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only tREFI, the bank readiness and the command and bank of the issued row command are used
+    // Only tREFI, tRFCpb, the bank readiness and the issued row command's command and bank are used
     input  timing_t                      timing_i,
     input  logic         [          1:0] temp_i,
     input  logic                         enable_i,
@@ -43,82 +43,87 @@ module lk_refresh
   localparam int unsigned COVER_CYCLES = PHY_UPD_MAX + 256;
   localparam logic [MULT_W-1:0] COVER_AT_4X = MULT_W'(4 * COVER_CYCLES);
 
-  // Cycles with queued work in which idle-bank refresh stays off after a power-down or self-refresh.
-  // It covers the rest of a tRFCpb that the waking request may meet with a margin.
-  localparam int unsigned DEFER_W = 9;
-  localparam logic [DEFER_W-1:0] DEFER_CYCLES = DEFER_W'(256);
+  // Cycles with queued work in which idle-bank refresh stays off after a power-down or
+  // self-refresh: tRFCpb, for the rest of a REFPB that the waking request may meet, plus a margin
+  // for its service
+  localparam int unsigned DEFER_W = T_LONG_W + 1;
+  localparam logic [DEFER_W-1:0] DEFER_MARGIN = DEFER_W'(160);
 
   typedef logic [DEBT_W-1:0] debt_t;
 
-  logic                     counting;
-  logic                     allowed;
-  logic                     per_bank;
-  logic                     take;
+  logic                      counting;
+  logic                      started_q;
+  logic                      allowed;
+  logic                      per_bank;
+  logic                      take;
 
-  logic     [    ACC_W-1:0] step;
-  logic     [    ACC_W-1:0] acc_sum;
-  logic     [    ACC_W-1:0] acc_d;
-  logic     [    ACC_W-1:0] acc_q;
-  logic                     tick;
-  bank_t                    event_bank_q;
+  logic      [    ACC_W-1:0] step;
+  logic      [    ACC_W-1:0] acc_sum;
+  logic      [    ACC_W-1:0] acc_d;
+  logic      [    ACC_W-1:0] acc_q;
+  logic                      tick;
+  bank_t                     event_bank_q;
 
-  debt_t    [NUM_BANKS-1:0] debt_d;
-  debt_t    [NUM_BANKS-1:0] debt_q;
-  debt_t                    level_d;
-  debt_t                    level_q;
-  logic     [NUM_BANKS-1:0] urgent;
-  logic     [NUM_BANKS-1:0] pull;
-  logic     [NUM_BANKS-1:0] over_next;
-  logic     [NUM_BANKS-1:0] due;
-  logic     [NUM_BANKS-1:0] beyond;
-  logic                     credit_ok_q;
+  debt_t     [NUM_BANKS-1:0] debt_d;
+  debt_t     [NUM_BANKS-1:0] debt_q;
+  debt_t                     highest;
+  ref_mode_e                 mode_q;
+  logic                      to_all_bank;
+  debt_t                     level_d;
+  debt_t                     level_q;
+  logic      [NUM_BANKS-1:0] urgent;
+  logic      [NUM_BANKS-1:0] pull;
+  logic      [NUM_BANKS-1:0] over_next;
+  logic      [NUM_BANKS-1:0] due;
+  logic      [NUM_BANKS-1:0] beyond;
+  logic                      credit_ok_q;
 
-  logic     [NUM_BANKS-1:0] force_bank;
-  logic     [NUM_BANKS-1:0] want_bank;
-  logic                     force_all;
-  logic                     want_all;
-  logic     [NUM_BANKS-1:0] active;
-  logic     [NUM_BANKS-1:0] keep_now;
-  logic     [NUM_BANKS-1:0] keep_last;
-  logic     [NUM_BANKS-1:0] block_d;
-  logic     [NUM_BANKS-1:0] block_q;
-  logic     [NUM_BANKS-1:0] block_prev_q;
-  logic     [NUM_BANKS-1:0] settled;
+  logic      [NUM_BANKS-1:0] force_bank;
+  logic      [NUM_BANKS-1:0] want_bank;
+  logic                      force_all;
+  logic                      want_all;
+  logic      [NUM_BANKS-1:0] active;
+  logic      [NUM_BANKS-1:0] keep_now;
+  logic      [NUM_BANKS-1:0] keep_last;
+  logic      [NUM_BANKS-1:0] block_d;
+  logic      [NUM_BANKS-1:0] block_q;
+  logic      [NUM_BANKS-1:0] block_prev_q;
+  logic      [NUM_BANKS-1:0] settled;
 
-  logic                     queued;
-  logic                     low_power_entry;
-  logic                     defer_d;
-  logic                     defer_q;
-  logic                     defer_seen_d;
-  logic                     defer_seen_q;
-  logic     [  DEFER_W-1:0] defer_left_d;
-  logic     [  DEFER_W-1:0] defer_left_q;
-  logic                     deferring;
-  logic                     owed;
+  logic                      queued;
+  logic                      low_power_entry;
+  logic                      defer_d;
+  logic                      defer_q;
+  logic                      defer_seen_d;
+  logic                      defer_seen_q;
+  logic      [  DEFER_W-1:0] defer_left_d;
+  logic      [  DEFER_W-1:0] defer_left_q;
+  logic                      deferring;
+  logic                      owed;
 
-  logic                     issued_bank_cmd;
-  logic                     issued_global;
-  logic     [NUM_BANKS-1:0] touched;
-  logic     [NUM_BANKS-1:0] sid_refreshed;
-  logic     [NUM_BANKS-1:0] cand_pre;
-  logic     [NUM_BANKS-1:0] cand_ref;
-  logic     [NUM_BANKS-1:0] cand;
-  logic     [NUM_BANKS-1:0] cand_urgent;
-  logic     [NUM_BANKS-1:0] cand_forced;
-  logic     [NUM_BANKS-1:0] cand_pick;
-  logic                     cand_any;
-  bank_t                    pick;
+  logic                      issued_bank_cmd;
+  logic                      issued_global;
+  logic      [NUM_BANKS-1:0] touched;
+  logic      [NUM_BANKS-1:0] sid_refreshed;
+  logic      [NUM_BANKS-1:0] cand_pre;
+  logic      [NUM_BANKS-1:0] cand_ref;
+  logic      [NUM_BANKS-1:0] cand;
+  logic      [NUM_BANKS-1:0] cand_urgent;
+  logic      [NUM_BANKS-1:0] cand_forced;
+  logic      [NUM_BANKS-1:0] cand_pick;
+  logic                      cand_any;
+  bank_t                     pick;
 
-  logic                     take_q;
-  row_cmd_e                 take_cmd_q;
-  bank_t                    take_bank_q;
-  logic                     req_valid_d;
-  logic                     req_valid_q;
-  aux_row_t                 req_d;
-  aux_row_t                 req_q;
-  logic                     req_global;
-  logic                     req_conflict;
-  logic                     req_blocked;
+  logic                      take_q;
+  row_cmd_e                  take_cmd_q;
+  bank_t                     take_bank_q;
+  logic                      req_valid_d;
+  logic                      req_valid_q;
+  aux_row_t                  req_d;
+  aux_row_t                  req_q;
+  logic                      req_global;
+  logic                      req_conflict;
+  logic                      req_blocked;
 
   // Lowest set bit of a bank vector
   function automatic bank_t first_bank(input logic [NUM_BANKS-1:0] vec);
@@ -135,7 +140,9 @@ module lk_refresh
     else if (cmd inside {ROW_PRE, ROW_REFPB}) cmd_banks[bank] = 1'b1;
   endfunction
 
-  assign counting = cfg_i.enable && !self_refresh_i;
+  // Start the debt at the end of the init sequence, whose REFAB leaves every bank refreshed. The
+  // refresh enable first rises then, because power-down cannot block it before init ends.
+  assign counting = cfg_i.enable && started_q && !self_refresh_i;
   assign allowed  = cfg_i.enable && enable_i;
   assign per_bank = (cfg_i.mode == REF_PER_BANK);
   assign take     = req_valid_o && req_ready_i;
@@ -159,19 +166,42 @@ module lk_refresh
     else if (counting) acc_d = acc_sum;
   end
 
+  // Find the highest debt of any bank from its thermometer code
+  always_comb begin
+    logic [2**DEBT_W-1:1] reached;
+    reached = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int k = 1; k < 2 ** DEBT_W; k++) begin
+        reached[k] = reached[k] | (debt_q[b] >= debt_t'(k));
+      end
+    end
+    highest = '0;
+    for (int k = 1; k < 2 ** DEBT_W; k++) begin
+      if (reached[k]) highest = debt_t'(k);
+    end
+  end
+
+  // Raise every bank to the highest debt when all-bank refresh is switched on. A REFAB pays one
+  // refresh of every bank, so banks left apart by per-bank refresh would never all owe together.
+  assign to_all_bank = cfg_i.enable && !per_bank && (mode_q == REF_PER_BANK);
+
   // Update the debt of every bank
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_debt
-    logic inc;
-    logic dec;
+    logic  inc;
+    logic  dec;
+    debt_t next;
 
     assign inc = tick && (event_bank_q == bank_t'(b));
     assign dec = take && ((req_q.cmd == ROW_REFAB) || (req_q.cmd == ROW_REFPB && req_q.bank == bank_t'(b)));
 
     always_comb begin
-      debt_d[b] = debt_q[b];
+      next = debt_q[b];
+      if (inc && !dec && debt_q[b] != '1) next = debt_q[b] + 1'b1;
+      else if (dec && !inc && debt_q[b] != '0) next = debt_q[b] - 1'b1;
+
+      debt_d[b] = next;
       if (!cfg_i.enable) debt_d[b] = '0;
-      else if (inc && !dec && debt_q[b] != '1) debt_d[b] = debt_q[b] + 1'b1;
-      else if (dec && !inc && debt_q[b] != '0) debt_d[b] = debt_q[b] - 1'b1;
+      else if (to_all_bank && highest > next) debt_d[b] = highest;
     end
 
     assign urgent[b]    = (debt_q[b] >= DEBT_LIMIT);
@@ -214,7 +244,7 @@ module lk_refresh
     if (low_power_entry) begin
       defer_d      = 1'b1;
       defer_seen_d = 1'b0;
-      defer_left_d = DEFER_CYCLES;
+      defer_left_d = DEFER_W'(timing_i.rfcpb) + DEFER_MARGIN;
     end else if (defer_q && enable_i) begin
       if (queued) begin
         defer_seen_d = 1'b1;
@@ -306,6 +336,8 @@ module lk_refresh
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      started_q    <= 1'b0;
+      mode_q       <= REF_PER_BANK;
       acc_q        <= '0;
       event_bank_q <= '0;
       debt_q       <= '0;
@@ -322,6 +354,8 @@ module lk_refresh
       defer_seen_q <= 1'b0;
       defer_left_q <= '0;
     end else begin
+      started_q    <= started_q || enable_i;
+      mode_q       <= cfg_i.mode;
       acc_q        <= acc_d;
       event_bank_q <= !cfg_i.enable ? '0 : event_bank_q + bank_t'(tick);
       debt_q       <= debt_d;
