@@ -503,12 +503,12 @@ RAS unit
 one patrol scrubber per PC. The registers, the order in which events enter the log and the scrub timing
 that software sees are given in the register chapter.
 
-The maintenance port of each PC is shared by the scrubber of that PC and the defect unit. A defect request
-for the PC goes first, unless a scrub was presented and not taken in the previous cycle. A presented
-request stays on the port with its fields unchanged until the PC takes it. A scrubber has at most one scrub
-outstanding. It counts the scrub as returned when the PC sends the scrub response with its tag (see Read
-return), and only then can it present the next one. The data of the scrub response is not used yet.
-Online migration and the solve requests to ``lk_defect`` are not built, and their outputs stay idle.
+The maintenance port of each PC is shared by the defect unit, the migrator and the scrub side of that PC
+(patrol scrubber and suspect table). A request that was presented and not taken keeps the port, with its
+fields unchanged, until the PC takes it. Otherwise a defect request for the PC goes first, and the
+migrator and the scrub side take turns when both wait. A scrubber has at most one scrub outstanding. It
+counts the scrub as returned when the PC sends the scrub response with its tag (see Read return), and only
+then can it present the next one. The data of the scrub response is not used yet.
 
 Persistent errors are found by ``lk_ras_suspect``, which keeps a suspect table per PC and watches the
 same ECC events and maintenance responses. Its targeted scrubs and verify reads take the scrub side of the
@@ -544,9 +544,88 @@ whether the region must be solved again.
      - out
      - Erasure record (``erasure_rec_t``): word offset in the region, count and the lowest 4 positions.
 
-``lk_ras`` holds ``persist_ready_i`` high and counts each record in ``PERSIST_COUNT``. The defect unit
-keeps the erasure list of one region only, so it cannot yet take a record online, and the record is
-dropped after it is counted.
+``lk_ras`` counts each record in ``PERSIST_COUNT`` when it is found, and holds it until ``lk_defect``
+takes it.
+
+Maintenance slots
+~~~~~~~~~~~~~~~~~
+
+Bits 5 to 3 of a maintenance tag name the requester, so that every response and every migration
+completion finds its owner. The PC ignores the requested ``buf_idx`` and binds the lowest free merge-buffer
+index itself, so the slot number only names the request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Requester
+     - Tag bits 2 to 0
+   * - 0 to 5
+     - One migration line each
+     - Line number, bits 2 to 0
+   * - 6
+     - Defect unit (march, fill, raw accesses)
+     - Sequence
+   * - 7
+     - Patrol scrub
+     - 0, then a 2-bit sequence
+   * - 7
+     - Targeted scrub and verify read of the suspect table
+     - 1, then a 2-bit sequence
+
+A retried read takes no slot, because the scheduler repeats it from its own entry. The eight slot numbers
+cannot give each of the nine requesters that can be outstanding at once a number of its own, so the
+patrol scrubber and the suspect table share slot 7 and are told apart by tag bit 2. Their responses are
+matched on kind and the whole tag. The same count exceeds the 8 maintenance entries of ``lk_sched`` by
+one, and the PC then holds the ninth request at its port until an entry completes. No maintenance entry
+needs the port to complete, so the wait is bounded.
+
+Online migration
+~~~~~~~~~~~~~~~~
+
+``lk_ras_migrate`` takes one migration order at a time from ``lk_defect`` (PC, region, old and new region
+table entry) and walks the region's 16,384 lines in index order. Each line is one ``REQ_MIGRATE`` request,
+a read-modify-write entry that decodes under ``profile`` (the old profile) and writes under
+``new_profile``. The scheduler repeats an uncorrectable read once from the same entry and writes the line
+poisoned only after the second uncorrectable read, as for a partial write. Every decode raises its ECC
+event, so migration reads are counted and logged like any other read. At most 6 lines are in flight, each
+in one of slots 0 to 5, and ``MIGRATE_PACE`` spaces the requests. The walk, pacing and register rules are
+given in the register chapter (RAS window, Online migration).
+
+``lk_ras`` drives ``migr_i`` of the migrating PC with the region, the number of lines that the PC has
+accepted (``next_line``, 16,384 after the last), the new profile and the new slot. The PC reports back
+three things:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Description
+   * - ``migr_done_o``, ``migr_done_tag_o``, ``migr_done_poison_o``
+     - The WR of a migration entry issues, with its tag and whether it writes the line poisoned. This is the
+       entry's completion and frees its slot.
+   * - ``migr_settled_o``
+     - High once the region table of the migrating region has been written after the last line was
+       accepted and every host request that read the table before that write has left the host intake.
+
+A host request of the region is bound in ``lk_pc_host_in`` as it leaves the input queue for the scheduler
+or for its check-column lookup. It takes the new profile and slot, and looks up the new check column, when
+its line is below ``next_line`` or when the PC accepts the line's migration entry in that same cycle, and
+the table entry otherwise. Because the input queue is in order and one entry enters ``lk_sched`` per cycle,
+every new-bound request of a line enters the queue after the line's migration entry and every old-bound one
+before it. A request that waits in the lookup register under the old profile holds the migration entry of
+its line at the maintenance port (``migr_hold_o``), so that it still enters first.
+
+The table switch is sent to ``lk_defect`` in the cycle after the last line is accepted, and ``lk_defect``
+writes the new entry into both copies of the PC's region table. The release is sent in the cycle after no
+line is in flight and ``migr_settled_o`` is high. By then every old-bound entry has completed, because a
+migration entry waits for every older entry of its line and completes after them, and no new old-bound
+entry can appear, because every request still in the host intake read the new table entry or is bound by
+``migr_i``, which stays active through the release. ``lk_defect`` then returns the old slot to its pool.
+
+Scrubs, targeted scrubs and verify reads take their profile from the maintenance copy of the region
+table, which holds the old entry until the switch. ``lk_ras`` therefore holds back any of them whose line
+the PC has already accepted for migration, until the release.
 
 March engine
 ~~~~~~~~~~~~
@@ -686,9 +765,11 @@ Row-selection engine
 ~~~~~~~~~~~~~~~~~~~~
 
 ``lk_defect`` selects the rows of one region at a time from the region's erasure list, following the rule
-of the ECC chapter (Row selection). The list sits in ``lk_defect_list``, a 256 x 54 RAM behind
-``lk_ram_1r1w`` that takes one record per cycle from its writer (the march engine while it runs, the
-register path otherwise) and sets an overflow flag when a record arrives past the limit. A march start
+of the ECC chapter (Row selection). The lists of all regions are kept in the carve-out (ECC chapter,
+Erasure-list area), and ``lk_defect_list`` holds the working copy of one region's list, 256 records of
+54 bits behind ``lk_ram_1r1w``. The working copy is loaded from and stored to the carve-out a check column
+at a time. It takes one record per cycle from its writer (the march engine while it runs, a persistent
+record, or the register path) and sets an overflow flag when a record arrives past the limit. A march start
 empties the list, and a march whose failing-column store overflowed (``overflow_o``) marks the list as
 overflowed until the list is next cleared. A record is stored as follows.
 

@@ -81,8 +81,10 @@ First review
      - The word joins the erasure list, but the region is solved and migrated only if the word fails the
        current mask. Targeted scrubs are rate-limited.
      - ``lk_ras`` finds persistent words with targeted scrubs and verify reads, rate-limited per region
-       (``test-ras-suspect``). The defect unit does not yet take the records online, so neither the
-       check against the current mask nor the re-solve and migration is built.
+       (``test-ras-suspect``). The defect unit takes each record online, appends it to the region's list
+       and checks the word against the current mask. In ``test-defect`` a tolerated word only stores the
+       list, and a failing word is solved again from the current mask and ordered to migrate. The
+       migration itself is done by ``lk_ras`` and has not run at the top level.
    * - 8
      - Refresh credit is spent, then a PHY update holds the interface past the deadline. A temperature
        rise with eight intervals owed leaves rows overdue.
@@ -122,7 +124,9 @@ First review
      - data corruption
      - Each region keeps its erasure list, and selection checks every listed word.
      - ``test-defect`` runs the hardware selection on whole lists and matches the C++ selector on 73
-       regions. Online re-profiling is not built yet.
+       regions. On the defect side, online re-profiling is built (record intake, check, re-solve on the
+       whole list, migration order, table switch and release) and ``test-defect`` runs it against the C++
+       selector. The migration itself is done by ``lk_ras`` and has not run at the top level.
 
 Second review
 -------------

@@ -17,6 +17,11 @@ cycle 1 is the clock cycle that starts at that edge. Every unit leaves reset at 
 A reset clears the whole block. Every queued and outstanding transaction is lost, an APB transfer in
 progress is abandoned, and the registers return to their reset values. The stack contents are not
 touched, but the controller issues nothing while in reset, so refresh stops for the length of the reset.
+A write whose B was returned before the reset is lost as well if it had not reached the stack, and every
+byte that it covers then reads back its old or its new value. The reset also returns every region to
+profile 0 and drops the check columns that the cache held dirty, so before you give a region a degraded
+profile again you must zero fill it and its slot (see the Inline ECC chapter, Connection in the
+pseudo-channel).
 After power-up the outputs are defined from the first falling edge of ``rst_ni`` or the first rising edge
 of ``clk_i`` with ``rst_ni`` low, whichever comes first.
 
@@ -33,7 +38,9 @@ of ``clk_i`` with ``rst_ni`` low, whichever comes first.
    * - APB4 port
      - ``apb_pready_o`` and ``apb_pslverr_o`` are low and ``apb_prdata_o`` is zero.
      - A transfer whose setup phase is in cycle 1 or later completes as described in the register chapter.
-       A transfer whose setup phase fell in reset completes with one extra wait state.
+       A transfer that was set up earlier and is still waiting in cycle 1 is decoded there, as if its
+       setup phase were in cycle 1. ``apb_pready_o`` then rises in cycle 2 for the controller window and
+       in cycle 3 for the RAS and defect windows.
    * - PHY row and column slots
      - NOP, from the cycle in which reset is asserted. Commands that had not reached the slots are dropped.
      - NOP until the init sequence issues its MRS commands.
@@ -185,12 +192,14 @@ plus ``PHY_UPD_MAX`` (1,024) cycles for each PHY update that is acknowledged mea
 burst uses. Refresh, scrub and check-column traffic are included in the bound. Bursts with different IDs
 whose data is ready are started round robin on R and B.
 
-A read that meets its PC in power-down or self-refresh has a tighter bound, stated against the latency A
-of the same read to a closed bank of an active, idle PC with no refresh in its SID. The read meets a
-state if its PC is in that state, or waking from it, at any cycle from the read's AR handshake to its last
-beat. This includes a read whose AR handshake falls in the cycle in which SRE issues or shortly before it,
-because a request reaches its PC some cycles after the handshake. Counted from the AR handshake, the last
-beat returns within A plus the extra cycles below.
+A read that meets its PC in power-down or self-refresh has a tighter bound, stated against A. A is the
+latency, from the AR handshake to the last beat, of the same burst sent to a closed bank of an active PC
+that holds no other request and issues no other command meanwhile. A single-beat read has A = 14 + tRCD
++ RL, which is 31 cycles with the default set. The read meets a state if its PC is in that state, or
+waking from it, at any cycle from the read's AR handshake to its last beat. This includes a read whose AR
+handshake comes shortly before the PDE or SRE, because a request reaches its PC some cycles after the
+handshake (see Power-down and self-refresh). Counted from the AR handshake, the last beat returns within
+A plus the extra cycles below.
 
 .. list-table::
    :header-rows: 1
@@ -295,7 +304,8 @@ Init
 After reset each PC asserts ``phy_init_req_o`` and holds it until the PHY asserts ``phy_init_done_i``,
 which then stays high. The PC then issues MRS to registers 0 to 3 with the values RL, WL, tWR and tRTP,
 at least ``T_MRD`` (8) cycles apart, then REFAB, and waits tRFCab before its first ACT. No other command
-is issued before the MRS sequence.
+is issued before the MRS sequence. The init sequence ends tRFCab after the REFAB reaches the row slot.
+A read of ``INIT_STATUS`` set up in that cycle or later shows the PC done.
 
 PHY update
 ~~~~~~~~~~
@@ -334,6 +344,11 @@ carried into self-refresh. A request that arrives before PDE or SRE issues cance
 already issued stays). Writes to ``POWER_CFG``, ``PD_IDLE`` and ``SR_IDLE`` act at the next entry, so
 clearing an enable does not wake a PC.
 
+A host request reaches its PC at the earliest two cycles after its AR or AW handshake, and the PC's
+decision to issue PDE or SRE reaches the row slot four cycles later. A request whose handshake comes 6 or
+more cycles before the PDE or SRE would reach the row slot therefore cancels the entry. With a handshake
+5 or fewer cycles before it, the PDE or SRE issues and the request waits for the exit.
+
 .. list-table::
    :header-rows: 1
 
@@ -358,15 +373,25 @@ a new idle time. This happens about every 4 tREFI / R cycles (7,488 at the defau
 rate). In self-refresh the stack refreshes itself, the owed refreshes do not change, and they grow again
 from SRX, including during tXS.
 
-After PDE or SRE, owed refreshes that are not urgent do not take the row slot from queued requests. They
-wait until the queue is empty, or until the requests have been queued for 256 cycles in total after the
-entry, whichever comes first. Urgent refreshes and the pull-in of a PHY update are not held back. No
-refresh is urgent at a wake. A PC leaves power-down when a bank comes to owe 5, and it enters
-self-refresh owing at most 4 per bank, so a bank owes at most 5 after tXS, well below the urgent 8.
+At the 4x rate a powered-down PC leaves about every tREFI, and it then spends several hundred cycles
+paying what it owes, because the REFPBs to one bank must be tRFCpb apart. It enters again only in a cycle
+in which nothing is owed, so it spends a smaller share of an idle period in power-down than at 1x. In the
+top-level testbench with the default set, a PC that was in power-down when the rate rose to 4x entered
+power-down once more in the next three intervals (5,616 cycles). This is accepted, because an entry
+with refreshes owed would only make the next power-down end sooner.
 
-``POWER_STATUS`` reads 1 from PDE until PDX, 2 from SRE until SRX, and 3 for the tXP or tXS after PDX or
-SRX. Each change is seen in the register 3 cycles before the command that causes it reaches the PHY row
-slot. A read of ``POWER_STATUS`` returns the state of its setup cycle.
+After PDE or SRE, owed refreshes that are not urgent do not take the row slot from queued requests. They
+wait until the queue is empty, or until the requests have been queued for tRFCpb + 160 cycles in total
+after the entry (256 with the default set), whichever comes first. Urgent refreshes and the pull-in of a
+PHY update are not held back. No refresh is urgent at a wake. A PC leaves power-down when a bank comes to
+owe 5, and it enters self-refresh owing at most 4 per bank, so a bank owes at most 5 after tXS, well below
+the urgent 8.
+
+``POWER_STATUS`` reads 1 from PDE until PDX and 2 from SRE until SRX. It reads 3 from PDX until tXP after
+it, or from SRX until tXS after it, which is the first cycle in which the PC may issue another command,
+and 0 from then on. The register shows every change 3 cycles before it happens at the PHY row slot,
+including the return to 0, which has no command. A read returns the value of its setup cycle, so a read
+set up in cycle s shows the state of the row slot in cycle s + 3.
 
 Timing rules
 ~~~~~~~~~~~~
@@ -469,12 +494,18 @@ auto-precharge is pending. Each cycle carries at most one row and one column com
 Refresh deadline
 ~~~~~~~~~~~~~~~~
 
-The refresh rate R is 1, 2 or 4 as ``temp_i`` says. Every bank carries a debt that grows by R / tREFI
-per cycle while the PC is not in self-refresh and falls by one at each REFPB to that bank and at each
+The refresh rate R is 1, 2 or 4 as ``temp_i`` says. Every bank carries a debt that is zero at the end of
+the init sequence, because its REFAB refreshed every bank. From then on the debt grows by R / tREFI per
+cycle while the PC is not in self-refresh, and it falls by one at each REFPB to that bank and at each
 REFAB. The debt must never exceed 9, which is the current refresh plus eight postponed ones. In per-bank
 mode the PC refreshes the 64 banks in turn, and in all-bank mode it issues REFAB. The controller keeps its
 postponement credit in units of the 4x interval, so a rise of ``temp_i`` never finds more refreshes owed
 than the new rate allows.
+
+You can change ``REFRESH_CFG.ALL_BANK`` at any time. When it is set, the controller raises the owed count
+of every bank to the highest count of any bank in the PC, because a REFAB pays one refresh of every bank
+and banks left apart by per-bank refresh would never all owe at once. The PC may therefore issue a few
+REFABs before it is idle again. Clearing ``ALL_BANK`` keeps the counts.
 
 Default parameter set
 ---------------------
@@ -559,3 +590,47 @@ Requests on one address or resource
        4,096 cycles
    * - Address-map write under traffic
      - new AR and AW are held until every port and PC is idle; W data for accepted AWs is still accepted
+
+Requests on one check column
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a degraded region the inline check bits of several lines share one check column of the carve-out:
+four consecutive columns in a class-1 region and two in a class-2 region. A class-3 column holds one line.
+Each line owns one slot of the column, and the check-column cache writes and reads the slots of different
+lines independently. Requests to different lines that share a column are therefore not ordered against
+each other beyond the AXI rules under Ordering, and the table gives what you can see at the ports.
+Requests to the same line follow the table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - Writes of two lines that share a column, from one port or two
+     - each write's B comes at acceptance, and the order of their WRs is free. A later read of each line
+       returns that line's own data. Neither write changes the other line's check bits or poison
+   * - Read of one line and partial write of another line of the same column
+     - the order is free. The read returns its own line's data, OKAY unless that line is itself
+       uncorrectable or poisoned, also when the partial write finds its own line uncorrectable and writes it
+       poisoned
+   * - Write of a line whose column is not cached (the fill races the write)
+     - the write's WR waits until the fill has landed, so the fill never replaces a newer slot. B still
+       comes at acceptance. If the stored column is poisoned or fails both fill reads, every slot of the
+       column is held poisoned, a full-line write clears its own line's slot and that line reads back OKAY,
+       a partial write writes its line poisoned, and the other lines of the column return SLVERR until a
+       full-line write replaces each of them. The inline ECC chapter gives the one exception, a class-1
+       profile with so few inline rows that a refilled line decodes its data
+   * - Fill of a column whose writeback is still queued
+     - the fill enters the queue behind the writeback and reads what the writeback wrote
+   * - Lookup of a column whose writeback is queued or issuing (the writeback races the lookup)
+     - the lookup takes the column back from the writeback. The writeback still writes the column as it
+       stands, the column stays in the cache and a later eviction writes it again. Reads return the newest
+       data. You see no difference at the ports
+   * - Request that needs a way held by a dirty column
+     - the request waits until that column's writeback has issued, and the writeback turns the scheduler to
+       writes after at most four plain reads. The wait adds to the latency and stays within the completion
+       bound
+   * - Reset while columns are cached dirty
+     - the cached columns are lost. Lines of degraded regions written since their column was last written
+       back decode against stale check bits once their region is given a degraded profile again, which is
+       why the zero fill must be re-run on those regions after a reset

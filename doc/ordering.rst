@@ -59,6 +59,8 @@ Array accesses are placed so that the cache sees them in column-issue order:
 
 A read may issue once its fill's column command is at least the decode stages plus one cycle old (3 cycles with the two-stage decoder), so the fill lands before the read's slot read. A write waits until the fill has landed. An entry unpins when its last array access has passed, which is at completion for a read or a scrub that does not write and when the WR's slot write lands for every writing entry.
 
+A lookup that finds no free way waits until the victim's writeback has read the line. While it waits, every issuable writeback forces the turn to writes, as a write that a read waits on does, so the wait does not depend on the reads queued in other banks.
+
 A line has at most one writeback queued. A writeback that issues after its line was reclaimed writes the column as it stands and leaves the line valid and dirty. A reclaim in the cycle that the writeback issues also keeps the line. A line that is evicted again while its writeback is queued requests no second writeback, unless the queued one issues in that same cycle.
 
 Poison is kept per slot. A full-line write clears its own slot's flag. A writeback stores the column with good check bits and each poisoned slot with its slot bits inverted, so after a refill only the lines whose slots are still poisoned decode uncorrectable.
@@ -207,7 +209,7 @@ Scenario 5: enqueue in the cycle that the older entry completes
 
 *Wrong outcome.* W2 recorded a dependence on W1's entry, which was freed in that cycle. Nothing cleared it until another request reused that entry and completed, so W2 hung, or waited on an unrelated request. The pipeline model found a dependence naming a free entry, and, with that check removed, a drain that made no progress.
 
-*Rule.* A new entry does not depend on an entry that completes in its enqueue cycle. The test expects both writes to complete and reach DRAM in order, and a read issued after W2's B to return W2's data. Repeat it with a read accepted in the cycle that a partial write's WR issues, and in the cycle that an older read of L decodes.
+*Rule.* A new entry does not depend on an entry that completes in its enqueue cycle. The test expects both writes to complete and reach DRAM in order, and a read issued after W2's B to return W2's data. Repeat it with a read accepted in the cycle that a partial write's WR issues, and in the cycle that an older read of L decodes. The scheduler testbench (``test-sched``) runs all three cases in its ``freed_entry`` stream, which sends reads, full writes and partial writes to two lines of one bank, and fails unless each case occurs.
 
 Scenario 6: eviction in the cycle that a queued writeback issues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

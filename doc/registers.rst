@@ -29,8 +29,8 @@ Transfers
 
 A transfer to the controller window completes with zero wait states: ``apb_pready_o`` is high in the
 first access cycle. A transfer to the RAS or defect window is forwarded on the register sub-bus and
-completes with one wait state. The first transfer after reset takes one extra wait state if its setup
-phase fell in reset. While the logic is in reset ``apb_pready_o`` is low.
+completes with one wait state. The interface chapter (Clock and reset) gives the timing of a transfer
+that starts before the logic leaves reset.
 
 ``apb_pslverr_o`` is asserted, and the transfer changes nothing, in these cases:
 
@@ -304,7 +304,8 @@ These settings take effect in the cycle after the write, without a safe point.
      - ALL_BANK [1]
      - RW
      - 0
-     - 0 selects per-bank refresh, 1 all-bank refresh.
+     - 0 selects per-bank refresh, 1 all-bank refresh. The interface chapter (Refresh deadline) gives
+       what a change at run time does to the refreshes owed.
    * - 0x088
      - ``POWER_CFG``
      - PD_EN [0], SR_EN [1]
@@ -545,6 +546,40 @@ the PC index into L at the granule bit.
      - RWH
      - 0
      - Persistent words of PC n passed to the defect unit.
+   * - 0x1180
+     - ``MIGRATE_PACE``
+     - CYCLES [15:0]
+     - RW
+     - 0x20
+     - Minimum cycles from the cycle in which a PC accepts one migration line to the cycle in which the
+       next line is presented. 0 and 1 both allow one line per cycle.
+   * - 0x1184
+     - ``MIGRATE_STATUS``
+     - LINE [14:0], ACTIVE [16], SWITCHED [17], IN_FLIGHT [22:20], PC [26:24]
+     - RO
+     - 0
+     - State of the running migration. LINE is the number of lines of the region that the PC has
+       accepted (16384 once all are), IN_FLIGHT the accepted lines whose write has not issued, and
+       SWITCHED is set from the table switch to the release. LINE and PC keep their last values when
+       ACTIVE clears.
+   * - 0x1188
+     - ``MIGRATE_REGION``
+     - REGION [9:0], OLD_PROFILE [18:16], NEW_PROFILE [22:20]
+     - RO
+     - 0
+     - Region and profiles of the running or last migration.
+   * - 0x118C
+     - ``MIGRATE_COUNT``
+     - [31:0]
+     - RWH
+     - 0
+     - Migrations that have been released.
+   * - 0x1190
+     - ``MIGRATE_POISON``
+     - [31:0]
+     - RWH
+     - 0
+     - Migration lines written poisoned, because both reads of the line were uncorrectable.
 
 .. list-table:: RAS interrupt sources
    :header-rows: 1
@@ -590,9 +625,9 @@ only later scrubs. The PC reads the line, corrects it and writes it back only wh
 A scrub has returned when the PC reports a maintenance response of kind ``REQ_SCRUB`` with the request's
 tag, and ``SCRUB_COUNT`` then counts it.
 
-Scrub requests use maintenance slot 7 (``buf_idx`` 39) and carry the slot in tag bits 5 to 3 and a
-sequence number in bits 2 to 0. Requests of the defect unit to the same PC take priority over scrub, but a
-request that has been presented to a PC stays there until the PC takes it.
+Scrub requests use maintenance slot 7 (``buf_idx`` 39). Their tag carries the slot in bits 5 to 3, 0 in
+bit 2 and a sequence number in bits 1 and 0. The arbitration of the maintenance port is given under
+Online migration.
 
 Persistent errors
 ~~~~~~~~~~~~~~~~~
@@ -625,9 +660,85 @@ these steps:
    word then leaves the table for the PC's list of recent persistent words, which drops its oldest word
    when full. Later errors of a listed word are ignored.
 
-Targeted scrubs and verify reads carry maintenance slot 5 in tag bits 5 to 3. They share the scrub side of
-the maintenance port with the patrol scrubber. When both are waiting they take turns, so patrol scrubs keep
-at least every other request.
+Targeted scrubs and verify reads carry slot 7 in tag bits 5 to 3, like patrol scrubs, and 1 in bit 2.
+They share the scrub side of the maintenance port with the patrol scrubber. When both are waiting they
+take turns, so patrol scrubs keep at least every other request.
+
+Online migration
+~~~~~~~~~~~~~~~~
+
+The defect unit orders a migration when a region must move to another profile and slot. The RAS unit runs
+one migration at a time and takes an order only while ``MIGRATE_STATUS.ACTIVE`` is clear. The order
+names the PC, the region, the old entry and the new one (profile and slot). ``ACTIVE`` is set in the
+cycle after the order is taken.
+
+The migrator then walks the region's 16,384 lines in the order of their index in the region, which is
+bits 13 to 0 of the line index (row[3:0], SID, bank group, bank and column). Each line is one
+``REQ_MIGRATE`` request with the old profile in ``profile`` and the new one in ``new_profile``. The PC
+reads the line under the old profile, repeats the read once from the same entry if it is uncorrectable,
+and writes the line under the new profile into the new slot, poisoned if the second read was also
+uncorrectable. Every decode of a migration read raises its ECC event, which is counted and logged like any
+other. The walk obeys these rules:
+
+* A line is in flight from the cycle after the PC accepts it through the cycle in which its WR issues.
+  At most 6 lines are in flight.
+* The next line is presented at the earliest ``MIGRATE_PACE`` cycles after the cycle in which the
+  previous line was accepted, and never in the same cycle. The first line is presented at the earliest
+  in the cycle after ``ACTIVE`` is set.
+* A line takes the lowest of maintenance slots 0 to 5 that no line in flight holds, in the first cycle
+  in which the pace allows the line and a slot is free. It keeps the slot while it waits for the port.
+  Its tag carries the slot in bits 5 to 3 and bits 2 to 0 of its line number, and ``buf_idx`` is 32
+  plus the slot.
+* ``MIGRATE_STATUS.LINE`` and the pointer that the PC binds host requests with both step in the cycle
+  after each acceptance.
+
+A host request of the region is bound to the new profile and slot if the PC accepted its line's
+migration request before the request enters the scheduler queue, and to the old ones otherwise. While
+the region migrates, the RAS unit holds back patrol scrubs, targeted scrubs and verify reads of lines
+that the PC has already accepted, until the release.
+
+The table switch is signalled to the defect unit in the cycle after the PC accepts the last line, and
+``SWITCHED`` is set in that cycle. The defect unit then writes the new entry into the region table of the
+PC. The release is signalled in the cycle after the first cycle in which no line is in flight and the PC
+reports that every host request which read the region table before that write has entered the scheduler
+queue. The
+defect unit then returns the old slot to its pool. ``ACTIVE`` and ``SWITCHED`` clear and
+``MIGRATE_COUNT`` steps in the cycle after the release. A reset during a migration abandons it with every
+other state of the controller.
+
+Maintenance slots
+~~~~~~~~~~~~~~~~~
+
+Bits 5 to 3 of a maintenance request's tag name its requester, and the PC returns the tag with every
+response:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Requester
+     - Outstanding per PC
+   * - 0 to 5
+     - Migration lines, one slot per line in flight
+     - 6
+   * - 6
+     - Defect unit (march, fill and raw accesses)
+     - 1
+   * - 7, bit 2 clear
+     - Patrol scrub
+     - 1
+   * - 7, bit 2 set
+     - Targeted scrub or verify read
+     - 1
+
+A retried read takes no slot, because it is repeated from its own queue entry with its own tag. The PC
+has 8 maintenance entries, one fewer than the 9 requests that can be outstanding at once. When all 8 are
+taken the PC holds the next maintenance request at its port until one completes, and no maintenance entry
+waits for the port to complete.
+
+Each PC's maintenance port takes one request at a time. A defect-unit request for the PC goes first. The
+migrator and the scrub side then take turns when both are waiting. A request that has been presented to a
+PC stays there, unchanged, until the PC takes it.
 
 Defect window
 -------------
@@ -679,23 +790,28 @@ assign a region of a PC to a profile and a carve-out slot through ``ASSIGN``.
      - A write sets the table entry of region REGION in PC PC to profile PROFILE and slot
        ``ASSIGN_SLOT``, and moves the region's reference from its old profile to the new one. A write
        while ``ASSIGN_STATUS.BUSY`` is set, or with a PC that the build does not have, returns PSLVERR.
-       ``ASSIGN`` neither takes nor returns pool slots.
+       ``ASSIGN`` takes no pool slot. With the pools enabled it returns the region's old slot to its
+       pool when the old profile has inline rows and the class or the slot changes.
    * - 0x20B8
      - ``ASSIGN_STATUS``
-     - BUSY [0]
+     - BUSY [0], INVALIDATE [1]
      - RO
-     - 1
-     - Set while an assignment or a selection is in progress, and for 1,024 cycles after reset while
-       the unit clears its copy of the region table.
+     - 0x1
+     - BUSY is set while an assignment or a selection is in progress, and for 1,024 cycles after reset
+       while the unit clears its copy of the region table. INVALIDATE is set while the invalidate of a
+       returned slot waits for its PC (see the ECC chapter, Invalidate). The slot enters its pool's free
+       queue when INVALIDATE clears.
 
 After reset every region of every PC is on profile 0, so ``PROFILE_REFCOUNT(0)`` is 1024 x NUM_PCS and
 the other counts are zero. Profiles 1 to 6 reset to the mask of profile 0 (word 0 all ones, words 1 to 3
-zero), and profile 7 is all ones. An assignment takes two cycles, so it is always complete before the
-next APB transfer can reach the unit. The unit never writes the mask of a profile that a region uses,
+zero), and profile 7 is all ones. An assignment takes two cycles. It takes longer only when it finishes
+while the invalidate of a slot returned earlier still waits, so poll ``ASSIGN_STATUS.BUSY`` before the
+next write if you return slots with the pools enabled. The unit never writes the mask of a profile that a region uses,
 which is how the codecs can take a new mask without a safe point.
 
-Reassign only a region that holds no data you need, because online migration, which would rewrite the
-region under its new profile, is not built in this release.
+``ASSIGN`` and ``SELECT`` rewrite the table entry without touching the data, so use them only on a
+region that holds no data you need. To move a region that holds data, order a migration through
+``MIGRATE`` (see Online re-profiling).
 
 Carve-out slot pools
 ~~~~~~~~~~~~~~~~~~~~
@@ -705,11 +821,12 @@ Carve-out layout). With the pools enabled, the unit hands out these slots itself
 class, and each is a contiguous range of the carve-out that you place at boot. A class-1 slot is one
 quarter region (4 rows), a class-2 slot two and a class-3 slot four. BASE counts quarter regions from the
 start of the carve-out, and SIZE counts slots of the pool's class, so pool c spans quarter regions BASE to
-BASE + 2^(c-1) SIZE - 1.
+BASE + 2^(c-1) SIZE - 1. The pools must end below the erasure-list area, which takes the top
+``LIST_AREA.QUARTERS`` quarter regions of the carve-out.
 
 A selection (``SELECT`` or the boot flow) that moves a region to another profile takes its slot from the
 pool of the new profile's class instead of ``ASSIGN_SLOT``. A pool gives a returned slot first, from a
-free queue of 8 entries, and otherwise the next slot from its bump pointer. When the region moves, its
+free queue that can hold every slot of the pool, and otherwise the next slot from its bump pointer. When the region moves, its
 old slot goes back to the free queue of its old class. A selection that leaves the region on its profile
 keeps its slot, and a region on profile 0 gets slot 0, which nothing reads.
 
@@ -734,34 +851,36 @@ mask that the selection installed stays installed but unused, so its profile is 
      - RW
      - 0
      - Selections take slots from the pools while ENABLE is set. Setting it returns PSLVERR when a pool
-       no longer lies inside the carve-out (``MAP_CFG.CARVE_K``). A write while ``ASSIGN_STATUS.BUSY``
-       is set returns PSLVERR.
+       no longer lies inside the carve-out (``MAP_CFG.CARVE_K``) below the erasure-list area. A write while ``ASSIGN_STATUS.BUSY``
+       or ``ASSIGN_STATUS.INVALIDATE`` is set returns PSLVERR.
    * - 0x20C0 + 4 c
-     - ``POOL_CFG(c)``
+     - ``POOL_CFG(c)`` (c = 1 to 3)
      - BASE [11:0], SIZE [28:16]
      - RW
      - 0
      - Pool of class c (1 to 3). A write empties the pool. Its bump pointer returns to BASE and its free
-       queue is cleared. A write returns PSLVERR while ``POOL_CTRL.ENABLE`` or ``ASSIGN_STATUS.BUSY`` is
-       set, when the pool would not lie wholly inside the carve-out, or when it would overlap another
+       queue is cleared. A write returns PSLVERR while ``POOL_CTRL.ENABLE``, ``ASSIGN_STATUS.BUSY`` or
+       ``ASSIGN_STATUS.INVALIDATE`` is set, when the pool would not lie wholly inside the carve-out below the erasure-list area, or when
+       it would overlap another
        pool. A pool of SIZE 0 takes part in neither check.
    * - 0x20D0
      - ``POOL_EVENT``
      - EXHAUSTED [2:0], LOST [6:4]
      - W1C
      - 0
-     - Bit c - 1 of EXHAUSTED is set when a selection found pool c exhausted. Bit c - 1 of LOST is set
-       when a slot returned to pool c found its free queue full and was dropped.
+     - Bit c - 1 of EXHAUSTED is set when a selection or a migration found pool c exhausted. Bit c - 1
+       of LOST is set when a slot returned to pool c was dropped because the free queue already held
+       every slot that the pool had handed out, which only a slot returned twice can cause.
    * - 0x20D0 + 4 c
-     - ``POOL_STATUS(c)``
-     - AVAILABLE [12:0], QUEUED [19:16]
+     - ``POOL_STATUS(c)`` (c = 1 to 3)
+     - AVAILABLE [12:0], QUEUED [28:16]
      - RO
      - 0
      - Slots of pool c not handed out, the spare included, and the slots in its free queue.
 
-Return a slot only through a selection. A returned slot that this pool never handed out, such as one
-that you assigned through ``ASSIGN``, is not queued. A slot that finds the free queue full is lost until
-you write ``POOL_CFG`` again, so keep re-selections between boots to fewer than 8 per class.
+A returned slot that this pool never handed out, such as one that you chose for ``ASSIGN``, is not
+queued. No slot that the pool handed out is lost, however many are returned between boots. Give a pool
+slot to one region only, because a slot held by two regions would be returned twice.
 
 Erasure list and row selection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -793,8 +912,10 @@ assignment are all in place.
      - LIMIT [8:0]
      - RW
      - 256
-     - Records the list can hold, 1 to 256. A write of another value, a write while the list holds a
-       record or while ``SELECT_STATUS.BUSY`` or ``MARCH_STATUS.BUSY`` is set returns PSLVERR.
+     - Records the list can hold, 1 to 256. It also sets the size of the erasure-list area
+       (``LIST_AREA``). A write of another value, a write while the list holds a record, a write
+       whose area would overlap an enabled pool, or a write while ``SELECT_STATUS.BUSY`` or
+       ``MARCH_STATUS.BUSY`` is set returns PSLVERR.
    * - 0x2204
      - ``LIST_CLEAR``
      - GO [0]
@@ -848,6 +969,7 @@ assignment are all in place.
        the last selection: the outcome (below), the profile the region took, whether the selected mask
        was installed in it, and the number of folded words. NO_SLOT [13] is set when the region stayed
        on its profile because the pool of the new class was exhausted (see Carve-out slot pools).
+       PROFILE then shows the profile that the region kept.
    * - 0x2228
      - ``SELECT_EVENT``
      - UNPROTECTABLE [0], OVERFLOWED [1], SOLVE_FAILED [2]
@@ -1031,9 +1153,11 @@ Boot flow
 The boot flow prepares a range of regions in one or more PCs before the AXI map opens. For every PC
 set in PC_MASK, in ascending order, and for every region from FIRST to LAST, it runs these steps:
 
-1. March test with the programmed ``MARCH_*`` settings, which leaves the region's erasure list.
+1. March test with the programmed ``MARCH_*`` settings, which leaves the region's erasure list. The
+   list is then stored in the carve-out.
 2. Selection from profile 0 on that list, with the profile choice, the install of a new mask and a slot
-   from the pools, exactly as a write to ``SELECT`` does.
+   from the pools, exactly as a write to ``SELECT`` does. Without the march step, the region's list is
+   first loaded from the carve-out.
 3. Zero fill. The unit writes all-zero columns, data and sideband, to every column of the region and to
    every column of the region's slot. All zeros is the codeword of all-zero data under every profile, and
    also the check-column codeword of an all-zero payload, so the first partial write of a line and the
@@ -1086,8 +1210,8 @@ except those to ``SELECT_EVENT`` and ``POOL_EVENT``.
      - RO
      - 0
      - BUSY is set from the start until the last fill has been handed to its PC. DONE is set when the
-       flow ends and cleared by the next start. STEP is the step in progress (1 march, 2 selection,
-       3 fill), and PC and REGION name the region it works on.
+       flow ends and cleared by the next start. STEP is the step in progress (see Boot steps below), and
+       PC and REGION name the region it works on.
    * - 0x2290
      - ``BOOT_COUNT``
      - REGIONS [15:0]
@@ -1101,6 +1225,25 @@ except those to ``SELECT_EVENT`` and ``POOL_EVENT``.
      - 0
      - Cycles from the start of the flow to its end.
 
+.. list-table:: Boot steps
+   :header-rows: 1
+
+   * - STEP
+     - Name
+     - Step in progress
+   * - 0
+     - idle
+     - none, from reset and after the flow ends
+   * - 1
+     - march
+     - the march test of the region
+   * - 2
+     - select
+     - the row selection of the region
+   * - 3
+     - fill
+     - the zero fill of the region and its slot
+
 When the flow ends, ``SELECT_STATUS`` and the ``MARCH_*`` results describe the last region. Check the
 other regions through ``PROFILE_REFCOUNT`` and ``POOL_STATUS``. ``POOL_EVENT`` shows whether a region
 found no slot, and ``SELECT_EVENT`` whether a selection failed.
@@ -1110,18 +1253,148 @@ columns for every operation, the four of the closing scan included, and the fill
 for the region and 4,096 x 2^(c-1) for a class-c slot. At one column per cycle, March C- (14 operations)
 takes 229,376 cycles and the fill 16,384 to 32,768 cycles, so a region takes about 246,000 to 263,000
 cycles (0.51 to 0.55 ms) plus its selection, which takes at most about 10,000 cycles. In the defect unit's
-testbench, with the PC taking a request in every cycle, one region with March C- and a class-2 slot took
-255,893 cycles (0.53 ms): 229,399 for the march, 1,902 for the selection, 24,576 for the fill and 16 for
-the steps between them.
+testbench, with the PC taking a request in every cycle, one region with March C-, 105 records and a class-2
+slot took 255,744 cycles (0.53 ms): 229,399 for the march, 1,614 for the selection, 24,576 for the fill
+and 155 for the store of its 27 list columns and the steps between them. The store takes 5 cycles per
+column, one column per 4 records, at least one and at most 64.
 
-Not built in this release
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Erasure lists in the carve-out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Persistent-error detection, targeted scrubs, online re-solves and online migration have no registers
-yet. No request takes the spare slot of a pool, because only a migration may, and the re-solve outputs
-toward the RAS unit stay idle.
+Every region of every PC keeps its erasure list in the erasure-list area of the carve-out (see the ECC
+chapter, Erasure-list area). The list in the unit is a working copy of one region's list, and
+``LIST_HOLDER`` names that region. A march takes the holder to its region, and ``LIST_CLEAR`` and
+``LIST_PUSH`` release it, because the list then belongs to no region.
 
-The unit holds the erasure list of one region at a time. The boot flow selects each region from the list
-that its own march has just left, and the list is then overwritten by the next region. An online
-re-solve, which must check every listed word of its region, therefore needs the lists kept per region in
-the carve-out, which this release does not do.
+You copy the working list to a region's list in the carve-out, or back, through ``LIST_XFER``. The boot
+flow stores every region's list after its march, and when it runs a selection without a march it loads
+the region's list first. An online record loads the list of its region when the unit does not hold it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 14 8 10 40
+
+   * - Offset
+     - Register
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x2218
+     - ``LIST_XFER``
+     - REGION [9:0], PC [18:16], LOAD [24]
+     - RW
+     - 0
+     - A write stores the working list as the list of region REGION in PC PC, or with LOAD set loads
+       that list into the unit. A write while a transfer, a selection, a march, the boot flow, an
+       assignment or a record intake runs, or with a PC that the build does not have, returns PSLVERR.
+   * - 0x221C
+     - ``LIST_HOLDER``
+     - REGION [9:0], PC [18:16], HELD [24], BUSY [25], LOAD_ERROR [26]
+     - RO
+     - 0
+     - HELD is set while the working list is the list of region REGION in PC PC. BUSY is set while a
+       store or a load runs. LOAD_ERROR is set when the last load found the list's first column
+       uncorrectable, written for another region or never written. The list is then loaded empty with
+       ``LIST_STATUS.OVERFLOW`` set, so a selection on it takes the region to profile 7.
+   * - 0x22B8
+     - ``LIST_AREA``
+     - QUARTERS [4:0], COLUMNS [22:16]
+     - RO
+     - 0x00400010
+     - Quarter regions that the erasure-list area takes at the top of every PC, and the check columns
+       that each region's list takes, both following from ``LIST_LIMIT``.
+
+A store writes every column up to the one holding the last record, and always the first column. A load
+reads as many columns as ``LIST_LIMIT`` gives and takes the record count from the first column. Both run
+one column at a time through the maintenance port with raw writes and reads, and the unit encodes and
+decodes each column under the full code itself. A store or a load of a PC whose carve-out is too small
+for the area (``CARVE_K`` below QUARTERS / 4, rounded up) does nothing, and the load sets LOAD_ERROR.
+
+Online re-profiling
+~~~~~~~~~~~~~~~~~~~
+
+The RAS unit hands the defect unit every word that it finds persistent, as an erasure record of its
+region. The unit takes one record at a time:
+
+1. It loads the region's list, unless it holds it, and adds the record. A record for a word that the list
+   already holds is merged into that record, so a word seen again never grows the list. The merged
+   record keeps the union of the positions, the lowest 4 of them, and the largest of the two counts and
+   the number of positions in the union, saturating at 7. A new word is appended, and sets
+   ``LIST_STATUS.OVERFLOW`` when the list is full.
+2. It stores the list back to the carve-out, unless the record added nothing to it.
+3. It checks the word, with its merged record, against the mask of the region's current profile. A
+   word that passes ends the intake.
+4. A word that fails starts a selection from the current mask on the whole list, as ``SELECT`` with
+   FROM_CURRENT does, except that the region table is not written. A region on profile 7 is not solved
+   again.
+5. When the selection chooses another profile, the unit takes a slot of the new profile's class from its
+   pool, the spare included, and orders the RAS unit to migrate the region. When it keeps the profile,
+   the intake ends there.
+
+The order names the region, its old entry and its new entry. While the migration runs, the new profile
+counts as used (``PROFILE_BUSY``), so its mask is never rewritten under it. When the RAS unit has
+enqueued the region's last line, it tells the unit to switch, and the unit writes the new entry into the
+region table and the PCs' copies. When no request bound to the old profile remains, the RAS unit
+releases the region. The unit then moves the region's reference from the old profile to the new one,
+``MIGRATE_STATUS.BUSY`` clears, and the old slot returns to its pool once its PC has accepted the slot's
+invalidate. No record is taken while a
+migration is in flight.
+
+While a record intake or a migration runs (``INTAKE_STATUS.BUSY`` or ``MIGRATE_STATUS.BUSY``), writes to
+``ASSIGN``, ``SELECT``, ``POOL_CTRL``, ``POOL_CFG``, ``LIST_LIMIT``, ``LIST_CLEAR``, ``LIST_PUSH``,
+``LIST_XFER``, ``MARCH_START``, ``BOOT_START`` and ``MIGRATE`` return PSLVERR. While a list transfer runs,
+writes to ``LIST_LIMIT``, ``LIST_CLEAR``, ``LIST_PUSH``, ``LIST_XFER``, ``SELECT``, ``MARCH_START``,
+``BOOT_START`` and ``MIGRATE`` return PSLVERR.
+
+You can order a migration yourself through ``MIGRATE``, to any installed profile. It takes the same path
+from step 5 on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 14 8 10 40
+
+   * - Offset
+     - Register
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x22A0
+     - ``MIGRATE``
+     - REGION [9:0], PC [18:16], PROFILE [26:24]
+     - RW
+     - 0
+     - A write orders the migration of region REGION in PC PC to profile PROFILE. PSLVERR is returned
+       while ``MIGRATE_STATUS.BUSY`` or ``ASSIGN_STATUS.INVALIDATE`` is set, while a selection, an
+       assignment, a march, the boot flow, a list transfer or a record intake runs, for a PC that the build does not have, for a profile
+       among 1 to 6 whose ``PROFILE_BUSY`` bit is clear, and for a profile with inline rows while
+       ``POOL_CTRL.ENABLE`` is clear. A read returns the fields of the last order, whichever its source.
+   * - 0x22A4
+     - ``MIGRATE_STATUS``
+     - BUSY [0], SWITCHED [1], NO_SLOT [2], SAME [3], FROM_RECORD [4], OLD_PROFILE [10:8], SLOT [31:16]
+     - RO
+     - 0
+     - BUSY is set from the order until the release. SWITCHED is set when the region table has taken
+       the new entry. NO_SLOT is set when the pool of the new class had no slot, so no order was sent
+       and the region stayed on its profile. SAME is set when the region was already on the profile, so
+       nothing was sent. FROM_RECORD is set when the order came from a record intake. OLD_PROFILE is
+       the region's profile before the order, and SLOT the new entry's slot.
+   * - 0x22B0
+     - ``INTAKE_STATUS``
+     - BUSY [0], MERGED [1], FAILED [2], ORDERED [3]
+     - RO
+     - 0
+     - BUSY is set while a record intake runs. The other bits describe the last intake: the record was
+       merged into a listed word, the word failed the current mask, and a migration was ordered.
+   * - 0x22B4
+     - ``INTAKE_COUNT``
+     - RECORDS [15:0], FAILED [31:16]
+     - RW
+     - 0
+     - Records taken and records whose word failed the current mask, each saturating. A write clears
+       both.
+
+A migration with no slot free raises SLOT_EXHAUSTED and sets the class's bit of
+``POOL_EVENT.EXHAUSTED``, as a selection does. A selection that fails on a record raises its
+``SELECT_EVENT`` bit, and the region then migrates to profile 7.

@@ -64,16 +64,19 @@ rtl/ras/lk_defect_fill.sv
 rtl/ras/lk_defect_pool.sv
 rtl/ras/lk_defect_check.sv
 rtl/ras/lk_defect_list.sv
+rtl/ras/lk_defect_online.sv
 rtl/ras/lk_defect_score.sv
 rtl/ras/lk_defect_select.sv
 rtl/ras/lk_defect_march.sv
 rtl/ras/lk_defect_march_encode.sv
 rtl/ras/lk_defect_march_store.sv
+rtl/ras/lk_defect_xfer.sv
 rtl/ras/lk_ras.sv
 rtl/ras/lk_ras_suspect.sv
 rtl/ras/lk_ras_suspect_extract.sv
 rtl/ras/lk_ras_suspect_pc.sv
 rtl/ras/lk_ras_log.sv
 rtl/ras/lk_ras_scrub.sv
+rtl/ras/lk_ras_migrate.sv
 rtl/top/lk_csr.sv
 rtl/top/lk_hbmc.sv

@@ -28,6 +28,7 @@ constexpr int kDecode = 2;
 constexpr int kMaxUsers = 24;
 constexpr int kPoisonBits[3] = {192, 216, 240};
 constexpr int64_t kWatchdog = 20000;
+constexpr int64_t kInvalidateLimit = 4000;
 constexpr int64_t kDrainLimit = 50000;
 
 // 256-bit column payload and 192-bit slot, bit k in word k / 64
@@ -159,9 +160,11 @@ struct Event {
   uint32_t col = 0;
 };
 
-enum Group { kSlotReads, kWritebacks, kLookups, kProgress, kPins, kAssertions, kCoverage, kGroups };
-const char* const kGroupNames[kGroups] = {"slot accesses", "writebacks",      "lookups and requests", "progress",
-                                          "pins and idle", "RTL assertions", "coverage"};
+enum Group { kSlotReads, kWritebacks, kLookups, kProgress, kPins, kInvalidate, kAssertions, kCoverage, kGroups };
+const char* const kGroupNames[kGroups] = {"slot accesses", "writebacks",  "lookups and requests", "progress",
+                                          "pins and idle", "invalidate",  "RTL assertions",       "coverage"};
+
+int row_of(uint32_t addr) { return int(addr >> 10); }
 
 class Bench {
  public:
@@ -253,6 +256,7 @@ class Bench {
 
   void clear_inputs() {
     top_->lookup_valid_i = 0;
+    top_->lookup_nofill_i = 0;
     top_->cb_req_ready_i = 0;
     top_->fill_issue_valid_i = 0;
     top_->fill_valid_i = 0;
@@ -262,6 +266,9 @@ class Bench {
     top_->wb_read_valid_i = 0;
     top_->unpin_valid_i = 0;
     top_->flush_i = 0;
+    top_->inval_valid_i = 0;
+    top_->inval_row_i = 0;
+    top_->inval_class_i = 1;
   }
 
   // Decide and drive this cycle's inputs, then take the edge
@@ -366,19 +373,42 @@ class Bench {
     const bool take = int(entries_.size()) < kReservedEntries && rng_.chance(0.7);
     top_->cb_req_ready_i = take;
 
-    // Present the oldest waiting lookup
+    // Present the oldest waiting lookup, and keep it back while its column is being invalidated
     User* head = nullptr;
-    if (!lookups_.empty()) {
+    if (!lookups_.empty() && !(inval_pending_ && in_range(users_[lookups_.front()].col))) {
       head = &users_[lookups_.front()];
       top_->lookup_valid_i = 1;
       top_->lookup_addr_i = head->col;
       top_->lookup_class_i = class_[head->col];
     }
 
+    // Start an invalidate of a held column's slot now and then, and hold it until it is accepted
+    if (!inval_pending_ && !flushing_ && rng_.chance(0.002)) start_invalidate();
+    if (inval_pending_) {
+      top_->inval_valid_i = 1;
+      top_->inval_row_i = inval_row_;
+      top_->inval_class_i = inval_class_;
+    }
+
     // Settle the handshakes, then take the edge
     top_->eval();
 
+    // Expect wb_wait_o only in the cycle after a lookup was held on a set whose ways are all taken
+    const bool wait_seen = top_->wb_wait_o;
+    if (wait_seen && !(head_held_ && set_full_)) fail(kLookups, "wb_wait_o without a lookup held on a full set");
+    if (wait_seen) cover_["lookup waits for a victim writeback"]++;
+    if (wait_seen && wb_in_set_) cover_["lookup waits for an accepted writeback"]++;
+    head_held_ = head && !top_->lookup_ready_o;
+    set_full_ = head_held_ && set_full(fold_set(head->col));
+    wb_in_set_ = head_held_ && writeback_in_set(fold_set(head->col));
+
     if (take && top_->cb_req_valid_o) accept_request(top_->cb_req_o);
+    if (inval_pending_ && top_->inval_ready_o) invalidate();
+    if (inval_pending_ && now_ - inval_since_ > kInvalidateLimit) {
+      fail(kInvalidate, "invalidate of rows %d to %d not accepted in %lld cycles", inval_row_,
+           inval_row_ + inval_rows() - 1, (long long)kInvalidateLimit);
+      inval_pending_ = false;
+    }
     if (head) {
       if (top_->lookup_ready_o) {
         lookup_done(*head, top_->lookup_line_o, top_->lookup_hit_o);
@@ -404,6 +434,60 @@ class Bench {
            (long long)kWatchdog, lookups_.size(), active_, entries_.size());
       stop_ = true;
     }
+  }
+
+  int inval_rows() const { return inval_class_ == 1 ? 4 : inval_class_ == 2 ? 8 : 16; }
+
+  bool in_range(uint32_t col) const {
+    return ((row_of(col) - inval_row_) & 0x3fff) < inval_rows();
+  }
+
+  bool set_full(int set) const {
+    for (int way = 0; way < kWays; way++)
+      if (!line_col_.count(set * kWays + way)) return false;
+    return true;
+  }
+
+  bool writeback_in_set(int set) const {
+    for (const CbEntry& entry : entries_)
+      if (!entry.fill && entry.line / kWays == set) return true;
+    return false;
+  }
+
+  // Pick the slot of a held column, or of any column, with a random class
+  void start_invalidate() {
+    uint32_t col = columns_[rng_.range(0, int64_t(columns_.size()) - 1)];
+    if (!col_line_.empty() && rng_.chance(0.8)) {
+      auto it = col_line_.begin();
+      std::advance(it, rng_.range(0, int64_t(col_line_.size()) - 1));
+      col = it->first;
+    }
+    inval_class_ = int(rng_.range(1, 3));
+    inval_row_ = (row_of(col) - int(rng_.range(0, inval_rows() - 1))) & 0x3fff;
+    inval_pending_ = true;
+    inval_since_ = now_;
+  }
+
+  // Expect no line of the slot to be in use, and forget the slot's lines and their unwritten slots
+  void invalidate() {
+    inval_pending_ = false;
+    cover_["invalidate accepted"]++;
+    std::vector<uint32_t> dropped;
+    for (const auto& item : col_line_)
+      if (in_range(item.first)) dropped.push_back(item.first);
+    for (uint32_t col : dropped) {
+      const int line = col_line_[col];
+      ColumnState& state = model_[col];
+      if (pins_[line] != 0) fail(kInvalidate, "line %d of column %06x dropped with %d pins", line, col, pins_[line]);
+      if (!state.landed) fail(kInvalidate, "line %d of column %06x dropped before its fill landed", line, col);
+      for (const CbEntry& entry : entries_)
+        if (entry.line == line) fail(kInvalidate, "line %d of column %06x dropped with a request queued", line, col);
+      if (state.dirty) cover_["invalidate dropped a dirty column"]++;
+      state = ColumnState{};
+      line_col_.erase(line);
+      col_line_.erase(col);
+    }
+    if (!dropped.empty()) cover_["invalidate dropped a held column"]++;
   }
 
   bool recent_write(int line) const {
@@ -740,7 +824,11 @@ class Bench {
                                     "read in the cycle its fill lands",
                                     "read of a slot write still in the delay pipe",
                                     "clean slot read after a poisoned column came back",
-                                    "flush"};
+                                    "flush",
+                                    "lookup waits for a victim writeback",
+                                    "invalidate accepted",
+                                    "invalidate dropped a held column",
+                                    "invalidate dropped a dirty column"};
     for (const char* name : required) {
       std::printf("seed %llu: covered %-45s %lld\n", (unsigned long long)seed_, name, (long long)cover_[name]);
       if (cover_[name] == 0) fail(kCoverage, "%s never happened", name);
@@ -815,6 +903,13 @@ class Bench {
   int64_t order_ = 0;
   int wb_line_now_ = -1;
   std::map<int64_t, std::vector<Event>> pending_;
+  bool head_held_ = false;
+  bool set_full_ = false;
+  bool wb_in_set_ = false;
+  bool inval_pending_ = false;
+  int inval_row_ = 0;
+  int inval_class_ = 1;
+  int64_t inval_since_ = 0;
 
   std::map<std::string, int64_t> cover_;
   int64_t hits_ = 0;

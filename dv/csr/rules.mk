@@ -4,6 +4,7 @@ CSR_BUILD   := $(BUILD)/csr
 CSR_RTL     := rtl/pkg/lk_pkg.sv rtl/ecc/lk_ols_h_pkg.sv rtl/common/lk_ram_1r1w.sv rtl/ras/lk_ras_pkg.sv \
                rtl/ras/lk_defect_pkg.sv rtl/ras/lk_ras_suspect_pkg.sv rtl/ras/lk_march_pkg.sv \
                $(filter-out %_pkg.sv,$(wildcard rtl/ras/*.sv)) \
+               $(filter-out %_pkg.sv,$(wildcard rtl/ecc/lk_ols*.sv)) \
                rtl/top/lk_csr.sv dv/csr/tb_csr_top.sv
 CSR_SOURCES := $(CSR_RTL) dv/csr/tb_csr.cpp sw/lk_hbmc_regs.h
 CSR_BUILDS  := 2 8
@@ -19,7 +20,7 @@ $(CSR_BUILD)/%/Vtb_csr_top: $(CSR_SOURCES)
 	@$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	  --top-module tb_csr_top -GNUM_PORTS=$* -GNUM_PCS=$* \
 	  +incdir+rtl/common -Mdir $(@D) -o Vtb_csr_top \
-	  -CFLAGS "-O1 -std=c++17 -I$(CURDIR) -DTB_NUM_PCS=$* -DTB_NUM_PORTS=$*" \
+	  $(BENCH_CXX_OPT) -CFLAGS "-std=c++17 -I$(CURDIR) -DTB_NUM_PCS=$* -DTB_NUM_PORTS=$*" \
 	  $(CSR_RTL) dv/csr/tb_csr.cpp >$(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
 # Build and run one configuration, so that a mutant stops at the first configuration that kills it

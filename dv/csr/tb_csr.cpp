@@ -538,7 +538,7 @@ class Bench {
   }
 
   void monitor() {
-    check(top_->idle_outputs_o == 1, "an output of an unbuilt part is not idle");
+    check(top_->idle_outputs_o == 1, "a migration, persistent-error or maintenance output is not idle");
 
     // The map changes only after a cycle with the hold up and everything idle
     const uint64_t map_now = get_bits(top_->map_cfg_o, 0, 16);

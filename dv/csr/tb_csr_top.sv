@@ -92,13 +92,26 @@ module tb_csr_top
   logic          [   PC_W-1:0] unit_req_pc;
   sched_req_t                  unit_req;
   maint_wdata_t                unit_wdata;
-  logic                        solve_req;
-  logic          [   PC_W-1:0] solve_pc;
-  region_t                     solve_region;
-  logic                        solve_done;
-  logic                        solve_migrate;
-  profile_id_t                 solve_profile;
   logic                        slot_exhausted;
+
+  // Defect unit and RAS unit
+  logic                        persist_valid;
+  logic                        persist_ready;
+  logic          [   PC_W-1:0] persist_pc;
+  region_t                     persist_region;
+  lk_defect_pkg::erasure_rec_t persist_record;
+  logic                        migrate_valid;
+  logic                        migrate_ready;
+  logic          [   PC_W-1:0] migrate_pc;
+  region_t                     migrate_region;
+  region_entry_t               migrate_old;
+  region_entry_t               migrate_new;
+  logic                        migrate_switch_valid;
+  logic          [   PC_W-1:0] migrate_switch_pc;
+  region_t                     migrate_switch_region;
+  logic                        migrate_release_valid;
+  logic          [   PC_W-1:0] migrate_release_pc;
+  region_t                     migrate_release_region;
 
   // Pack the stimulus into the unit structs
   always_comb begin
@@ -125,7 +138,7 @@ module tb_csr_top
     end
   end
 
-  // The defect unit issues no maintenance requests or slot events yet, so the testbench stands in
+  // Let the testbench stand in for the defect unit's maintenance requests
   always_comb begin
     defect_req_valid = unit_req_valid;
     defect_req_pc = unit_req_pc;
@@ -212,12 +225,27 @@ module tb_csr_top
       .defect_wdata_i    (defect_wdata),
       .defect_req_ready_o(defect_req_ready),
       .migr_o            (migr),
-      .solve_req_o       (solve_req),
-      .solve_pc_o        (solve_pc),
-      .solve_region_o    (solve_region),
-      .solve_done_i      (solve_done),
-      .solve_migrate_i   (solve_migrate),
-      .solve_profile_i   (solve_profile),
+      .migr_done_i       ('0),
+      .migr_done_tag_i   ('0),
+      .migr_done_poison_i('0),
+      .migr_settled_i    ('0),
+      .migrate_valid_i   (migrate_valid),
+      .migrate_ready_o   (migrate_ready),
+      .migrate_pc_i      (migrate_pc),
+      .migrate_region_i  (migrate_region),
+      .migrate_old_i     (migrate_old),
+      .migrate_new_i     (migrate_new),
+      .migrate_switch_valid_o(migrate_switch_valid),
+      .migrate_switch_pc_o(migrate_switch_pc),
+      .migrate_switch_region_o(migrate_switch_region),
+      .migrate_release_valid_o(migrate_release_valid),
+      .migrate_release_pc_o(migrate_release_pc),
+      .migrate_release_region_o(migrate_release_region),
+      .persist_valid_o   (persist_valid),
+      .persist_pc_o      (persist_pc),
+      .persist_region_o  (persist_region),
+      .persist_record_o  (persist_record),
+      .persist_ready_i   (persist_ready),
       .slot_exhausted_i  (slot_exhausted || slot_exhausted_i),
       .profile_mask_i    (profile_mask_o)
   );
@@ -240,16 +268,31 @@ module tb_csr_top
       .maint_req_ready_i(defect_req_ready),
       .maint_rsp_valid_i(maint_rsp_valid_i),
       .maint_rsp_i      (maint_rsp),
+      .ccol_inval_valid_o(),
+      .ccol_inval_slot_o(),
+      .ccol_inval_class_o(),
+      .ccol_inval_ready_i('1),
       .region_wr_valid_o(region_wr_valid_o),
       .region_wr_pc_o   (region_wr_pc_o),
       .region_wr_idx_o  (region_wr_idx_o),
       .region_wr_o      (region_wr),
-      .solve_req_i      (solve_req),
-      .solve_pc_i       (solve_pc),
-      .solve_region_i   (solve_region),
-      .solve_done_o     (solve_done),
-      .solve_migrate_o  (solve_migrate),
-      .solve_profile_o  (solve_profile),
+      .persist_valid_i  (persist_valid),
+      .persist_ready_o  (persist_ready),
+      .persist_pc_i     (persist_pc),
+      .persist_region_i (persist_region),
+      .persist_record_i (persist_record),
+      .migrate_valid_o  (migrate_valid),
+      .migrate_ready_i  (migrate_ready),
+      .migrate_pc_o     (migrate_pc),
+      .migrate_region_o (migrate_region),
+      .migrate_old_o    (migrate_old),
+      .migrate_new_o    (migrate_new),
+      .migrate_switch_valid_i(migrate_switch_valid),
+      .migrate_switch_pc_i(migrate_switch_pc),
+      .migrate_switch_region_i(migrate_switch_region),
+      .migrate_release_valid_i(migrate_release_valid),
+      .migrate_release_pc_i(migrate_release_pc),
+      .migrate_release_region_i(migrate_release_region),
       .slot_exhausted_o (slot_exhausted),
       .select_event_o   (),
       .map_closed_o     ()
@@ -259,8 +302,14 @@ module tb_csr_top
   assign region_wr_slot_o = region_wr.slot;
   assign ecc_e_o = ecc_e;
 
-  // Flag any output of an unbuilt part that leaves its idle value
-  assign idle_outputs_o = (migr == '0) && !solve_req && (solve_pc == '0) && (solve_region == '0) &&
-      !unit_req_valid && (unit_req_pc == '0) && (unit_req == '0) &&
-      !solve_done && !solve_migrate && (solve_profile == '0) && !slot_exhausted;
+  // Flag migration, persistent-error and maintenance traffic, which this bench never starts
+  logic migrating;
+  always_comb begin
+    migrating = 1'b0;
+    for (int unsigned c = 0; c < NUM_PCS; c++) migrating = migrating || migr[c].active;
+  end
+
+  assign idle_outputs_o = !migrating && !migrate_valid && !migrate_switch_valid &&
+      !migrate_release_valid && !persist_valid && !unit_req_valid && (unit_req_pc == '0) &&
+      (unit_req == '0) && !slot_exhausted;
 endmodule

@@ -1,8 +1,10 @@
 # Defect unit against the C++ selector and the march model
 DEFECT_DIR  := $(BUILD)/defect
 DEFECT_RTL  := rtl/pkg/lk_pkg.sv rtl/ecc/lk_ols_h_pkg.sv rtl/ras/lk_ras_pkg.sv rtl/ras/lk_defect_pkg.sv \
-  rtl/common/lk_ram_1r1w.sv rtl/ras/lk_defect_check.sv rtl/ras/lk_defect_score.sv \
+  rtl/common/lk_ram_1r1w.sv rtl/ecc/lk_ols_parity.sv rtl/ecc/lk_ols_popcount.sv rtl/ecc/lk_ols_switch.sv \
+  rtl/ecc/lk_ols_enc.sv rtl/ecc/lk_ols_dec.sv rtl/ras/lk_defect_check.sv rtl/ras/lk_defect_score.sv \
   rtl/ras/lk_march_pkg.sv rtl/ras/lk_defect_select.sv rtl/ras/lk_defect_list.sv \
+  rtl/ras/lk_defect_xfer.sv rtl/ras/lk_defect_online.sv \
   rtl/ras/lk_defect_march_encode.sv rtl/ras/lk_defect_march_store.sv rtl/ras/lk_defect_march.sv \
   rtl/ras/lk_defect_pool.sv rtl/ras/lk_defect_assign.sv rtl/ras/lk_defect_fill.sv \
   rtl/ras/lk_defect_boot.sv rtl/ras/lk_defect_core.sv rtl/ras/lk_defect.sv \
@@ -26,7 +28,7 @@ $(DEFECT_DIR)/fold%/Vtb_defect_top: $(DEFECT_DEPS)
 	@$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/common --top-module tb_defect_top -GNUM_PCS=2 \
 	  -GFOLD_LIMIT=$* -Mdir $(@D) -o Vtb_defect_top \
-	  -CFLAGS "-O1 -std=c++17 -I$(CURDIR) -I$(CURDIR)/dv/model -DTB_FOLD_LIMIT=$*" \
+	  $(BENCH_CXX_OPT) -CFLAGS "-std=c++17 -I$(CURDIR) -I$(CURDIR)/dv/model -DTB_FOLD_LIMIT=$*" \
 	  $(DEFECT_RTL) $(abspath $(DEFECT_CXX)) >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 # Run the short fold limit and the three parts of the spec's limit side by side, because the whole-region

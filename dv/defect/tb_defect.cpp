@@ -15,6 +15,7 @@
 
 #include "Vtb_defect_top.h"
 #include "defect_map.h"
+#include "ols_codec.h"
 #include "ols_select.h"
 #include "sw/lk_hbmc_regs.h"
 #include "verilated.h"
@@ -32,7 +33,6 @@ constexpr int kRows = 128;
 constexpr uint32_t kPcs = 2;
 constexpr int kLastProfile = 7;
 constexpr uint32_t kRegions = 1024;
-constexpr uint32_t kQueueDepth = 8;
 #ifdef TB_FOLD_LIMIT
 constexpr int kFoldLimit = TB_FOLD_LIMIT;
 #else
@@ -44,7 +44,19 @@ struct RegionWrite {
   uint32_t region;
   uint32_t profile;
   uint32_t slot;
+  uint64_t cycle;
 };
+
+// Check-column invalidate as the PC takes it
+struct Invalidate {
+  uint32_t pc;
+  uint32_t slot;
+  uint32_t cls;
+  uint64_t raised;
+  uint64_t accepted;
+};
+
+constexpr uint32_t kPcMask = (1u << kPcs) - 1;
 
 class Bench {
  public:
@@ -54,6 +66,11 @@ class Bench {
     top_->reg_req_i = 0;
     top_->e_i = 1;
     top_->carve_k_i = 0;
+    top_->persist_valid_i = 0;
+    top_->migrate_ready_i = 0;
+    top_->switch_valid_i = 0;
+    top_->release_valid_i = 0;
+    top_->inval_ready_i = 0;
     top_->eval();
     for (int i = 0; i < 4; i++) tick();
     top_->rst_ni = 1;
@@ -72,16 +89,27 @@ class Bench {
       memory_();
       top_->eval();
     }
+    const uint32_t ready = drive_invalidate();
     Verilated::timeInc(1);
     top_->clk_i = 1;
     top_->eval();
     Verilated::timeInc(1);
+    watch_reuse();
+    if (inval_pending_) {
+      if ((inval_valid_ & ready) != 0) {
+        inval_.accepted = cycles_;
+        invalidates_.push_back(inval_);
+        inval_pending_ = false;
+      } else {
+        inval_waited_++;
+      }
+    }
     if (top_->select_event_o) events_++;
     if (top_->slot_exhausted_o) exhausted_++;
     if (top_->map_closed_o) closed_cycles_++;
     if (top_->region_wr_valid_o) {
       region_writes_.push_back({top_->region_wr_pc_o, top_->region_wr_idx_o, top_->region_wr_profile_o,
-                                top_->region_wr_slot_o});
+                                top_->region_wr_slot_o, cycles_});
     }
     cycles_++;
   }
@@ -118,7 +146,62 @@ class Bench {
   int errors() const { return errors_; }
   void error() { errors_++; }
 
+  // Invalidates: ready stays low for stall cycles after a request appears, and the other PCs' ready is
+  // high meanwhile, so that only the named PC can take it
+  void set_stall(uint64_t cycles) { inval_stall_ = cycles; }
+  bool inval_pending() const { return inval_pending_; }
+  const Invalidate& pending_invalidate() const { return inval_; }
+  const std::vector<Invalidate>& invalidates() const { return invalidates_; }
+  int inval_errors() const { return inval_errors_; }
+
  private:
+  // Track the request before the edge, check that it is held, and drive ready
+  uint32_t drive_invalidate() {
+    if (!top_->rst_ni) {
+      inval_pending_ = false;
+      top_->inval_ready_i = 0;
+      return 0;
+    }
+    const uint32_t valid = top_->inval_valid_o;
+    if (valid & (valid - 1)) inval_error("invalidate raised on more than one PC");
+    if (valid != 0) {
+      uint32_t pc = 0;
+      while (!((valid >> pc) & 1u)) pc++;
+      if (!inval_pending_) {
+        inval_ = {pc, top_->inval_slot_o, top_->inval_class_o, cycles_, 0};
+        inval_valid_ = valid;
+        inval_pending_ = true;
+        inval_waited_ = 0;
+      } else if (valid != inval_valid_ || top_->inval_slot_o != inval_.slot || top_->inval_class_o != inval_.cls) {
+        inval_error("invalidate changed before ready");
+      }
+    } else if (inval_pending_) {
+      inval_error("invalidate dropped before ready");
+      inval_pending_ = false;
+    }
+    const uint32_t ready = (inval_pending_ && inval_waited_ >= inval_stall_) ? valid : (~valid & kPcMask);
+    top_->inval_ready_i = ready;
+    top_->eval();
+    return ready;
+  }
+
+  // A slot that waits for its invalidate must not reach a region or a migration order
+  void watch_reuse() {
+    if (!inval_pending_ || inval_.slot == 0) return;
+    if (top_->region_wr_valid_o && top_->region_wr_slot_o == inval_.slot) {
+      inval_error("slot written to a region while its invalidate waits");
+    }
+    if (top_->migrate_valid_o && top_->migrate_new_slot_o == inval_.slot) {
+      inval_error("slot ordered for a migration while its invalidate waits");
+    }
+  }
+
+  void inval_error(const char* what) {
+    std::printf("  INVALIDATE %s (cycle %llu, PC %u, slot %u)\n", what, static_cast<unsigned long long>(cycles_),
+                inval_.pc, inval_.slot);
+    inval_errors_++;
+  }
+
   Vtb_defect_top* top_;
   std::function<void()> memory_;
   uint64_t cycles_ = 0;
@@ -127,6 +210,13 @@ class Bench {
   uint64_t closed_cycles_ = 0;
   std::vector<RegionWrite> region_writes_;
   int errors_ = 0;
+  uint64_t inval_stall_ = 0;
+  uint64_t inval_waited_ = 0;
+  bool inval_pending_ = false;
+  uint32_t inval_valid_ = 0;
+  Invalidate inval_{};
+  std::vector<Invalidate> invalidates_;
+  int inval_errors_ = 0;
 };
 
 // Slot class of a mask: the count of enabled rows above the 32 base rows, in steps of 32
@@ -137,7 +227,7 @@ int mask_class(const lk::Mask128& mask) {
 }
 
 // A pool of class c hands out slots of 2^(c-1) quarter regions: returned slots first, then the bump
-// pointer, and it keeps its last slot for migration
+// pointer, and it keeps its last slot for migration. Its free queue holds every slot it handed out.
 class PoolModel {
  public:
   void configure(int cls, uint32_t base, uint32_t size) {
@@ -149,8 +239,8 @@ class PoolModel {
   }
   uint32_t available() const { return size_ - bump_ + static_cast<uint32_t>(queue_.size()); }
   uint32_t queued() const { return static_cast<uint32_t>(queue_.size()); }
-  bool take(uint32_t& slot) {
-    if (available() <= 1) return false;
+  bool take(uint32_t& slot, bool spare = false) {
+    if (available() <= (spare ? 0u : 1u)) return false;
     if (!queue_.empty()) {
       slot = queue_.front();
       queue_.pop_front();
@@ -162,7 +252,7 @@ class PoolModel {
   }
   void give(uint32_t slot) {
     const bool handed_out = slot >= base_ && slot < base_ + bump_ * units_ && (slot - base_) % units_ == 0;
-    if (handed_out && queue_.size() < kQueueDepth) queue_.push_back(slot);
+    if (handed_out && queue_.size() < bump_) queue_.push_back(slot);
   }
 
  private:
@@ -301,7 +391,7 @@ class Checker {
       } else {
         want_slot = 0;
         if (new_class != 0) want_no_slot = !pools_[new_class - 1].take(want_slot);
-        if (!want_no_slot && old_class != 0) pools_[old_class - 1].give(current_slot_[pc][region]);
+        if (!want_no_slot && old_class != 0) returned(pc, current_slot_[pc][region], old_class);
       }
     }
 
@@ -347,7 +437,8 @@ class Checker {
     if (got.code != expect_code) fail("outcome");
     if (got.mask != expect.mask) fail("mask");
     if (got.folded != expect.folded) fail("folded count");
-    if (got.profile != choice.profile) fail("profile");
+    // With no slot the region keeps its profile, and the status shows the kept one
+    if (got.profile != (want_no_slot ? old_profile : choice.profile)) fail("profile");
     if (got.install != choice.install) fail("install flag");
     if (stated_outcome >= 0 && got.code != static_cast<uint32_t>(stated_outcome)) {
       fail("outcome against the rule");
@@ -356,9 +447,9 @@ class Checker {
     // Check the event, the installed mask and the region's new reference
     const bool event = bench_.events() > events_before;
     if (event != failed_outcome(got.code)) fail("event pulse");
-    if (got.install && read_mask(bench_, got.profile) != got.mask) fail("installed mask");
-    const uint32_t after_refcount = bench_.read(LK_DEFECT_PROFILE_REFCOUNT(got.profile));
-    const uint32_t moved = (old_profile == got.profile || want_no_slot) ? 0u : 1u;
+    if (got.install && read_mask(bench_, choice.profile) != got.mask) fail("installed mask");
+    const uint32_t after_refcount = bench_.read(LK_DEFECT_PROFILE_REFCOUNT(choice.profile));
+    const uint32_t moved = (old_profile == choice.profile || want_no_slot) ? 0u : 1u;
     if (after_refcount != before_refcount + moved) fail("reference count of the new profile");
 
     // Check the region write, or its absence when the pool had no slot
@@ -411,10 +502,12 @@ class Checker {
                               static_cast<uint32_t>(mask[w / 2] >> (32 * (w % 2))));
     }
     const uint32_t pc = region % kPcs;
+    const int old_class = mask_class(read_mask(bench_, current_profile_[pc][region]));
     ok = ok && bench_.write(LK_DEFECT_ASSIGN, region | (pc << LK_DEFECT_ASSIGN_PC_SHIFT) |
                                                   (static_cast<uint32_t>(profile)
                                                    << LK_DEFECT_ASSIGN_PROFILE_SHIFT));
     if (ok) {
+      assign_returns(pc, region, old_class, mask_class(mask));
       current_profile_[pc][region] = profile;
       current_slot_[pc][region] = assign_slot_;
     }
@@ -424,16 +517,65 @@ class Checker {
   // Move a region back to profile 0 through ASSIGN, as software does to test a profile-7 region again
   bool release(uint32_t region) {
     const uint32_t pc = region % kPcs;
+    const int old_class = mask_class(read_mask(bench_, current_profile_[pc][region]));
     const bool ok = bench_.write(LK_DEFECT_ASSIGN, region | (pc << LK_DEFECT_ASSIGN_PC_SHIFT));
     if (ok) {
+      assign_returns(pc, region, old_class, 0);
       current_profile_[pc][region] = 0;
       current_slot_[pc][region] = assign_slot_;
     }
     return ok;
   }
 
+  // With the pools on, ASSIGN returns the old slot when the class or the slot changes
+  void assign_returns(uint32_t pc, uint32_t region, int old_class, int new_class) {
+    if (pools_on_ && old_class != 0 && (new_class != old_class || current_slot_[pc][region] != assign_slot_)) {
+      returned(pc, current_slot_[pc][region], old_class);
+    }
+  }
+
+  // A slot leaves its region: the PC must invalidate it before the pool queues it
+  void returned(uint32_t pc, uint32_t slot, int cls) {
+    pools_[cls - 1].give(slot);
+    expected_inval_.push_back({pc, slot, static_cast<uint32_t>(cls), 0, 0});
+  }
+
+  // Every invalidate taken so far matches a returned slot in order; the last one may still wait
+  bool invalidates_match(bool allow_waiting) {
+    bool ok = true;
+    const std::vector<Invalidate>& seen = bench_.invalidates();
+    for (; inval_checked_ < seen.size(); inval_checked_++) {
+      const Invalidate& got = seen[inval_checked_];
+      if (inval_checked_ >= expected_inval_.size()) {
+        std::printf("  MISMATCH unexpected invalidate: PC %u, slot %u, class %u\n", got.pc, got.slot, got.cls);
+        ok = false;
+        continue;
+      }
+      const Invalidate& want = expected_inval_[inval_checked_];
+      if (got.pc != want.pc || got.slot != want.slot || got.cls != want.cls) {
+        std::printf("  MISMATCH invalidate: PC %u, slot %u, class %u, expected PC %u, slot %u, class %u\n", got.pc,
+                    got.slot, got.cls, want.pc, want.slot, want.cls);
+        ok = false;
+      }
+    }
+    if (expected_inval_.size() > seen.size()) {
+      const Invalidate& want = expected_inval_[seen.size()];
+      const Invalidate& waiting = bench_.pending_invalidate();
+      const bool held = allow_waiting && expected_inval_.size() == seen.size() + 1 && bench_.inval_pending() &&
+                        waiting.pc == want.pc && waiting.slot == want.slot && waiting.cls == want.cls;
+      if (!held) {
+        std::printf("  MISMATCH %zu invalidates missing, first PC %u, slot %u, class %u\n",
+                    expected_inval_.size() - seen.size(), want.pc, want.slot, want.cls);
+        ok = false;
+      }
+    }
+    return ok;
+  }
+  size_t invalidates_expected() const { return expected_inval_.size(); }
+
   // Pools as software sets them, mirrored in the model
   void set_pools(bool on) { pools_on_ = on; }
+  bool pools_on() const { return pools_on_; }
   PoolModel& pool(int cls) { return pools_[cls - 1]; }
   int profile_of(uint32_t pc, uint32_t region) const { return current_profile_[pc][region]; }
   uint32_t slot_of(uint32_t pc, uint32_t region) const { return current_slot_[pc][region]; }
@@ -493,6 +635,7 @@ class Checker {
   }
 
   void finish(const std::string& name, bool ok) {
+    ok = invalidates_match(true) && ok;
     if (ok) {
       passed_++;
     } else {
@@ -507,6 +650,8 @@ class Checker {
   std::array<PoolModel, 3> pools_;
   bool pools_on_ = false;
   uint32_t assign_slot_ = 0;
+  std::vector<Invalidate> expected_inval_;
+  size_t inval_checked_ = 0;
   int passed_ = 0;
   int failed_ = 0;
 };
@@ -662,6 +807,57 @@ int line_bit(uint16_t pos, uint32_t word) {
   const int half = static_cast<int>(word & 1u);
   if (pos < 256) return 256 * half + pos;
   return kDataBits + kWordSideband * half + (pos - 256);
+}
+
+// Stored form of a list in the carve-out: 4 records of 54 bits per check column, the header in column 0
+constexpr int kRecordBits = 54;
+constexpr uint32_t kPcRows = 16384;
+constexpr uint32_t kRowLines = 1024;
+
+uint32_t list_columns(uint32_t limit) {
+  uint32_t columns = 1;
+  while (columns * 4 < limit) columns *= 2;
+  return columns;
+}
+
+uint32_t list_quarters(uint32_t limit) { return std::max(1u, list_columns(limit) / 4); }
+
+uint32_t list_line(uint32_t limit, uint32_t region, uint32_t column) {
+  return (kPcRows - 4 * list_quarters(limit)) * kRowLines + region * list_columns(limit) + column;
+}
+
+uint32_t stored_columns(size_t records) { return records == 0 ? 1u : static_cast<uint32_t>((records + 3) / 4); }
+
+ols::Word256 list_payload(const std::vector<lk::ErasureRecord>& list, bool overflow, uint32_t region,
+                          uint32_t column) {
+  ols::Word256 payload;
+  auto put = [&payload](int lsb, uint64_t value, int bits) {
+    for (int b = 0; b < bits; b++) payload.set(lsb + b, (value >> b) & 1u);
+  };
+  for (uint32_t k = 0; k < 4; k++) {
+    const size_t index = column * 4 + k;
+    if (index >= list.size()) break;
+    const lk::ErasureRecord& rec = list[index];
+    const int lsb = kRecordBits * static_cast<int>(k);
+    put(lsb, rec.word, 15);
+    put(lsb + 15, static_cast<uint64_t>(rec.count), 3);
+    for (int p = 0; p < 4; p++) put(lsb + 18 + 9 * p, p < rec.count ? rec.pos[p] : 0u, 9);
+  }
+  if (column == 0) {
+    put(216, list.size(), 9);
+    put(225, overflow, 1);
+    put(226, region, 10);
+    put(236, 1, 1);
+  }
+  return payload;
+}
+
+Line stored_line(const ols::Word256& payload) {
+  const ols::Stored stored = ols::encode_ccol(payload, false);
+  Line line;
+  for (int l = 0; l < 8; l++) line.lane[l] = stored.data.w[l];
+  line.lane[8] = stored.sideband.w[0];
+  return line;
 }
 
 class MemoryModel {
@@ -884,9 +1080,12 @@ uint32_t pool_cfg(uint32_t base, uint32_t size) {
   return base | (size << LK_DEFECT_POOL_CFG_SIZE_SHIFT);
 }
 
-// Compare the pool status registers with the model
+// Compare the pool status registers with the model, once a returned slot has reached its free queue
 bool pools_match(Bench& bench, Checker& checker) {
   bool ok = true;
+  for (int i = 0; i < 10000 && (bench.read(LK_DEFECT_ASSIGN_STATUS) & LK_DEFECT_ASSIGN_STATUS_INVALIDATE_MASK); i++) {
+    bench.tick();
+  }
   for (int c = 1; c <= 3; c++) {
     const uint32_t status = bench.read(LK_DEFECT_POOL_STATUS(c));
     const uint32_t available = (status & LK_DEFECT_POOL_STATUS_AVAILABLE_MASK) >> LK_DEFECT_POOL_STATUS_AVAILABLE_SHIFT;
@@ -1032,6 +1231,7 @@ class BootMemory {
         zero = zero && written.lane[8] == 0;
         lines_[key(pc, line)] = written;
         if (zero) zero_writes[key(pc, line)]++;
+        write_log.push_back(key(pc, line));
         writes++;
       }
     }
@@ -1048,10 +1248,33 @@ class BootMemory {
     return true;
   }
 
+  const Line* find(uint32_t pc, uint32_t line) const {
+    auto it = lines_.find(key(pc, line));
+    return it == lines_.end() ? nullptr : &it->second;
+  }
+  void put(uint32_t pc, uint32_t line, const Line& data) { lines_[key(pc, line)] = data; }
+
+  // Compare the stored columns of a list with the expected check-column codewords
+  bool list_stored(uint32_t pc, uint32_t limit, uint32_t region, const std::vector<lk::ErasureRecord>& list,
+                   bool overflow) const {
+    bool ok = true;
+    for (uint32_t column = 0; column < stored_columns(list.size()); column++) {
+      const Line want = stored_line(list_payload(list, overflow, region, column));
+      const Line* got = find(pc, list_line(limit, region, column));
+      if (!got || got->lane != want.lane) {
+        std::printf("  MISMATCH list of PC %u region %u, column %u %s\n", pc, region, column,
+                    got ? "differs" : "not written");
+        ok = false;
+      }
+    }
+    return ok;
+  }
+
   uint64_t reads = 0;
   uint64_t writes = 0;
   uint64_t bad_requests = 0;
   std::unordered_map<uint64_t, uint32_t> zero_writes;
+  std::vector<uint64_t> write_log;
 
  private:
   struct Response {
@@ -1147,6 +1370,8 @@ bool run_boot(Bench& bench, Checker& checker, const BootCase& test) {
     int profile;
     uint32_t slot;
     int cls;
+    std::vector<lk::ErasureRecord> list;
+    bool overflowed;
   };
   std::vector<Expected> expected;
   BootMemory memory(bench.top(), test.ready, test.delay, test.seed);
@@ -1160,7 +1385,7 @@ bool run_boot(Bench& bench, Checker& checker, const BootCase& test) {
       bool overflowed = false;
       const std::vector<lk::ErasureRecord> list = lk::erasure_list(map, lk::kDefaultListRecords, overflowed);
       const int old_profile = checker.profile_of(pc, region);
-      Expected want{pc, region, false, old_profile, checker.slot_of(pc, region), 0};
+      Expected want{pc, region, false, old_profile, checker.slot_of(pc, region), 0, list, overflowed};
       if (old_profile != kLastProfile) {
         std::array<bool, kProfiles> installed;
         for (int p = 0; p < kProfiles; p++) installed[p] = p == 0 || p == kLastProfile || refcount[p] > 0;
@@ -1174,13 +1399,13 @@ bool run_boot(Bench& bench, Checker& checker, const BootCase& test) {
         if (choice.profile != old_profile) {
           slot = 0;
           if (new_class != 0) no_slot = !checker.pool(new_class).take(slot);
-          if (!no_slot && old_class != 0) checker.pool(old_class).give(checker.slot_of(pc, region));
+          if (!no_slot && old_class != 0) checker.returned(pc, checker.slot_of(pc, region), old_class);
         }
         if (!no_slot) {
           refcount[old_profile]--;
           refcount[choice.profile]++;
           checker.set_region(pc, region, choice.profile, slot);
-          want = {pc, region, true, choice.profile, slot, 0};
+          want = {pc, region, true, choice.profile, slot, 0, list, overflowed};
           want_writes.push_back({pc, region, static_cast<uint32_t>(choice.profile), slot});
         }
         std::printf("  PC %u region %u: %zu records, %s, profile %d%s, %s\n", pc, region, list.size(),
@@ -1301,10 +1526,16 @@ bool run_boot(Bench& bench, Checker& checker, const BootCase& test) {
   if (zero_writes != want_zero_writes) {
     fail("zero writes " + std::to_string(zero_writes) + ", expected " + std::to_string(want_zero_writes));
   }
+  // Every region's list stored in check-column format after its march
+  uint64_t list_writes = 0;
+  for (const Expected& want : expected) {
+    list_writes += stored_columns(want.list.size());
+    if (!memory.list_stored(want.pc, lk::kDefaultListRecords, want.region, want.list, want.overflowed)) ok = false;
+  }
   const uint64_t march_requests = uint64_t{test.blocks} * kBlockColumns * operations * expected.size();
-  if (memory.reads + memory.writes != march_requests + want_zero_writes) {
+  if (memory.reads + memory.writes != march_requests + want_zero_writes + list_writes) {
     fail("requests " + std::to_string(memory.reads + memory.writes) + ", expected " +
-         std::to_string(march_requests + want_zero_writes));
+         std::to_string(march_requests + want_zero_writes + list_writes));
   }
   if (memory.bad_requests) fail(std::to_string(memory.bad_requests) + " requests with a wrong PC, kind or tag");
   if (!memory.idle()) fail("responses left undelivered");
@@ -1315,6 +1546,603 @@ bool run_boot(Bench& bench, Checker& checker, const BootCase& test) {
   std::printf("  last region: march %u cycles, selection %u cycles\n", bench.read(LK_DEFECT_MARCH_CYCLES),
               bench.read(LK_DEFECT_SELECT_CYCLES));
   checker.count(test.name, ok);
+  return ok;
+}
+
+// Poll a status register until a busy bit clears, and report a time-out
+bool wait_clear(Bench& bench, uint32_t addr, uint32_t busy_mask, const char* what) {
+  uint64_t waited = 0;
+  while ((bench.read(addr) & busy_mask) && waited < kWatchdogCycles) {
+    for (int i = 0; i < 16; i++) bench.tick();
+    waited += 18;
+  }
+  if (bench.read(addr) & busy_mask) {
+    std::printf("  WATCHDOG: %s still busy\n", what);
+    return false;
+  }
+  return true;
+}
+
+uint32_t xfer_value(uint32_t pc, uint32_t region, bool load) {
+  return region | (pc << LK_DEFECT_LIST_XFER_PC_SHIFT) | (load ? LK_DEFECT_LIST_XFER_LOAD_MASK : 0u);
+}
+
+// A list of distinct words with one to three ascending positions each
+std::vector<lk::ErasureRecord> random_list(size_t records, uint64_t seed) {
+  std::mt19937_64 rng(seed);
+  std::vector<lk::ErasureRecord> list;
+  std::set<uint32_t> words;
+  while (list.size() < records) {
+    const uint32_t word = static_cast<uint32_t>(rng() % 32768);
+    if (!words.insert(word).second) continue;
+    std::set<uint16_t> positions;
+    const size_t count = 1 + rng() % 3;
+    while (positions.size() < count) positions.insert(static_cast<uint16_t>(rng() % 288));
+    list.push_back(record(word, std::vector<uint16_t>(positions.begin(), positions.end())));
+  }
+  return list;
+}
+
+// Store a list to the carve-out, load it back and store it again elsewhere: every column must match the
+// check-column codeword of the list as the layout gives it
+bool run_list_cases(Bench& bench, Checker& checker) {
+  std::printf("case erasure lists in the carve-out\n");
+  bool ok = true;
+  auto expect = [&](bool got, const std::string& what) {
+    if (!got) {
+      std::printf("  MISMATCH %s\n", what.c_str());
+      ok = false;
+    }
+  };
+  BootMemory memory(bench.top(), 0.7, 5, 77);
+  bench.attach([&memory]() { memory.cycle(); });
+  const uint32_t limit = lk::kDefaultListRecords;
+  bench.top()->carve_k_i = 8;
+  expect(bench.write(LK_DEFECT_LIST_CLEAR, 1) && bench.write(LK_DEFECT_LIST_LIMIT, limit), "LIST_LIMIT refused");
+  expect(bench.read(LK_DEFECT_LIST_AREA) == LK_DEFECT_LIST_AREA_RESET, "LIST_AREA at the default limit");
+
+  // Store region 700 of PC 1
+  const std::vector<lk::ErasureRecord> list = random_list(37, 5);
+  expect(load_list(bench, list, limit), "list pushed");
+  expect((bench.read(LK_DEFECT_LIST_HOLDER) & LK_DEFECT_LIST_HOLDER_HELD_MASK) == 0, "pushed list has no holder");
+  const size_t writes_before = memory.write_log.size();
+  expect(bench.write(LK_DEFECT_LIST_XFER, xfer_value(1, 700, false)), "LIST_XFER store refused");
+  expect(bench.write(LK_DEFECT_LIST_XFER, xfer_value(1, 701, false)) == false, "second LIST_XFER accepted");
+  expect(bench.write(LK_DEFECT_SELECT, 700 | (1u << LK_DEFECT_SELECT_PC_SHIFT)) == false,
+         "SELECT accepted during a store");
+  expect(wait_clear(bench, LK_DEFECT_LIST_HOLDER, LK_DEFECT_LIST_HOLDER_BUSY_MASK, "store"), "store ended");
+  expect(memory.list_stored(1, limit, 700, list, false), "stored columns of region 700");
+  expect(memory.write_log.size() - writes_before == stored_columns(list.size()), "one write per column");
+  const uint32_t holder = bench.read(LK_DEFECT_LIST_HOLDER);
+  expect(holder == (700u | (1u << LK_DEFECT_LIST_HOLDER_PC_SHIFT) | LK_DEFECT_LIST_HOLDER_HELD_MASK),
+         "LIST_HOLDER after the store");
+
+  // Load it back with a correctable error in column 1, then store the loaded list as region 702
+  Line column1 = *memory.find(1, list_line(limit, 700, 1));
+  column1.set(17, !((column1.lane[0] >> 17) & 1u));
+  column1.set(300, !((column1.lane[4] >> 44) & 1u));
+  memory.put(1, list_line(limit, 700, 1), column1);
+  expect(bench.write(LK_DEFECT_LIST_CLEAR, 1), "LIST_CLEAR refused");
+  const uint64_t reads_before = memory.reads;
+  expect(bench.write(LK_DEFECT_LIST_XFER, xfer_value(1, 700, true)), "LIST_XFER load refused");
+  expect(wait_clear(bench, LK_DEFECT_LIST_HOLDER, LK_DEFECT_LIST_HOLDER_BUSY_MASK, "load"), "load ended");
+  expect(memory.reads - reads_before == list_columns(limit), "a load reads every column of the list");
+  uint32_t status = bench.read(LK_DEFECT_LIST_STATUS);
+  expect((status & LK_DEFECT_LIST_STATUS_COUNT_MASK) == list.size(), "loaded count");
+  expect((status & LK_DEFECT_LIST_STATUS_OVERFLOW_MASK) == 0, "loaded overflow flag");
+  expect((bench.read(LK_DEFECT_LIST_HOLDER) & LK_DEFECT_LIST_HOLDER_LOAD_ERROR_MASK) == 0, "LOAD_ERROR after a load");
+  expect(bench.write(LK_DEFECT_LIST_XFER, xfer_value(1, 702, false)), "second store refused");
+  expect(wait_clear(bench, LK_DEFECT_LIST_HOLDER, LK_DEFECT_LIST_HOLDER_BUSY_MASK, "store"), "store ended");
+  expect(memory.list_stored(1, limit, 702, list, false), "loaded list stored again equal");
+
+  // A column 0 that names another region, and a list that was never stored, load as overflowed
+  memory.put(1, list_line(limit, 703, 0), *memory.find(1, list_line(limit, 700, 0)));
+  for (uint32_t region : {703u, 704u}) {
+    expect(bench.write(LK_DEFECT_LIST_XFER, xfer_value(1, region, true)), "load refused");
+    expect(wait_clear(bench, LK_DEFECT_LIST_HOLDER, LK_DEFECT_LIST_HOLDER_BUSY_MASK, "load"), "load ended");
+    status = bench.read(LK_DEFECT_LIST_STATUS);
+    expect((status & LK_DEFECT_LIST_STATUS_COUNT_MASK) == 0 && (status & LK_DEFECT_LIST_STATUS_OVERFLOW_MASK),
+           "unreadable list " + std::to_string(region) + " loaded empty and overflowed");
+    expect((bench.read(LK_DEFECT_LIST_HOLDER) & LK_DEFECT_LIST_HOLDER_LOAD_ERROR_MASK) != 0,
+           "LOAD_ERROR for region " + std::to_string(region));
+  }
+
+  // A carve-out below the area stores nothing
+  bench.top()->carve_k_i = 3;
+  const size_t requests_before = memory.write_log.size() + memory.reads;
+  expect(bench.write(LK_DEFECT_LIST_XFER, xfer_value(0, 5, false)), "store refused");
+  expect(wait_clear(bench, LK_DEFECT_LIST_HOLDER, LK_DEFECT_LIST_HOLDER_BUSY_MASK, "store"), "store ended");
+  expect(memory.write_log.size() + memory.reads == requests_before, "no request without a list area");
+
+  // A shorter limit packs the area: 16 records take 4 columns in one quarter region
+  bench.top()->carve_k_i = 8;
+  expect(bench.write(LK_DEFECT_LIST_CLEAR, 1), "LIST_CLEAR refused");
+  expect(bench.write(LK_DEFECT_LIST_LIMIT, 16), "LIST_LIMIT 16 refused");
+  expect(bench.read(LK_DEFECT_LIST_AREA) == (1u | (4u << LK_DEFECT_LIST_AREA_COLUMNS_SHIFT)), "LIST_AREA at limit 16");
+  const std::vector<lk::ErasureRecord> short_list = random_list(14, 6);
+  expect(load_list(bench, short_list, 16), "short list pushed");
+  expect(bench.write(LK_DEFECT_LIST_XFER, xfer_value(0, 1023, false)), "store refused");
+  expect(wait_clear(bench, LK_DEFECT_LIST_HOLDER, LK_DEFECT_LIST_HOLDER_BUSY_MASK, "store"), "store ended");
+  expect(memory.list_stored(0, 16, 1023, short_list, false), "short list of region 1023");
+  expect(list_line(16, 1023, 3) == kPcRows * kRowLines - 1, "region 1023 ends at the last line of the PC");
+  expect(bench.write(LK_DEFECT_LIST_CLEAR, 1), "LIST_CLEAR refused");
+  expect(bench.write(LK_DEFECT_LIST_LIMIT, limit), "LIST_LIMIT refused");
+  if (memory.bad_requests) expect(false, std::to_string(memory.bad_requests) + " bad requests");
+
+  for (int i = 0; i < 64; i++) bench.tick();
+  bench.attach(nullptr);
+  bench.top()->rsp_valid_i = 0;
+  bench.top()->req_ready_i = 0;
+  expect(memory.idle(), "responses left undelivered");
+  checker.count("erasure lists in the carve-out", ok);
+  return ok;
+}
+
+// Present one persistent record and wait for its handshake
+bool send_record(Bench& bench, uint32_t pc, uint32_t region, const lk::ErasureRecord& rec) {
+  Vtb_defect_top* top = bench.top();
+  uint64_t rec_bits = rec.word | (uint64_t(rec.count) << 15);
+  for (int p = 0; p < 4; p++) rec_bits |= uint64_t(p < rec.count ? rec.pos[p] : 0u) << (18 + 9 * p);
+  top->persist_pc_i = pc;
+  top->persist_region_i = region;
+  top->persist_record_i = rec_bits;
+  top->persist_valid_i = 1;
+  for (uint64_t waited = 0; waited < kWatchdogCycles; waited++) {
+    top->eval();
+    const bool fire = top->persist_ready_o;
+    bench.tick();
+    if (fire) {
+      top->persist_valid_i = 0;
+      return true;
+    }
+  }
+  top->persist_valid_i = 0;
+  std::printf("  WATCHDOG: record not taken\n");
+  return false;
+}
+
+struct Order {
+  bool seen = false;
+  uint32_t pc = 0;
+  uint32_t region = 0;
+  uint32_t old_profile = 0;
+  uint32_t old_slot = 0;
+  uint32_t new_profile = 0;
+  uint32_t new_slot = 0;
+};
+
+// Wait for a migration order, hold it for a few cycles, then take it
+Order take_order(Bench& bench, uint64_t limit) {
+  Vtb_defect_top* top = bench.top();
+  Order order;
+  for (uint64_t waited = 0; waited < limit && !top->migrate_valid_o; waited++) bench.tick();
+  if (!top->migrate_valid_o) return order;
+  for (int i = 0; i < 3; i++) bench.tick();
+  order = {true, top->migrate_pc_o, top->migrate_region_o, top->migrate_old_profile_o, top->migrate_old_slot_o,
+           top->migrate_new_profile_o, top->migrate_new_slot_o};
+  top->migrate_ready_i = 1;
+  bench.tick();
+  top->migrate_ready_i = 0;
+  return order;
+}
+
+void pulse_switch(Bench& bench, uint32_t pc, uint32_t region) {
+  bench.top()->switch_pc_i = pc;
+  bench.top()->switch_region_i = region;
+  bench.top()->switch_valid_i = 1;
+  bench.tick();
+  bench.top()->switch_valid_i = 0;
+}
+
+void pulse_release(Bench& bench, uint32_t pc, uint32_t region) {
+  bench.top()->release_pc_i = pc;
+  bench.top()->release_region_i = region;
+  bench.top()->release_valid_i = 1;
+  bench.tick();
+  bench.top()->release_valid_i = 0;
+}
+
+// Online intake: a tolerated word stores the list and stops, a repeated word merges, a failing word is
+// solved again from the current mask and migrated; then a software order of another region
+bool run_online_cases(Bench& bench, Checker& checker, uint32_t& next_region) {
+  std::printf("case online intake and migration\n");
+  bool ok = true;
+  auto expect = [&](bool got, const std::string& what) {
+    if (!got) {
+      std::printf("  MISMATCH %s\n", what.c_str());
+      ok = false;
+    }
+  };
+  expect(release_all(bench, checker), "releasing the regions of earlier cases");
+  BootMemory memory(bench.top(), 0.8, 4, 78);
+  bench.attach([&memory]() { memory.cycle(); });
+  const uint32_t limit = lk::kDefaultListRecords;
+  const int e = 0;
+  bench.top()->e_i = e;
+
+  // Pools below the list area of a 16-region carve-out
+  bench.top()->carve_k_i = 16;
+  bool written = bench.write(LK_DEFECT_POOL_CTRL, 0);
+  for (int c = 1; c <= 3; c++) written = written && bench.write(LK_DEFECT_POOL_CFG(c), 0);
+  written = written && bench.write(LK_DEFECT_POOL_CFG(1), pool_cfg(0, 6));
+  written = written && bench.write(LK_DEFECT_POOL_CFG(2), pool_cfg(8, 4));
+  written = written && bench.write(LK_DEFECT_POOL_CFG(3), pool_cfg(16, 8));
+  expect(bench.write(LK_DEFECT_POOL_CFG(3), pool_cfg(16, 9)) == false, "pool 3 over the list area accepted");
+  written = written && bench.write(LK_DEFECT_POOL_CTRL, 1);
+  expect(written, "pool setup refused");
+  checker.pool(1).configure(1, 0, 6);
+  checker.pool(2).configure(2, 8, 4);
+  checker.pool(3).configure(3, 16, 8);
+  checker.set_pools(true);
+  expect(bench.write(LK_DEFECT_LIST_LIMIT, 512) == false, "LIST_LIMIT above 256 accepted");
+
+  // Region r of PC 0 on a class-1 profile, its list stored, and the working list released
+  const uint32_t r = next_region++;
+  const uint32_t pc = r % kPcs;
+  std::vector<lk::ErasureRecord> list = list_of_class(1, e, 5);
+  checker.run("online: region selected from its list", list, limit, e, r, false);
+  expect(bench.write(LK_DEFECT_LIST_XFER, xfer_value(pc, r, false)), "store refused");
+  expect(wait_clear(bench, LK_DEFECT_LIST_HOLDER, LK_DEFECT_LIST_HOLDER_BUSY_MASK, "store"), "store ended");
+  expect(bench.write(LK_DEFECT_LIST_CLEAR, 1), "LIST_CLEAR refused");
+  expect(bench.write(LK_DEFECT_INTAKE_COUNT, 0), "INTAKE_COUNT clear refused");
+  const int profile = checker.profile_of(pc, r);
+  std::array<lk::Mask128, kProfiles> masks;
+  for (int p = 0; p < kProfiles; p++) masks[p] = read_mask(bench, p);
+  std::printf("  region %u on profile %d, class %d, slot %u\n", r, profile, mask_class(masks[profile]),
+              checker.slot_of(pc, r));
+
+  // Find a new word that the current mask tolerates and one that it does not, with a new profile
+  std::mt19937_64 rng(91);
+  lk::ErasureRecord pass{};
+  lk::ErasureRecord fail{};
+  bool have_pass = false;
+  bool have_fail = false;
+  lk::SelectResult fail_result{};
+  lk::ProfileChoice fail_choice{};
+  for (int attempt = 0; attempt < 5000 && !(have_pass && have_fail); attempt++) {
+    std::set<uint16_t> positions;
+    const size_t count = 1 + rng() % 2;
+    while (positions.size() < count) positions.insert(static_cast<uint16_t>(rng() % 256));
+    const lk::ErasureRecord rec = record(20000 + static_cast<uint32_t>(attempt),
+                                         std::vector<uint16_t>(positions.begin(), positions.end()));
+    if (lk::word_passes(rec, masks[profile], e)) {
+      if (!have_pass) pass = rec, have_pass = true;
+      continue;
+    }
+    if (have_fail) continue;
+    std::vector<lk::ErasureRecord> grown = list;
+    grown.push_back(pass);
+    grown.push_back(rec);
+    if (!have_pass) continue;
+    std::array<bool, kProfiles> installed{};
+    for (int p = 0; p < kProfiles; p++) installed[p] = p == 0 || p == kLastProfile || p == profile;
+    const lk::SelectResult result = lk::select_rows(grown, false, masks[profile], e, kFoldLimit);
+    const lk::ProfileChoice choice = lk::choose_profile(result, masks, installed, grown, e);
+    if (result.outcome == lk::SelectOutcome::Solved && choice.profile != profile && choice.profile != kLastProfile) {
+      fail = rec;
+      fail_result = result;
+      fail_choice = choice;
+      have_fail = true;
+    }
+  }
+  expect(have_pass && have_fail, "no tolerated or failing word found");
+  if (!(have_pass && have_fail)) {
+    bench.attach(nullptr);
+    checker.count("online intake and migration", false);
+    return false;
+  }
+
+  // A tolerated word: loaded, appended, stored, no order
+  size_t writes_before = memory.write_log.size();
+  uint64_t reads_before = memory.reads;
+  expect(send_record(bench, pc, r, pass), "tolerated record taken");
+  expect(wait_clear(bench, LK_DEFECT_INTAKE_STATUS, LK_DEFECT_INTAKE_STATUS_BUSY_MASK, "intake"), "intake ended");
+  expect(!bench.top()->migrate_valid_o, "order for a tolerated word");
+  list.push_back(pass);
+  expect(memory.reads - reads_before == list_columns(limit), "list loaded for the record");
+  expect(memory.list_stored(pc, limit, r, list, false), "list stored with the tolerated word");
+  expect(memory.write_log.size() - writes_before == stored_columns(list.size()), "store writes");
+  uint32_t intake = bench.read(LK_DEFECT_INTAKE_STATUS);
+  expect(intake == 0, "INTAKE_STATUS after a tolerated word");
+
+  // The same word again: merged without a change, nothing stored, the list kept in the unit
+  writes_before = memory.write_log.size();
+  reads_before = memory.reads;
+  expect(send_record(bench, pc, r, pass), "repeated record taken");
+  expect(wait_clear(bench, LK_DEFECT_INTAKE_STATUS, LK_DEFECT_INTAKE_STATUS_BUSY_MASK, "intake"), "intake ended");
+  expect(memory.write_log.size() == writes_before && memory.reads == reads_before, "requests for a repeated word");
+  intake = bench.read(LK_DEFECT_INTAKE_STATUS);
+  expect(intake == LK_DEFECT_INTAKE_STATUS_MERGED_MASK, "INTAKE_STATUS after a repeated word");
+  expect((bench.read(LK_DEFECT_LIST_STATUS) & LK_DEFECT_LIST_STATUS_COUNT_MASK) == list.size(), "list count");
+
+  // A failing word: solved again from the current mask and ordered to migrate
+  const uint32_t old_slot = checker.slot_of(pc, r);
+  const lk::Mask128 new_mask = fail_choice.install ? fail_result.mask : masks[fail_choice.profile];
+  const int new_class = mask_class(new_mask);
+  const int old_class = mask_class(masks[profile]);
+  uint32_t want_slot = 0;
+  const bool slot_ok = new_class == 0 || checker.pool(new_class).take(want_slot, true);
+  expect(slot_ok, "model pool had no slot");
+  const uint32_t refcount_old = bench.read(LK_DEFECT_PROFILE_REFCOUNT(profile));
+  const uint32_t refcount_new = bench.read(LK_DEFECT_PROFILE_REFCOUNT(fail_choice.profile));
+  const size_t region_writes = bench.region_writes().size();
+  list.push_back(fail);
+  expect(send_record(bench, pc, r, fail), "failing record taken");
+  const Order order = take_order(bench, kWatchdogCycles);
+  expect(order.seen, "no migration order");
+  std::printf("  order: region %u, profile %u slot %u to profile %u slot %u (C++ profile %d%s, slot %u)\n",
+              order.region, order.old_profile, order.old_slot, order.new_profile, order.new_slot,
+              fail_choice.profile, fail_choice.install ? " installed" : "", want_slot);
+  expect(order.pc == pc && order.region == r, "order names the region");
+  expect(order.old_profile == static_cast<uint32_t>(profile) && order.old_slot == old_slot, "old entry");
+  expect(order.new_profile == static_cast<uint32_t>(fail_choice.profile) && order.new_slot == want_slot,
+         "new entry");
+  expect(read_mask(bench, fail_choice.profile) == new_mask, "mask of the new profile");
+  uint32_t selected[4];
+  for (int w = 0; w < 4; w++) selected[w] = bench.read(LK_DEFECT_SELECT_MASK(w));
+  expect((uint64_t{selected[1]} << 32 | selected[0]) == fail_result.mask[0] &&
+             (uint64_t{selected[3]} << 32 | selected[2]) == fail_result.mask[1],
+         "re-solved mask against the C++ selector");
+  expect(memory.list_stored(pc, limit, r, list, false), "list stored with the failing word");
+  uint32_t migrate = bench.read(LK_DEFECT_MIGRATE_STATUS);
+  expect((migrate & LK_DEFECT_MIGRATE_STATUS_BUSY_MASK) && (migrate & LK_DEFECT_MIGRATE_STATUS_FROM_RECORD_MASK) &&
+             !(migrate & LK_DEFECT_MIGRATE_STATUS_SWITCHED_MASK),
+         "MIGRATE_STATUS after the order");
+  expect(bench.read(LK_DEFECT_INTAKE_STATUS) ==
+             (LK_DEFECT_INTAKE_STATUS_FAILED_MASK | LK_DEFECT_INTAKE_STATUS_ORDERED_MASK),
+         "INTAKE_STATUS after the order");
+  expect((bench.read(LK_DEFECT_PROFILE_BUSY) >> fail_choice.profile) & 1u, "new profile held while migrating");
+  expect(!bench.top()->persist_ready_o, "record taken while a migration is in flight");
+  expect(bench.write(LK_DEFECT_ASSIGN, r) == false, "ASSIGN accepted while migrating");
+  expect(bench.write(LK_DEFECT_MIGRATE, r) == false, "second MIGRATE accepted");
+  expect(bench.region_writes().size() == region_writes, "table written before the switch");
+
+  // Switch, then release
+  for (int i = 0; i < 20; i++) bench.tick();
+  pulse_switch(bench, pc, r);
+  for (int i = 0; i < 4; i++) bench.tick();
+  expect(bench.region_writes().size() == region_writes + 1, "one region write at the switch");
+  if (bench.region_writes().size() == region_writes + 1) {
+    const RegionWrite& w = bench.region_writes().back();
+    expect(w.pc == pc && w.region == r && w.profile == static_cast<uint32_t>(fail_choice.profile) &&
+               w.slot == want_slot,
+           "region write at the switch");
+  }
+  expect(bench.read(LK_DEFECT_PROFILE_REFCOUNT(profile)) == refcount_old, "old count kept until the release");
+  migrate = bench.read(LK_DEFECT_MIGRATE_STATUS);
+  expect((migrate & LK_DEFECT_MIGRATE_STATUS_BUSY_MASK) && (migrate & LK_DEFECT_MIGRATE_STATUS_SWITCHED_MASK),
+         "MIGRATE_STATUS after the switch");
+  for (int i = 0; i < 30; i++) bench.tick();
+  pulse_release(bench, pc, r);
+  for (int i = 0; i < 4; i++) bench.tick();
+  if (old_class != 0) checker.returned(pc, old_slot, old_class);
+  checker.set_region(pc, r, fail_choice.profile, want_slot);
+  expect(bench.read(LK_DEFECT_PROFILE_REFCOUNT(profile)) == refcount_old - 1, "old count after the release");
+  expect(bench.read(LK_DEFECT_PROFILE_REFCOUNT(fail_choice.profile)) == refcount_new + 1,
+         "new count after the release");
+  migrate = bench.read(LK_DEFECT_MIGRATE_STATUS);
+  expect(!(migrate & LK_DEFECT_MIGRATE_STATUS_BUSY_MASK), "MIGRATE_STATUS.BUSY after the release");
+  expect(((migrate & LK_DEFECT_MIGRATE_STATUS_OLD_PROFILE_MASK) >> LK_DEFECT_MIGRATE_STATUS_OLD_PROFILE_SHIFT) ==
+                 static_cast<uint32_t>(profile) &&
+             ((migrate & LK_DEFECT_MIGRATE_STATUS_SLOT_MASK) >> LK_DEFECT_MIGRATE_STATUS_SLOT_SHIFT) == want_slot,
+         "MIGRATE_STATUS fields");
+  expect(pools_match(bench, checker), "pools after the release");
+  const uint32_t counts = bench.read(LK_DEFECT_INTAKE_COUNT);
+  expect(counts == (3u | (1u << LK_DEFECT_INTAKE_COUNT_FAILED_SHIFT)), "INTAKE_COUNT");
+
+  // Software orders: refused for a free profile, then region r2 moved to the region's new profile
+  const uint32_t r2 = next_region++;
+  const uint32_t pc2 = r2 % kPcs;
+  const uint32_t busy = bench.read(LK_DEFECT_PROFILE_BUSY);
+  int free_profile = -1;
+  for (int p = 1; p < kLastProfile && free_profile < 0; p++) {
+    if (!((busy >> p) & 1u)) free_profile = p;
+  }
+  if (free_profile > 0) {
+    expect(bench.write(LK_DEFECT_MIGRATE, r2 | (pc2 << LK_DEFECT_MIGRATE_PC_SHIFT) |
+                                              (uint32_t(free_profile) << LK_DEFECT_MIGRATE_PROFILE_SHIFT)) == false,
+           "MIGRATE to a free profile accepted");
+  }
+  expect(bench.write(LK_DEFECT_MIGRATE, r2 | (7u << LK_DEFECT_MIGRATE_PC_SHIFT)) == false,
+         "MIGRATE to a missing PC accepted");
+  const int target = fail_choice.profile;
+  uint32_t want_slot2 = 0;
+  if (new_class != 0) expect(checker.pool(new_class).take(want_slot2, true), "model pool had no slot for r2");
+  const uint32_t order_value = r2 | (pc2 << LK_DEFECT_MIGRATE_PC_SHIFT) |
+                               (uint32_t(target) << LK_DEFECT_MIGRATE_PROFILE_SHIFT);
+  expect(bench.write(LK_DEFECT_MIGRATE, order_value), "MIGRATE refused");
+  const Order order2 = take_order(bench, 1000);
+  expect(order2.seen && order2.pc == pc2 && order2.region == r2 && order2.old_profile == 0 &&
+             order2.new_profile == uint32_t(target) && order2.new_slot == want_slot2,
+         "software order");
+  expect(bench.read(LK_DEFECT_MIGRATE) == order_value, "MIGRATE read back");
+  expect(!(bench.read(LK_DEFECT_MIGRATE_STATUS) & LK_DEFECT_MIGRATE_STATUS_FROM_RECORD_MASK),
+         "FROM_RECORD of a software order");
+  pulse_switch(bench, pc2, r2);
+  pulse_release(bench, pc2, r2);
+  for (int i = 0; i < 4; i++) bench.tick();
+  checker.set_region(pc2, r2, target, want_slot2);
+  expect(bench.read(LK_DEFECT_PROFILE_REFCOUNT(target)) == refcount_new + 2, "count after the software order");
+  expect(!(bench.read(LK_DEFECT_MIGRATE_STATUS) & LK_DEFECT_MIGRATE_STATUS_BUSY_MASK), "software order released");
+  expect(pools_match(bench, checker), "pools after the software order");
+
+  // An order to the region's own profile sends nothing
+  expect(bench.write(LK_DEFECT_MIGRATE, order_value), "MIGRATE to the same profile refused");
+  for (int i = 0; i < 12; i++) bench.tick();
+  expect(!bench.top()->migrate_valid_o, "order sent for the same profile");
+  expect((bench.read(LK_DEFECT_MIGRATE_STATUS) & LK_DEFECT_MIGRATE_STATUS_SAME_MASK) != 0, "MIGRATE_STATUS.SAME");
+  if (memory.bad_requests) expect(false, std::to_string(memory.bad_requests) + " bad requests");
+
+  for (int i = 0; i < 64; i++) bench.tick();
+  bench.attach(nullptr);
+  bench.top()->rsp_valid_i = 0;
+  bench.top()->req_ready_i = 0;
+  checker.count("online intake and migration", ok);
+  return ok;
+}
+
+// Return more slots than the old 8-entry queue held and take them again in order
+bool run_queue_case(Bench& bench, Checker& checker, uint32_t& next_region) {
+  std::printf("case free queue beyond 8 slots\n");
+  bool ok = release_all(bench, checker);
+  bench.top()->carve_k_i = 16;
+  bool written = bench.write(LK_DEFECT_POOL_CTRL, 0);
+  for (int c = 1; c <= 3; c++) written = written && bench.write(LK_DEFECT_POOL_CFG(c), 0);
+  written = written && bench.write(LK_DEFECT_POOL_CFG(1), pool_cfg(0, 40));
+  written = written && bench.write(LK_DEFECT_POOL_CTRL, 1);
+  checker.pool(1).configure(1, 0, 40);
+  checker.pool(2).configure(2, 0, 0);
+  checker.pool(3).configure(3, 0, 0);
+  checker.set_pools(true);
+  if (!written) ok = false;
+  const std::vector<lk::ErasureRecord> class1 = list_of_class(1, 0, 5);
+  std::vector<uint32_t> regions;
+  for (int i = 0; i < 12; i++) regions.push_back(next_region++);
+  for (uint32_t region : regions) checker.run("queue: class 1 slot", class1, lk::kDefaultListRecords, 0, region, false);
+  for (uint32_t region : regions) ok = checker.release(region) && ok;
+  ok = pools_match(bench, checker) && ok;
+  ok = ((bench.read(LK_DEFECT_POOL_EVENT) & LK_DEFECT_POOL_EVENT_LOST_MASK) == 0) && ok;
+  for (uint32_t region : regions) checker.run("queue: returned slot reused", class1, lk::kDefaultListRecords, 0, region, false);
+  ok = pools_match(bench, checker) && ok;
+  checker.count("free queue beyond 8 slots", ok);
+  return ok;
+}
+
+// Wait until the invalidate that the unit raised is taken
+bool wait_invalidate(Bench& bench, uint64_t limit) {
+  for (uint64_t waited = 0; waited < limit && bench.inval_pending(); waited++) bench.tick();
+  return !bench.inval_pending();
+}
+
+// The three points where a slot leaves its region, each with ready held low: a selection that moves the
+// region, an ASSIGN that changes its class, and the release of a migration. The slot must not reach its
+// pool's free queue, another region or a migration order before the PC takes the invalidate.
+bool run_invalidate_cases(Bench& bench, Checker& checker, uint32_t& next_region) {
+  std::printf("case check-column invalidate\n");
+  bool ok = true;
+  auto expect = [&](bool got, const std::string& what) {
+    if (!got) {
+      std::printf("  MISMATCH %s\n", what.c_str());
+      ok = false;
+    }
+  };
+  constexpr uint64_t kStall = 3000;
+  const uint32_t limit = lk::kDefaultListRecords;
+  expect(release_all(bench, checker), "releasing the regions of earlier cases");
+  expect(wait_invalidate(bench, 1000), "invalidates of the released regions taken");
+
+  // Class 1 pool from quarter 4, so that no slot handed out is 0
+  bench.top()->carve_k_i = 16;
+  bool written = bench.write(LK_DEFECT_POOL_CTRL, 0);
+  for (int c = 1; c <= 3; c++) written = written && bench.write(LK_DEFECT_POOL_CFG(c), 0);
+  written = written && bench.write(LK_DEFECT_POOL_CFG(1), pool_cfg(4, 6));
+  written = written && bench.write(LK_DEFECT_POOL_CTRL, 1);
+  expect(written, "pool setup refused");
+  checker.pool(1).configure(1, 4, 6);
+  checker.pool(2).configure(2, 0, 0);
+  checker.pool(3).configure(3, 0, 0);
+  checker.set_pools(true);
+  const std::vector<lk::ErasureRecord> class1 = list_of_class(1, 0, 5);
+  expect(!class1.empty(), "no list of class 1 found");
+  const uint32_t inval_status = LK_DEFECT_ASSIGN_STATUS_INVALIDATE_MASK;
+
+  // Check one waiting invalidate
+  auto check_held = [&](const char* point, uint32_t pc, uint32_t slot) {
+    const uint32_t queued = checker.pool(1).queued() - 1;
+    expect(bench.inval_pending(), std::string(point) + ": no invalidate raised");
+    const Invalidate& waiting = bench.pending_invalidate();
+    std::printf("  %s: PC %u, slot %u, class %u raised at cycle %llu\n", point, waiting.pc, waiting.slot,
+                waiting.cls, static_cast<unsigned long long>(waiting.raised));
+    expect(waiting.pc == pc && waiting.slot == slot && waiting.cls == 1, std::string(point) + ": invalidate fields");
+    expect((bench.read(LK_DEFECT_ASSIGN_STATUS) & inval_status) != 0, std::string(point) + ": ASSIGN_STATUS.INVALIDATE");
+    const uint32_t status = bench.read(LK_DEFECT_POOL_STATUS(1));
+    expect(((status & LK_DEFECT_POOL_STATUS_QUEUED_MASK) >> LK_DEFECT_POOL_STATUS_QUEUED_SHIFT) == queued,
+           std::string(point) + ": slot queued before the invalidate");
+    expect(!bench.write(LK_DEFECT_POOL_CTRL, 1), std::string(point) + ": POOL_CTRL accepted while waiting");
+    expect(!bench.write(LK_DEFECT_MIGRATE, 0), std::string(point) + ": MIGRATE accepted while waiting");
+    expect(!bench.top()->persist_ready_o, std::string(point) + ": record taken while waiting");
+  };
+
+  // Let the PC take it
+  auto check_taken = [&](const char* point, size_t before) {
+    expect(wait_invalidate(bench, 2 * kStall), std::string(point) + ": invalidate never taken");
+    expect(bench.invalidates().size() == before + 1, std::string(point) + ": invalidates taken");
+    const Invalidate& taken = bench.invalidates().back();
+    expect(taken.accepted - taken.raised >= kStall, std::string(point) + ": taken before ready");
+    for (int i = 0; i < 4; i++) bench.tick();
+    expect((bench.read(LK_DEFECT_ASSIGN_STATUS) & inval_status) == 0, std::string(point) + ": INVALIDATE after");
+    expect(pools_match(bench, checker), std::string(point) + ": pools after the invalidate");
+    return taken.accepted;
+  };
+  auto check_waiting = [&](const char* point, uint32_t pc, uint32_t slot) {
+    const size_t before = bench.invalidates().size();
+    check_held(point, pc, slot);
+    return check_taken(point, before);
+  };
+
+  // A selection that moves a region to profile 0 returns its slot
+  const uint32_t a = next_region++, c = next_region++, d = next_region++;
+  checker.run("invalidate: class 1 slot from the bump pointer", class1, limit, 0, a, false);
+  const uint32_t slot_a = checker.slot_of(a % kPcs, a);
+  expect(slot_a != 0 && !bench.inval_pending(), "region a on a class 1 slot without an invalidate");
+  bench.set_stall(kStall);
+  checker.run("invalidate: selection moves the region", {}, limit, 1, a, false);
+  const size_t before_a = bench.invalidates().size();
+  check_held("selection", a % kPcs, slot_a);
+
+  // A selection started while the invalidate waits would take the freed slot, so it finishes after it
+  const uint64_t start_c = bench.cycles();
+  checker.run("invalidate: freed slot taken after the invalidate", class1, limit, 0, c, false);
+  const uint64_t taken_a = check_taken("selection", before_a);
+  expect(checker.slot_of(c % kPcs, c) == slot_a, "freed slot reused first");
+  const uint32_t cycles = bench.read(LK_DEFECT_SELECT_CYCLES);
+  expect(start_c + cycles + 400 < taken_a, "selection not held by the invalidate");
+  expect(bench.region_writes().back().cycle > taken_a, "region written before the invalidate");
+  std::printf("  selection took %u cycles, invalidate taken at cycle %llu, region c written at cycle %llu\n",
+              cycles, static_cast<unsigned long long>(taken_a),
+              static_cast<unsigned long long>(bench.region_writes().back().cycle));
+
+  // An ASSIGN that changes the class returns the slot; a second ASSIGN waits for the invalidate
+  const uint32_t slot_c = checker.slot_of(c % kPcs, c);
+  expect(checker.release(c), "ASSIGN of region c refused");
+  for (int i = 0; i < 4; i++) bench.tick();
+  expect(bench.read(LK_DEFECT_ASSIGN_STATUS) == inval_status, "ASSIGN_STATUS while the invalidate waits");
+  const size_t writes = bench.region_writes().size();
+  expect(checker.release(d), "ASSIGN beside a waiting invalidate refused");
+  expect(bench.read(LK_DEFECT_ASSIGN_STATUS) == (inval_status | LK_DEFECT_ASSIGN_STATUS_BUSY_MASK),
+         "ASSIGN_STATUS of an ASSIGN held by the invalidate");
+  expect(!bench.write(LK_DEFECT_ASSIGN, d | ((d % kPcs) << LK_DEFECT_ASSIGN_PC_SHIFT)), "third ASSIGN accepted");
+  expect(bench.region_writes().size() == writes, "held ASSIGN wrote the table");
+  const uint64_t taken_c = check_waiting("ASSIGN", c % kPcs, slot_c);
+  expect(bench.region_writes().size() == writes + 1 && bench.region_writes().back().cycle > taken_c,
+         "held ASSIGN written after the invalidate");
+
+  // The release of a migration returns the old slot
+  bench.set_stall(0);
+  checker.run("invalidate: region for the migration", class1, limit, 0, d, false);
+  const uint32_t pc_d = d % kPcs;
+  const uint32_t slot_d = checker.slot_of(pc_d, d);
+  const int profile_d = checker.profile_of(pc_d, d);
+  expect(bench.write(LK_DEFECT_MIGRATE, d | (pc_d << LK_DEFECT_MIGRATE_PC_SHIFT)), "MIGRATE to profile 0 refused");
+  const Order order = take_order(bench, 1000);
+  expect(order.seen && order.old_profile == static_cast<uint32_t>(profile_d) && order.old_slot == slot_d &&
+             order.new_profile == 0 && order.new_slot == 0,
+         "migration order to profile 0");
+  pulse_switch(bench, pc_d, d);
+  for (int i = 0; i < 8; i++) bench.tick();
+  expect(!bench.inval_pending(), "invalidate raised at the switch");
+  bench.set_stall(kStall);
+  pulse_release(bench, pc_d, d);
+  checker.returned(pc_d, slot_d, 1);
+  checker.set_region(pc_d, d, 0, 0);
+  bench.tick();
+  expect(!(bench.read(LK_DEFECT_MIGRATE_STATUS) & LK_DEFECT_MIGRATE_STATUS_BUSY_MASK), "migration released");
+  check_waiting("release", pc_d, slot_d);
+  bench.set_stall(0);
+
+  expect(checker.invalidates_match(false), "invalidates against the returned slots");
+  expect(bench.invalidates().size() >= 3, "three invalidates");
+  checker.count("check-column invalidate", ok);
   return ok;
 }
 }  // namespace
@@ -1624,6 +2452,13 @@ int main(int argc, char** argv) {
     std::printf("pool cases\n");
     run_pool_cases(bench, checker, region);
 
+    std::printf("carve-out list cases\n");
+    run_list_cases(bench, checker);
+    std::printf("online cases\n");
+    run_online_cases(bench, checker, region);
+    run_queue_case(bench, checker, region);
+    run_invalidate_cases(bench, checker, region);
+
     std::printf("boot cases\n");
   }
   if (run_boot_cases || run_duration) {
@@ -1633,7 +2468,7 @@ int main(int argc, char** argv) {
     boot.first = region;
     boot.last = region + 1;
     region += 2;
-    boot.pools = {{{0, 16}, {16, 8}, {32, 8}}};
+    boot.pools = {{{0, 16}, {16, 8}, {32, 4}}};
     boot.e = 0;
     boot.seed = 41;
     if (run_boot_cases) run_boot(bench, checker, boot);
@@ -1647,7 +2482,7 @@ int main(int argc, char** argv) {
     boot.ber = 2e-3;
     boot.e = 1;
     boot.blocks = 8;
-    boot.carve_k = 12;
+    boot.carve_k = 16;
     boot.pools = {{{40, 4}, {4, 4}, {12, 7}}};
     boot.ready = 0.6;
     boot.seed = 42;
@@ -1661,7 +2496,7 @@ int main(int argc, char** argv) {
     region++;
     boot.ber = 1e-5;
     boot.blocks = 1024;
-    boot.carve_k = 64;
+    boot.carve_k = 68;
     boot.pools = {{{0, 64}, {64, 32}, {128, 32}}};
     boot.ready = 1.0;
     boot.delay = 10;
@@ -1669,8 +2504,9 @@ int main(int argc, char** argv) {
     if (run_duration) run_boot(bench, checker, boot);
   }
 
-  const int failed =
-      checker.failed() + (rule_failures ? 1 : 0) + search_failures + march_failures + bench.errors();
+  if (!checker.invalidates_match(false)) std::printf("  FAIL invalidates at the end\n");
+  const int failed = checker.failed() + (rule_failures ? 1 : 0) + search_failures + march_failures +
+                     bench.errors() + bench.inval_errors() + (checker.invalidates_match(false) ? 0 : 1);
   std::printf("defect: %d passed, %d failed, %llu cycles\n", checker.passed(), failed,
               static_cast<unsigned long long>(bench.cycles()));
   return failed == 0 ? 0 : 1;

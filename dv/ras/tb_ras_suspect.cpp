@@ -19,8 +19,9 @@ namespace {
 constexpr int kPcs = 2;
 constexpr int kTableDepth = 8;
 constexpr int kKnownDepth = 8;
-constexpr int kSuspectSlot = 5;
-constexpr int kPatrolSlot = 7;
+// Tag bits 5 to 2: slot 7 with bit 2 set for targeted scrubs and verify reads, clear for patrol scrubs
+constexpr int kSuspectSource = (7 << 1) | 1;
+constexpr int kPatrolSource = 7 << 1;
 constexpr int kMaxCount = 7;
 constexpr int kRecordPositions = 4;
 
@@ -303,7 +304,7 @@ class Bench {
   bool patrol_only() const {
     for (int pc = 0; pc < kPcs; pc++) {
       if (((top_->scrub_valid_o >> pc) & 1u) &&
-          (take(top_->scrub_req_o.data(), pc * kReqBits + 23, 6) >> 3) == kSuspectSlot)
+          (take(top_->scrub_req_o.data(), pc * kReqBits + 23, 6) >> 2) == kSuspectSource)
         return false;
     }
     return true;
@@ -322,7 +323,7 @@ class Bench {
       step();
       bool busy = top_->persist_valid_o;
       for (int pc = 0; pc < kPcs; pc++) {
-        for (const Pending& r : rsp_[pc]) busy = busy || (r.tag >> 3) == kSuspectSlot;
+        for (const Pending& r : rsp_[pc]) busy = busy || (r.tag >> 2) == kSuspectSource;
         busy = busy || !events_[pc].empty() || outstanding_[pc] || service_[pc];
       }
       busy = busy || presenting() || (enable_ && model_.any_waiting());
@@ -434,7 +435,7 @@ class Bench {
     // Present the patrol scrub
     if (patrol_enable_ && !patrol_valid_[pc] && !patrol_outstanding_[pc] && rng_.chance(patrol_chance_)) {
       patrol_valid_[pc] = true;
-      patrol_tag_[pc] = (kPatrolSlot << 3) | (patrol_seq_[pc]++ & 7);
+      patrol_tag_[pc] = (kPatrolSource << 2) | (patrol_seq_[pc]++ & 3);
       patrol_line_[pc] = static_cast<uint32_t>(rng_.range(0, (1 << 24) - 1));
     }
     uint32_t* pr = top_->patrol_req_i.data();
@@ -462,7 +463,7 @@ class Bench {
       put(rsp, rsp_lsb + kRspBits - 4, 4, p.kind);
       put(rsp, rsp_lsb + kRspBits - 10, 6, p.tag);
       put(rsp, rsp_lsb + kRspBits - 34, 24, p.line);
-      if ((p.tag >> 3) == kSuspectSlot) respond_targeted(pc, p, rsp, rsp_lsb);
+      if ((p.tag >> 2) == kSuspectSource) respond_targeted(pc, p, rsp, rsp_lsb);
       else patrol_outstanding_[pc] = false;
       set_bit(top_->maint_rsp_valid_i, pc, true);
     }
@@ -542,7 +543,7 @@ class Bench {
 
     // Patrol share: a waiting patrol scrub never sees two targeted requests taken in a row
     if (valid && ready) {
-      const bool targeted = (tag >> 3) == kSuspectSlot;
+      const bool targeted = (tag >> 2) == kSuspectSource;
       if (targeted && patrol_valid_[pc]) {
         patrol_skipped_[pc]++;
         if (patrol_skipped_[pc] > 1) fail("pc %d: patrol scrub passed over twice at cycle %lld", pc,
@@ -552,7 +553,7 @@ class Bench {
     }
 
     // Find the suspect when its targeted scrub is first presented
-    if (valid && (tag >> 3) == kSuspectSlot && kind == kReqScrub && !service_[pc]) {
+    if (valid && (tag >> 2) == kSuspectSource && kind == kReqScrub && !service_[pc]) {
       int matches = 0;
       TableModel::Entry* entry = model_.waiting_on_line(pc, line, &matches);
       if (entry == nullptr || matches != 1) {
@@ -571,7 +572,7 @@ class Bench {
     }
 
     if (!(valid && ready)) return;
-    const bool targeted = (tag >> 3) == kSuspectSlot;
+    const bool targeted = (tag >> 2) == kSuspectSource;
     if (!targeted) {
       expect(patrol_valid_[pc] && patrol_ready && kind == kReqScrub && tag == patrol_tag_[pc] &&
                  line == patrol_line_[pc],

@@ -158,7 +158,7 @@ struct Entry {
 };
 
 enum class AddrMode { kHot, kWide, kUniform, kStream, kMixed };
-enum class Pattern { kRandom, kDr2, kDr3, kPerfRandom, kPerfStream, kMaintAge, kFillFull };
+enum class Pattern { kRandom, kDr2, kDr3, kPerfRandom, kPerfStream, kMaintAge, kFillFull, kFreedEntry };
 
 struct StreamConfig {
   std::string name;
@@ -186,6 +186,10 @@ struct StreamConfig {
   int ccol_lines = 8;
   double evict_rate = 0.05;
   double fill_ue = 0.05;  // first read of a line's fill
+
+  // Chance per cycle that a cache lookup starts to wait for a queued writeback, which it then does until that
+  // writeback issues
+  double wb_wait_rate = 0;
 
   double ue_first = 0.05;
   double ue_second = 0.3;

@@ -172,6 +172,7 @@ struct CycleRecord {
   uint64_t block = 0;
   AuxRequest aux_accepted;
   int live = 0;
+  int live_before = 0;  // live entries enqueued before this cycle
   int inflight = 0;
   bool accepted = false;
   uint64_t live_banks = 0;
@@ -182,6 +183,7 @@ struct CycleRecord {
   int64_t host_freed = 0;
   uint64_t read_ok = 0;
   uint64_t write_ok = 0;
+  bool wb_wait = false;
 };
 
 struct Figures {
@@ -193,6 +195,8 @@ struct Figures {
   int64_t unused_acts = 0, chained = 0, chained_forwards = 0, drain_cycles = 0, max_bound_use = 0;
   int64_t pinned = 0, pinned_reads = 0, pinned_writes = 0, held_replays = 0, fill_retries = 0, unpins = 0;
   int64_t evictions = 0, wb_then_fill = 0, ok_waits = 0, fill_full = 0;
+  int64_t wb_waits = 0, wb_wait_cycles = 0, wb_forced = 0;
+  int64_t freed_write = 0, freed_partial = 0, freed_read = 0;
 };
 
 class Bench {
@@ -272,7 +276,8 @@ class Bench {
   bool row_eligible(const Entry& e, int64_t t) const;
   int64_t pending_write_target(const Entry& e) const;
   void compute_runs(int64_t t, const Outputs& o);
-  bool waited_on(const Entry& w) const;
+  bool waited_on(const Entry& w, int64_t t) const;
+  void plan_wb_wait(int64_t t);
   bool older_urgent_in_bank(const Entry& e, int64_t t) const;
   void process_outputs(int64_t t, const Outputs& o);
   void process_row(int64_t t, const Outputs& o, bool aux);
@@ -333,6 +338,10 @@ class Bench {
   int64_t dr3_next_ = 0;
   std::vector<int64_t> dr3_reads_;
   int dr3_pairs_ = 0;
+
+  // Cache lookup waiting for a writeback
+  bool wb_wait_ = false;
+  int64_t wb_wait_seq_ = -1;
 
   // Auxiliary requester
   std::deque<AuxJob> jobs_;
@@ -665,6 +674,22 @@ bool Bench::ok_run(const Entry& e, Need n, int64_t from, int64_t to) const {
   return true;
 }
 
+// Hold the wait of a lookup from a random cycle in which a writeback is queued until that writeback issues
+void Bench::plan_wb_wait(int64_t t) {
+  if (wb_wait_ && entries_[wb_wait_seq_].complete) wb_wait_ = false;
+  if (!wb_wait_ && cfg_.wb_wait_rate > 0 && rng_.chance(cfg_.wb_wait_rate)) {
+    for (int64_t s : live_) {
+      if (entries_[s].req.kind != kCbWb) continue;
+      wb_wait_ = true;
+      wb_wait_seq_ = s;
+      fig_.wb_waits++;
+      break;
+    }
+  }
+  if (wb_wait_) fig_.wb_wait_cycles++;
+  rec_[t].wb_wait = wb_wait_;
+}
+
 void Bench::plan_sources(int64_t t) {
   // Start directed episodes
   if (cfg_.pattern == Pattern::kDr2 && dr2_left_ == 0 && dr2_set_.empty()) {
@@ -967,6 +992,7 @@ void Bench::drive(const AuxRequest& aux) {
   top_->pool_free_i = drive_pool_;
   top_->ccol_read_ok_i = size_t(now_) < rec_.size() ? rec_[now_].read_ok : 0;
   top_->ccol_write_ok_i = size_t(now_) < rec_.size() ? rec_[now_].write_ok : 0;
+  top_->cb_wb_wait_i = wb_wait_;
 
   top_->aux_valid_i = aux.valid;
   top_->aux_cmd_i = aux.valid ? aux.cmd : 0;
@@ -1115,7 +1141,8 @@ bool Bench::row_eligible(const Entry& e, int64_t t) const {
 }
 
 // Tell whether a read, fill or read phase waits on this entry
-bool Bench::waited_on(const Entry& w) const {
+bool Bench::waited_on(const Entry& w, int64_t t) const {
+  if (w.req.kind == kCbWb && rec_[t].wb_wait) return true;
   for (int64_t s : live_) {
     const Entry& d = entries_[s];
     if (s <= w.seq || d.forward == Forward::kMust) continue;
@@ -1156,7 +1183,7 @@ void Bench::compute_runs(int64_t t, const Outputs& o) {
     }
     const bool loose_write = n == Need::kWrite && eligible(e, n, t, false);
     if (is_host_write(e.req.kind) && loose_write) r.loose_writes++;
-    if (loose_write && waited_on(e)) r.turn_possible = true;
+    if (loose_write && waited_on(e, t)) r.turn_possible = true;
     if (t - e.enq >= cfg_.age_cap - 8) {
       r.urgent = true;
       if (n == Need::kWrite) r.urgent_write = true;
@@ -1844,6 +1871,14 @@ void Bench::enqueue(int64_t t, const Request& r) {
     }
   }
   if (r.kind == kCbFill && e.target_far >= 0 && entries_[e.target_far].req.kind == kCbWb) fig_.wb_then_fill++;
+
+  // Count entries whose youngest older entry of the line leaves in the enqueue cycle
+  if (e.target_near >= 0 && e.target_near != e.target_far) {
+    const int older = entries_[e.target_near].req.kind;
+    if (r.kind == kHostWr && older == kHostWr) fig_.freed_write++;
+    if (r.kind == kHostRd && older == kHostRmw) fig_.freed_partial++;
+    if (r.kind == kHostRd && older == kHostRd) fig_.freed_read++;
+  }
   if (e.target_near >= 0 && entries_[e.target_near].req.kind == kHostRd &&
       entries_[e.target_near].forward != Forward::kNo && forward_source(e.target_near) >= 0)
     fig_.chained++;
@@ -1959,8 +1994,10 @@ void Bench::cycle_checks(int64_t t, const Outputs& o) {
   for (int64_t s : live_) {
     const Entry& w = entries_[s];
     if (w.need() == Need::kWrite && eligible(w, Need::kWrite, t) && !stall_bank(t, w.bank()) &&
-        !older_urgent_in_bank(w, t) && waited_on(w))
+        !older_urgent_in_bank(w, t) && waited_on(w, t)) {
       turn_writers_.push_back(s);
+      if (w.req.kind == kCbWb && rec_[t].wb_wait) fig_.wb_forced++;
+    }
   }
   for (int64_t w : previous) {
     if (std::find(turn_writers_.begin(), turn_writers_.end(), w) == turn_writers_.end()) entries_[w].turn_count = 0;
@@ -2027,6 +2064,7 @@ void Bench::cycle_checks(int64_t t, const Outputs& o) {
   r.inflight = inflight_;
   for (int64_t s : live_) {
     const Entry& e = entries_[s];
+    if (e.enq < t) r.live_before++;
     r.live_banks |= one(e.bank());
     const Need n = e.need();
     if (e.forward != Forward::kMust && (n == Need::kRead || n == Need::kWrite) && e.enq <= t - 2)
@@ -2046,7 +2084,8 @@ void Bench::check_status(int64_t t, const Outputs& o) {
   for (int64_t c = t - kStatusLag + 1; c <= t; c++) {
     const CycleRecord& r = rec_[c];
     all_empty = all_empty && r.live == 0 && !r.accepted;
-    all_busy = all_busy && r.live > 0;
+    // An entry enqueued in the cycle that the last one issues is not yet valid in the queue
+    all_busy = all_busy && r.live_before > 0;
     none_flight = none_flight && r.inflight == 0;
     all_flight = all_flight && r.inflight > 0;
     live_any |= r.live_banks;
@@ -2110,6 +2149,7 @@ void Bench::cycle(bool traffic) {
   if (drive_pool_) pool_queue_.pop();
 
   update_lines(t);
+  plan_wb_wait(t);
   plan_pulses(t, traffic);
   aux_req_ = plan_aux(t, o, traffic);
   drive(aux_req_);
@@ -2307,6 +2347,19 @@ void Bench::final_checks() {
                   (long long)fig_.ok_waits);
     });
   }
+  if (cfg_.pattern == Pattern::kFreedEntry) {
+    expect(kOrder, fig_.freed_write > 0 && fig_.freed_partial > 0 && fig_.freed_read > 0, t, [&] {
+      return text("expected a full write behind a full write, a read behind a partial write and a read behind a read, "
+                  "each enqueued in the cycle that the older entry leaves, seen %lld, %lld and %lld",
+                  (long long)fig_.freed_write, (long long)fig_.freed_partial, (long long)fig_.freed_read);
+    });
+  }
+  if (cfg_.wb_wait_rate > 0) {
+    expect(kBound, fig_.wb_forced > 0, t, [&] {
+      return text("expected an issuable writeback while a lookup waited, seen none in %lld waits",
+                  (long long)fig_.wb_waits);
+    });
+  }
   if (cfg_.pattern == Pattern::kFillFull) {
     expect(kEnqueue, fig_.fill_full > 0, t,
            [&] { return std::string("expected a fill to enter behind 52 queued host entries, seen none"); });
@@ -2415,6 +2468,11 @@ void Bench::report() {
               (long long)fig_.ok_waits, (long long)fig_.held_replays, (long long)fig_.fill_retries,
               (long long)fig_.unpins, (long long)fig_.evictions, (long long)fig_.wb_then_fill,
               (long long)fig_.fill_full);
+  std::printf("  %s: %lld lookups waited for a writeback (%lld cycles, %lld writeback cycles that the wait forced), entries "
+              "enqueued as the older entry of their line left: %lld writes behind writes, %lld reads behind partial "
+              "writes, %lld reads behind reads\n",
+              cfg_.name.c_str(), (long long)fig_.wb_waits, (long long)fig_.wb_wait_cycles, (long long)fig_.wb_forced,
+              (long long)fig_.freed_write, (long long)fig_.freed_partial, (long long)fig_.freed_read);
   std::printf("  %s: %lld RD and WR pairs put their data bursts in one cycle\n", cfg_.name.c_str(),
               (long long)timing_.burst_overlaps());
   std::printf("  %s: aux PRE %lld REFPB %lld PREA %lld REFAB %lld PDE %lld SRE %lld\n", cfg_.name.c_str(),
@@ -2449,6 +2507,7 @@ std::vector<StreamConfig> streams(uint64_t seed) {
   StreamConfig& hot = add("hazard_hot");
   hot.host_rate = 0.7;
   hot.cb_rate = 0.06;
+  hot.wb_wait_rate = 0.05;
   hot.maint_rate = 0.06;
   hot.ue_first = 0.08;
 
@@ -2558,6 +2617,7 @@ std::vector<StreamConfig> streams(uint64_t seed) {
   ccol.evict_rate = 0.05;
   ccol.cb_rate = 0.02;
   ccol.maint_rate = 0.06;
+  ccol.wb_wait_rate = 0.05;
   ccol.ue_first = 0.1;
   ccol.fill_ue = 0.5;
 
@@ -2570,6 +2630,39 @@ std::vector<StreamConfig> streams(uint64_t seed) {
   ccol_wide.cb_rate = 0.01;
   ccol_wide.ue_first = 0.05;
   ccol_wide.fill_ue = 0.2;
+
+  // A lookup waits for a writeback while reads of one bank queue up
+  StreamConfig& wb_wait = add("ccol_writeback_wait");
+  wb_wait.hot_banks = 2;
+  wb_wait.hot_rows = 4;
+  wb_wait.hot_cols = 4;
+  wb_wait.host_rate = 0.9;
+  wb_wait.w_host_rd = 10;
+  wb_wait.w_host_wr = 1;
+  wb_wait.w_host_rmw = 0;
+  wb_wait.cb_rate = 0.08;
+  wb_wait.w_fill = 1;
+  wb_wait.w_wb = 3;
+  wb_wait.maint_rate = 0.01;
+  wb_wait.wb_wait_rate = 0.2;
+  wb_wait.wr_high = 40;
+  wb_wait.wr_low = 30;
+
+  // Requests to four lines at a rate that leaves host entries free, so that entries often arrive in the
+  // cycle that the older entry of their line leaves
+  StreamConfig& freed = add("freed_entry");
+  freed.pattern = Pattern::kFreedEntry;
+  freed.cycles = 60000;
+  freed.hot_banks = 4;
+  freed.hot_rows = 1;
+  freed.hot_cols = 1;
+  freed.host_rate = 0.1;
+  freed.w_host_rd = 4;
+  freed.w_host_wr = 4;
+  freed.w_host_rmw = 2;
+  freed.cb_rate = 0;
+  freed.maint_rate = 0.02;
+  freed.ue_first = 0.05;
 
   StreamConfig& fill_full = add("ccol_fill_full");
   fill_full.pattern = Pattern::kFillFull;

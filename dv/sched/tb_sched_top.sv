@@ -28,6 +28,7 @@ module tb_sched_top
     input  logic [2:0]           cb_profile_i,
     input  logic [2:0]           cb_new_profile_i,
     output logic                 cb_ready_o,
+    input  logic                 cb_wb_wait_i,
 
     input  logic                 maint_valid_i,
     input  logic [3:0]           maint_kind_i,
@@ -157,6 +158,7 @@ module tb_sched_top
       .cb_valid_i       (cb_valid_i),
       .cb_req_i         (cb_req),
       .cb_ready_o       (cb_ready_o),
+      .cb_wb_wait_i     (cb_wb_wait_i),
       .maint_valid_i    (maint_valid_i),
       .maint_req_i      (maint_req),
       .maint_ready_o    (maint_ready_o),

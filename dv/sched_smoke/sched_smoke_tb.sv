@@ -81,6 +81,7 @@ module sched_smoke_tb
       .cb_valid_i(cb_valid_i),
       .cb_req_i(unpack(cb_req_i)),
       .cb_ready_o(cb_ready_o),
+      .cb_wb_wait_i(1'b0),
       .maint_valid_i(maint_valid_i),
       .maint_req_i(unpack(maint_req_i)),
       .maint_ready_o(maint_ready_o),

@@ -9,6 +9,7 @@ module lk_cbcache
     input  logic        lookup_valid_i,
     input  pc_addr_t    lookup_addr_i,
     input  slot_class_t lookup_class_i,
+    input  logic        lookup_nofill_i,
     output logic        lookup_ready_o,
     output cb_line_t    lookup_line_o,
     output logic        lookup_hit_o,
@@ -16,6 +17,12 @@ module lk_cbcache
     output logic       cb_req_valid_o,
     output sched_req_t cb_req_o,
     input  logic       cb_req_ready_i,
+    output logic       wb_wait_o,
+
+    input  logic                    inval_valid_i,
+    input  logic        [ROW_W-1:0] inval_row_i,
+    input  slot_class_t             inval_class_i,
+    output logic                    inval_ready_o,
 
     output logic [CB_LINES-1:0] read_ok_o,
     output logic [CB_LINES-1:0] write_ok_o,
@@ -86,6 +93,8 @@ module lk_cbcache
   cb_line_t alloc_line;
   cb_line_t evict_line;
   logic lookup_fire;
+  logic lookup_wait;
+  logic wait_q;
   logic alloc;
   logic evict;
   logic evict_push;
@@ -108,6 +117,12 @@ module lk_cbcache
   logic clean_mark;
   logic clean_push;
   logic clean_drop;
+
+  // Invalidate of a carve-out slot
+  logic [ROW_W-1:0] inval_rows;
+  logic [CB_LINES-1:0] inval_match;
+  logic [CB_LINES-1:0] inval_busy;
+  logic inval_fire;
 
   // Request queue
   sched_req_t [CB_REQ_DEPTH-1:0] req_q;
@@ -191,12 +206,41 @@ module lk_cbcache
 
   // A miss takes a free way, or writes back a dirty way and waits until the writeback has read it. Ready and
   // line pass through the tag compare in the same cycle, so the lookup address must come from a flop.
-  assign lookup_ready_o = hit || (free_any && req_space);
+  assign lookup_ready_o = (hit || (free_any && req_space)) && !inval_fire;
   assign lookup_fire = lookup_valid_i && lookup_ready_o;
   assign alloc = lookup_fire && !hit;
-  assign evict = lookup_valid_i && !hit && !free_any && !(|way_victim) && dirty_any && req_space;
+  assign evict = lookup_valid_i && !hit && !free_any && !(|way_victim) && dirty_any && req_space &&
+      !inval_fire;
   assign lookup_line_o = cb_line(set, hit ? hit_way : free_way);
   assign lookup_hit_o = hit;
+
+  // Tell the scheduler that a lookup waits for a victim's writeback, so that the writeback forces a turn to
+  // writes. The flag is registered to keep the tag compare off the scheduler's direction logic.
+  assign lookup_wait = lookup_valid_i && !hit && !free_any && ((|way_victim) || evict);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wait_q <= 1'b0;
+    else wait_q <= lookup_wait;
+  end
+
+  assign wb_wait_o = wait_q;
+
+  // Drop the lines of a returned or reassigned slot once none of them is pinned, filling or queued for a
+  // writeback. Their dirty columns are dropped, because the slot no longer holds a region's check bits.
+  always_comb begin
+    unique case (inval_class_i)
+      2'd1: inval_rows = ROW_W'(4);
+      2'd2: inval_rows = ROW_W'(8);
+      default: inval_rows = ROW_W'(16);
+    endcase
+    for (int unsigned line = 0; line < CB_LINES; line++) begin
+      inval_match[line] = valid_q[line] && (tag_q[line].row - inval_row_i) < inval_rows;
+      inval_busy[line]  = pin_q[line] != '0 || fill_q[line] != CB_FILL_HELD || wb_queued_q[line];
+    end
+  end
+
+  assign inval_ready_o = !(|(inval_match & inval_busy));
+  assign inval_fire = inval_valid_i && inval_ready_o;
 
   // Request a second writeback only when none is queued, or the queued one reads the line now
   assign evict_push = evict && (!wb_queued_q[evict_line] || (wb_read_valid_i && wb_read_line_i == evict_line));
@@ -214,7 +258,7 @@ module lk_cbcache
   end
 
   assign flush_any = |flush_candidate;
-  assign flush_mark = flush_i && flush_any && !alloc && !evict && req_space &&
+  assign flush_mark = flush_i && flush_any && !alloc && !evict && req_space && !inval_fire &&
       !(lookup_fire && hit && hit_line == flush_line);
   assign flush_push = flush_mark &&
       (!wb_queued_q[flush_line] || (wb_read_valid_i && wb_read_line_i == flush_line));
@@ -239,7 +283,7 @@ module lk_cbcache
 
   assign clean_line = cb_line(clean_set_q, clean_way);
   assign clean_drop = clean_pending_q && (|clean_free || |clean_victim || !(|clean_dirty));
-  assign clean_mark = clean_pending_q && !clean_drop && !alloc && !evict && !flush_mark &&
+  assign clean_mark = clean_pending_q && !clean_drop && !alloc && !evict && !flush_mark && !inval_fire &&
       req_count_q < REQ_COUNT_W'(CB_REQ_DEPTH - 1) && !(lookup_fire && hit && hit_line == clean_line);
   assign clean_push = clean_mark &&
       (!wb_queued_q[clean_line] || (wb_read_valid_i && wb_read_line_i == clean_line));
@@ -261,7 +305,7 @@ module lk_cbcache
     req_new = '0;
     req_new.profile = CCOL_PROFILE;
     req_new.new_profile = CCOL_PROFILE;
-    if (alloc) begin
+    if (alloc && !lookup_nofill_i) begin
       req_new.kind = REQ_CB_FILL;
       req_new.addr = lookup_addr_i;
       req_new.tag  = TAG_W'(alloc_line);
@@ -281,7 +325,7 @@ module lk_cbcache
   end
 
   assign req_space = req_count_q < REQ_COUNT_W'(CB_REQ_DEPTH);
-  assign req_push = alloc || evict_push || flush_push || clean_push;
+  assign req_push = (alloc && !lookup_nofill_i) || evict_push || flush_push || clean_push;
   assign req_pop = cb_req_valid_o && cb_req_ready_i;
   assign cb_req_valid_o = req_count_q != '0;
   assign cb_req_o = req_q[req_head_q];
@@ -389,11 +433,19 @@ module lk_cbcache
 
     if (lookup_fire && hit) victim_d[hit_line] = 1'b0;
 
+    if (inval_fire) begin
+      valid_d  = valid_d & ~inval_match;
+      dirty_d  = dirty_d & ~inval_match;
+      victim_d = victim_d & ~inval_match;
+    end
+
+    // A migration's first write to a new column allocates it without a fill, because no slot of the
+    // column has been written yet. The other slots keep what the way held until their lines migrate.
     if (alloc) begin
       valid_d[alloc_line]  = 1'b1;
       dirty_d[alloc_line]  = 1'b0;
       victim_d[alloc_line] = 1'b0;
-      fill_d[alloc_line]   = CB_FILL_QUEUED;
+      fill_d[alloc_line]   = lookup_nofill_i ? CB_FILL_HELD : CB_FILL_QUEUED;
     end
 
     for (int unsigned line = 0; line < CB_LINES; line++) begin
@@ -538,6 +590,7 @@ module lk_cbcache
   `LK_ASSERT(LookupAddrStable, lookup_valid_i && !lookup_ready_o |=> $stable(lookup_addr_i))
   `LK_ASSERT(LookupClass, lookup_valid_i |-> lookup_class_i != 2'd0)
   `LK_ASSERT(LookupClassMatch, lookup_valid_i && hit |-> class_q[hit_line] == lookup_class_i)
+  `LK_ASSERT(InvalHeld, inval_valid_i && !inval_ready_o |=> inval_valid_i && $stable(inval_row_i))
   `LK_ASSERT(ReqNoOverflow, req_push |-> req_space)
   `LK_ASSERT(ReqStable, cb_req_valid_o && !cb_req_ready_i |=> cb_req_valid_o && $stable(cb_req_o))
   `LK_ASSERT_KNOWN(LookupReadyKnown, lookup_ready_o)
@@ -548,16 +601,21 @@ module lk_cbcache
   `LK_ASSERT(AccessPinned, access_valid_i |-> valid_q[access_line_i] && pin_q[access_line_i] != '0)
   `LK_ASSERT(AccessSlot, access_valid_i |-> access_slots[access_slot_i])
   `LK_ASSERT(WriteHeld, access_valid_i && access_write_i |-> fill_q[access_line_i] == CB_FILL_HELD)
-  `LK_ASSERT(UnpinPinned0,
-             unpin_valid_i[0] |-> valid_q[unpin_line_i[0]] && pin_q[unpin_line_i[0]] != '0)
-  `LK_ASSERT(UnpinPinned1,
-             unpin_valid_i[1] |-> valid_q[unpin_line_i[1]] && pin_q[unpin_line_i[1]] != '0)
+  for (genvar port = 0; port < CB_UNPIN_PORTS; port++) begin : g_unpin_check
+    `LK_ASSERT(
+        UnpinPinned,
+        unpin_valid_i[port] |-> valid_q[unpin_line_i[port]] && pin_q[unpin_line_i[port]] != '0)
+  end
 
   for (genvar line = 0; line < CB_LINES; line++) begin : g_line_check
-    logic [1:0] releases;
-    assign releases = 2'(release_valid[0] && release_line[0] == cb_line_t'(line)) +
-        2'(release_valid[1] && release_line[1] == cb_line_t'(line));
-    `LK_ASSERT(PinNoUnderflow, {6'b0, pin_q[line]} >= {11'b0, releases})
+    cb_pin_t releases;
+    always_comb begin
+      releases = '0;
+      for (int unsigned port = 0; port < CB_UNPIN_PORTS; port++) begin
+        releases = releases + cb_pin_t'(release_valid[port] && release_line[port] == cb_line_t'(line));
+      end
+    end
+    `LK_ASSERT(PinNoUnderflow, pin_q[line] >= releases)
     `LK_ASSERT(VictimUnpinned,
                victim_q[line] |-> pin_q[line] == '0 && dirty_q[line] && valid_q[line])
     `LK_ASSERT(WritebackDirty, wb_queued_q[line] |-> dirty_q[line] && valid_q[line])

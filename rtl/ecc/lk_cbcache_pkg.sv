@@ -24,7 +24,8 @@ package lk_cbcache_pkg;
   localparam int unsigned CB_FILL_LAG = 3;
 
   localparam int unsigned CB_REQ_DEPTH = 4;
-  localparam int unsigned CB_UNPIN_PORTS = 2;
+  // Two scheduler releases and the release of a migration's new column
+  localparam int unsigned CB_UNPIN_PORTS = 3;
 
   // Voted poison copies of a class-3 column, in the bank that its slot leaves free
   localparam int unsigned CB_POISON_COPIES = 3;

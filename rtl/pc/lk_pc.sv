@@ -45,6 +45,17 @@ module lk_pc
     input  region_t                        region_wr_idx_i,
     input  region_entry_t                  region_wr_i,
     input  migr_state_t                    migr_i,
+    output logic                           migr_done_o,
+    output logic          [       TAG_W-1:0] migr_done_tag_o,
+    output logic                           migr_done_poison_o,
+    output logic                           migr_settled_o,
+    input  logic                           ccol_inval_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Slot numbers past the row range cannot lie inside the carve-out
+    input  logic          [          15:0] ccol_inval_slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  slot_class_t                    ccol_inval_class_i,
+    output logic                           ccol_inval_ready_o,
     output logic                           ecc_event_valid_o,
     output ecc_event_t                     ecc_event_o,
     output row_cmd_t                       phy_row_o,
@@ -62,6 +73,11 @@ module lk_pc
   /*verilator hier_block*/
   `include "lk_assert.svh"
 
+  // Migration binding and completion
+  logic                                           migr_enq;
+  logic                                           migr_hold;
+  logic                                           migr_held;
+
   // Scheduler
   logic                                           sched_host_valid;
   sched_req_t                                     sched_host_req;
@@ -70,8 +86,8 @@ module lk_pc
   sched_req_t                                     sched_maint_req;
   logic                                           sched_maint_ready;
   logic                                           sched_cb_ready;
-  logic                      [CB_UNPIN_PORTS-1:0] ccol_unpin_valid;
-  cb_line_t                  [CB_UNPIN_PORTS-1:0] ccol_unpin_line;
+  logic                      [               1:0] ccol_unpin_valid;
+  cb_line_t                  [               1:0] ccol_unpin_line;
   logic                                           buf_ready_valid;
   logic                      [       MERGE_W-1:0] buf_ready_idx;
   logic                                           rd_done_valid;
@@ -142,6 +158,8 @@ module lk_pc
   pc_addr_t                                       maint_lookup_addr;
   slot_class_t                                    maint_lookup_class;
   logic                                           maint_lookup_fire;
+  logic                                           maint_lookup_nofill;
+  logic                                           lookup_nofill;
   logic                                           maint_region_re;
   region_t                                        maint_region_idx;
   region_entry_t                                  maint_region;
@@ -150,6 +168,15 @@ module lk_pc
   slot_class_t                                    lookup_class;
   logic                                           lookup_ready;
   cb_line_t                                       lookup_line;
+  cb_line_t                                       fire_line;
+  ccol_ref_t                                      migr_ccol;
+  col_info_t                                      col_info_write;
+  logic                                           migr_unpin_q;
+  cb_line_t                                       migr_unpin_line_q;
+  logic                      [CB_UNPIN_PORTS-1:0] slot_unpin_valid;
+  cb_line_t                  [CB_UNPIN_PORTS-1:0] slot_unpin_line;
+  logic                                           cb_wb_wait;
+  logic                      [         ROW_W-1:0] inval_row;
   /* verilator lint_off UNUSEDSIGNAL */
   // Whether a lookup hit serves only the cache's own bench
   logic                                           lookup_hit;
@@ -191,7 +218,10 @@ module lk_pc
   wdata_t                                         wds_rdata;
   logic                                           host_empty;
   logic                                           host_pending;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Uncleared region-table entries read as profile 0, so init does not wait for the clear
   logic                                           sweep_done;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                           fwd_valid;
   logic                      [        PORT_W-1:0] fwd_port;
   logic                      [         TAG_W-1:0] fwd_tag;
@@ -275,6 +305,9 @@ module lk_pc
       .maint_region_idx_i(maint_region_idx),
       .maint_region_o    (maint_region),
       .migr_i            (migr_i),
+      .migr_enq_i        (migr_enq),
+      .migr_hold_o       (migr_hold),
+      .migr_settled_o    (migr_settled_o),
       .slot_class_i      (profile_class),
       .carve_row_i       (carve_row),
       .slot_alloc_o      (slot_alloc),
@@ -286,7 +319,7 @@ module lk_pc
       .lookup_addr_o     (host_lookup_addr),
       .lookup_class_o    (host_lookup_class),
       .lookup_fire_i     (host_lookup_fire),
-      .lookup_line_i     (lookup_line),
+      .lookup_line_i     (fire_line),
       .sched_valid_o     (sched_host_valid),
       .sched_req_o       (sched_host_req),
       .sched_ready_i     (sched_host_ready),
@@ -319,6 +352,17 @@ module lk_pc
       .empty_o         (wds_empty)
   );
 
+  // Hold a migration line while a host request of that line waits for its check column under the
+  // old profile, so that the request enters the queue ahead of the migration entry
+  assign migr_held = migr_hold && (sched_maint_req.kind == REQ_MIGRATE);
+  assign migr_enq = sched_maint_valid && sched_maint_ready && !migr_held &&
+      (sched_maint_req.kind == REQ_MIGRATE);
+
+  // Report each migration line as its write issues
+  assign migr_done_o = (col_cmd.cmd inside {COL_WR, COL_WRA}) && (col_info.kind == REQ_MIGRATE);
+  assign migr_done_tag_o = col_info.tag;
+  assign migr_done_poison_o = col_info.poison;
+
   // Merge buffer and maintenance intake
   lk_pc_merge u_merge (
       .clk_i            (clk_i),
@@ -331,15 +375,18 @@ module lk_pc
       .lookup_valid_o   (maint_lookup_valid),
       .lookup_addr_o    (maint_lookup_addr),
       .lookup_class_o   (maint_lookup_class),
+      .lookup_nofill_o  (maint_lookup_nofill),
       .lookup_fire_i    (maint_lookup_fire),
-      .lookup_line_i    (lookup_line),
+      .lookup_line_i    (fire_line),
+      .write_ok_i       (cb_write_ok),
+      .new_slot_i       (migr_i.new_slot),
       .maint_req_valid_i(maint_req_valid_i),
       .maint_req_i      (maint_req_i),
       .maint_wdata_i    (maint_wdata_i),
       .maint_req_ready_o(maint_req_ready_o),
       .sched_valid_o    (sched_maint_valid),
       .sched_req_o      (sched_maint_req),
-      .sched_ready_i    (sched_maint_ready),
+      .sched_ready_i    (sched_maint_ready && !migr_held),
       .dec_wr_valid_i   (dec_wr_valid),
       .dec_wr_kind_i    (dec_wr_kind),
       .dec_wr_idx_i     (dec_wr_idx),
@@ -352,6 +399,7 @@ module lk_pc
       .rdata_o          (merge_rdata),
       .poison_o         (merge_poison),
       .raw_sb_o         (raw_sb),
+      .migr_ccol_o      (migr_ccol),
       .buf_ready_busy_i (wds_wr_valid),
       .buf_ready_valid_o(merge_ready_valid),
       .buf_ready_idx_o  (merge_ready_idx)
@@ -373,7 +421,8 @@ module lk_pc
       .cb_valid_i        (cb_req_valid),
       .cb_req_i          (cb_req),
       .cb_ready_o        (sched_cb_ready),
-      .maint_valid_i     (sched_maint_valid),
+      .cb_wb_wait_i      (cb_wb_wait),
+      .maint_valid_i     (sched_maint_valid && !migr_held),
       .maint_req_i       (sched_maint_req),
       .maint_ready_o     (sched_maint_ready),
       .ccol_read_ok_i    (cb_read_ok),
@@ -539,7 +588,7 @@ module lk_pc
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .col_cmd_i     (col_cmd),
-      .col_info_i    (col_info),
+      .col_info_i    (col_info_write),
       .wds_rdata_i   (wds_rdata),
       .merge_rdata_i (merge_rdata),
       .merge_poison_i(merge_poison),
@@ -622,12 +671,41 @@ module lk_pc
       .maint_valid_i (maint_lookup_valid),
       .maint_addr_i  (maint_lookup_addr),
       .maint_class_i (maint_lookup_class),
+      .maint_nofill_i(maint_lookup_nofill),
       .maint_fire_o  (maint_lookup_fire),
+      .fire_line_o   (fire_line),
       .lookup_valid_o(lookup_valid),
       .lookup_addr_o (lookup_addr),
       .lookup_class_o(lookup_class),
-      .lookup_ready_i(lookup_ready)
+      .lookup_nofill_o(lookup_nofill),
+      .lookup_ready_i(lookup_ready),
+      .lookup_line_i (lookup_line)
   );
+
+  // Send a migration's write to the column of its new slot
+  always_comb begin
+    col_info_write = col_info;
+    if (col_info.kind == REQ_MIGRATE && col_cmd.cmd inside {COL_WR, COL_WRA})
+      col_info_write.ccol = migr_ccol;
+  end
+
+  // Release the new column a cycle after the WR, beside the scheduler's release of the old one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) migr_unpin_q <= 1'b0;
+    else
+      migr_unpin_q <= col_info_write.kind == REQ_MIGRATE && col_cmd.cmd inside {COL_WR, COL_WRA} &&
+        col_info_write.ccol.pinned;
+  end
+
+  always_ff @(posedge clk_i) begin
+    migr_unpin_line_q <= col_info_write.ccol.line;
+  end
+
+  assign slot_unpin_valid = {migr_unpin_q, ccol_unpin_valid};
+  assign slot_unpin_line = {migr_unpin_line_q, ccol_unpin_line};
+
+  // First row of a slot to invalidate
+  assign inval_row = carve_row + {ccol_inval_slot_i[ROW_W-3:0], 2'b00};
 
   // Report fill reads and writeback writes at their column issue
   assign fill_issue_valid = col_cmd.cmd inside {COL_RD, COL_RDA} && col_info.kind == REQ_CB_FILL;
@@ -639,12 +717,18 @@ module lk_pc
       .lookup_valid_i    (lookup_valid),
       .lookup_addr_i     (lookup_addr),
       .lookup_class_i    (lookup_class),
+      .lookup_nofill_i   (lookup_nofill),
       .lookup_ready_o    (lookup_ready),
       .lookup_line_o     (lookup_line),
       .lookup_hit_o      (lookup_hit),
       .cb_req_valid_o    (cb_req_valid),
       .cb_req_o          (cb_req),
       .cb_req_ready_i    (sched_cb_ready),
+      .wb_wait_o         (cb_wb_wait),
+      .inval_valid_i     (ccol_inval_valid_i),
+      .inval_row_i       (inval_row),
+      .inval_class_i     (ccol_inval_class_i),
+      .inval_ready_o     (ccol_inval_ready_o),
       .read_ok_o         (cb_read_ok),
       .write_ok_o        (cb_write_ok),
       .fill_issue_valid_i(fill_issue_valid),
@@ -679,12 +763,12 @@ module lk_pc
       .rst_ni         (rst_ni),
       .rl_i           (timing.rl),
       .col_cmd_i      (col_cmd),
-      .col_info_i     (col_info),
+      .col_info_i     (col_info_write),
       .enc_user_i     (enc_user_out),
       .enc_valid_i    (enc_valid_out),
       .enc_slot_i     (enc_slot_out),
-      .unpin_valid_i  (ccol_unpin_valid),
-      .unpin_line_i   (ccol_unpin_line),
+      .unpin_valid_i  (slot_unpin_valid),
+      .unpin_line_i   (slot_unpin_line),
       .access_valid_o (access_valid),
       .access_write_o (access_write),
       .access_line_o  (access_line),
@@ -752,7 +836,7 @@ module lk_pc
       .empty_o    (pool_empty)
   );
 
-  assign init_done_o   = phy_init_done && sweep_done;
+  assign init_done_o   = phy_init_done;
   assign idle_o        = idle_q;
   assign power_state_o = pwr_state;
 

@@ -22,11 +22,15 @@ module lk_pc_ccol
     input  logic                                         maint_valid_i,
     input  pc_addr_t                                     maint_addr_i,
     input  slot_class_t                                  maint_class_i,
+    input  logic                                         maint_nofill_i,
     output logic                                         maint_fire_o,
+    output cb_line_t                                     fire_line_o,
     output logic                                         lookup_valid_o,
     output pc_addr_t                                     lookup_addr_o,
     output slot_class_t                                  lookup_class_o,
-    input  logic                                         lookup_ready_i
+    output logic                                         lookup_nofill_o,
+    input  logic                                         lookup_ready_i,
+    input  cb_line_t                                     lookup_line_i
 );
   `include "lk_assert.svh"
 
@@ -39,7 +43,11 @@ module lk_pc_ccol
   logic [ROW_W-1:0] carve_row_q;
   logic maint_owner_q;
   logic maint_owner_d;
+  logic source_valid;
   logic fire;
+  logic fire_q;
+  logic fire_maint_q;
+  cb_line_t fire_line_q;
 
   // Count the enabled inline rows of every profile in two stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -71,12 +79,18 @@ module lk_pc_ccol
   assign carve_row_o = carve_row_q;
 
   // Serve one source until its lookup is accepted, then the other if it waits
-  assign lookup_valid_o = maint_owner_q ? maint_valid_i : host_valid_i;
+  assign source_valid = maint_owner_q ? maint_valid_i : host_valid_i;
   assign lookup_addr_o = maint_owner_q ? maint_addr_i : host_addr_i;
   assign lookup_class_o = maint_owner_q ? maint_class_i : host_class_i;
+  assign lookup_nofill_o = maint_owner_q && maint_nofill_i;
+
+  // Report an accepted lookup to its source one cycle later, so that the tag compare ends in a flop and
+  // not in the scheduler's enqueue. The source still presents the request in that cycle, so mask it.
+  assign lookup_valid_o = source_valid && !(fire_q && fire_maint_q == maint_owner_q);
   assign fire = lookup_valid_o && lookup_ready_i;
-  assign host_fire_o = fire && !maint_owner_q;
-  assign maint_fire_o = fire && maint_owner_q;
+  assign host_fire_o = fire_q && !fire_maint_q;
+  assign maint_fire_o = fire_q && fire_maint_q;
+  assign fire_line_o = fire_line_q;
 
   always_comb begin
     maint_owner_d = maint_owner_q;
@@ -87,13 +101,25 @@ module lk_pc_ccol
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) maint_owner_q <= 1'b0;
-    else maint_owner_q <= maint_owner_d;
+    if (!rst_ni) begin
+      maint_owner_q <= 1'b0;
+      fire_q        <= 1'b0;
+      fire_maint_q  <= 1'b0;
+    end else begin
+      maint_owner_q <= maint_owner_d;
+      fire_q        <= fire;
+      fire_maint_q  <= maint_owner_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire) fire_line_q <= lookup_line_i;
   end
 
   `LK_ASSERT_KNOWN(OwnerKnown, maint_owner_q)
   `LK_ASSERT(HostHeld, host_valid_i && !host_fire_o |=> host_valid_i && $stable(host_addr_i))
   `LK_ASSERT(MaintHeld, maint_valid_i && !maint_fire_o |=> maint_valid_i && $stable(maint_addr_i))
+  `LK_ASSERT(FireReported, fire |=> host_fire_o || maint_fire_o)
   `LK_ASSERT(HostClass, host_valid_i |-> host_class_i != 2'd0)
   `LK_ASSERT(MaintClass, maint_valid_i |-> maint_class_i != 2'd0)
 endmodule

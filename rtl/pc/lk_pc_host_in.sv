@@ -21,6 +21,9 @@ module lk_pc_host_in
     input  region_t                          maint_region_idx_i,
     output region_entry_t                    maint_region_o,
     input  migr_state_t                      migr_i,
+    input  logic                             migr_enq_i,
+    output logic                             migr_hold_o,
+    output logic                             migr_settled_o,
     input  slot_class_t   [NUM_PROFILES-1:0] slot_class_i,
     input  logic          [       ROW_W-1:0] carve_row_i,
     output logic                             slot_alloc_o,
@@ -51,6 +54,7 @@ module lk_pc_host_in
   localparam int unsigned LINE_IN_REGION_W = PC_LINE_W - REGION_W;
   localparam int unsigned CREDIT_W = $clog2(HOST_IN_DEPTH + HOST_SLOTS + 1);
   localparam int unsigned SLOT_FIELD_W = ROW_W - 2;
+  localparam int unsigned SETTLE_W = QUEUE_COUNT_W + 1;
 
   // A request with the check column that its lookup names
   typedef struct packed {
@@ -60,54 +64,64 @@ module lk_pc_host_in
 
   typedef logic [QUEUE_PTR_W-1:0] queue_ptr_t;
 
-  logic                                 in_valid_q;
+  logic                               in_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The destination PC and the port's buffer index end at the switch
-  host_req_t                            in_req_q;
+  host_req_t                          in_req_q;
   // Carve-out slots past the row range cannot lie inside the carve-out
-  region_entry_t                        table_entry;
-  region_entry_t                        maint_entry;
+  region_entry_t                      table_entry;
+  region_entry_t                      maint_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [           WDS_W-1:0] in_slot_q;
-  logic                                 in_cleared_q;
-  logic                                 maint_cleared_q;
-  profile_id_t                          bound_profile;
-  slot_class_t                          bound_class;
-  logic          [           ROW_W-1:0] slot_row;
-  intake_t                              in_entry;
+  logic          [         WDS_W-1:0] in_slot_q;
+  logic                               in_cleared_q;
+  logic                               maint_cleared_q;
+  profile_id_t                        bound_profile;
+  slot_class_t                        bound_class;
+  logic          [         ROW_W-1:0] slot_row;
+  intake_t                            in_entry;
 
-  logic          [          REGION_W:0] sweep_q;
-  logic                                 sweep_done;
-  logic                                 table_we;
-  region_t                              table_waddr;
-  region_entry_t                        table_wdata;
+  logic          [        REGION_W:0] sweep_q;
+  logic                               sweep_done;
+  logic                               table_we;
+  region_t                            table_waddr;
+  region_entry_t                      table_wdata;
 
-  intake_t       [     QUEUE_DEPTH-1:0] queue_q;
-  queue_ptr_t                           queue_wptr_q;
-  queue_ptr_t                           queue_rptr_q;
-  logic          [   QUEUE_COUNT_W-1:0] queue_count_q;
-  logic                                 queue_push;
-  logic                                 queue_pop;
-  logic                                 queue_empty;
+  intake_t       [   QUEUE_DEPTH-1:0] queue_q;
+  queue_ptr_t                         queue_wptr_q;
+  queue_ptr_t                         queue_rptr_q;
+  logic          [ QUEUE_COUNT_W-1:0] queue_count_q;
+  logic                               queue_push;
+  logic                               queue_pop;
+  logic                               queue_empty;
 
-  intake_t                              next;
-  logic                                 next_valid;
-  logic                                 next_lookup;
-  logic                                 next_direct;
-  logic                                 next_taken;
+  intake_t                            next;
+  logic                               next_valid;
+  logic                               next_lookup;
+  logic                               next_direct;
+  logic                               next_taken;
 
-  logic                                 look_valid_q;
-  intake_t                              look_q;
-  logic                                 look_pinned_q;
-  cb_line_t                             look_line_q;
-  logic                                 look_leave;
-  logic                                 look_load;
+  logic                               look_valid_q;
+  intake_t                            look_q;
+  logic                               look_pinned_q;
+  cb_line_t                           look_line_q;
+  logic                               look_leave;
+  logic                               look_load;
 
-  region_t                              next_region;
-  logic          [LINE_IN_REGION_W-1:0] next_line;
-  logic                                 migrated;
+  region_t                            next_region;
+  logic          [LINE_IN_REGION_W:0] next_line;
+  logic                               migrated;
+  slot_class_t                        new_class;
+  logic          [         ROW_W-1:0] new_slot_row;
+  intake_t                            bound;
+  logic                               look_migrated_q;
+  logic          [LINE_IN_REGION_W:0] look_line;
+  logic                               exit_now;
+  logic          [      SETTLE_W-1:0] resident;
+  logic                               settle_load;
+  logic                               settle_armed_q;
+  logic          [      SETTLE_W-1:0] settle_count_q;
 
-  logic          [        CREDIT_W-1:0] credit_q;
+  logic          [      CREDIT_W-1:0] credit_q;
 
   // Clear the region table after reset. Entries not yet cleared read as profile 0.
   assign sweep_done  = sweep_q[REGION_W];
@@ -183,7 +197,7 @@ module lk_pc_host_in
   assign queue_empty = (queue_count_q == '0);
   assign next = queue_empty ? in_entry : queue_q[queue_rptr_q];
   assign next_valid = in_valid_q || !queue_empty;
-  assign next_lookup = (next.req.ccol.cls != 2'd0);
+  assign next_lookup = (bound.req.ccol.cls != 2'd0);
 
   // A request of a degraded region waits in the lookup register until its check column is pinned. The
   // requests behind it queue, so that they enter the scheduler in arrival order.
@@ -198,16 +212,37 @@ module lk_pc_host_in
   assign lookup_addr_o = look_q.column;
   assign lookup_class_o = look_q.req.ccol.cls;
 
-  // Lines of a migrating region below the migration point use the new profile
+  // Bind a request of a migrating region to the new profile and slot when the PC has taken its line's
+  // migration entry, in an earlier cycle or in this one. A request leaves this point in queue order,
+  // so it always meets the migration entry of its line on the right side.
   assign next_region = next.req.addr.row[ROW_W-1:REGION_ROW_LSB];
   assign next_line = {
+    1'b0,
     next.req.addr.row[REGION_ROW_LSB-1:0],
     next.req.addr.sid,
     next.req.addr.bg,
     next.req.addr.ba,
     next.req.addr.col
   };
-  assign migrated = migr_i.active && (next_region == migr_i.region) && (next_line < migr_i.next_line);
+  assign migrated = migr_i.active && (next_region == migr_i.region) &&
+      ((next_line < migr_i.next_line) || (migr_enq_i && next_line == migr_i.next_line));
+  assign new_class = slot_class_i[migr_i.new_profile];
+  assign new_slot_row = carve_row_i + {migr_i.new_slot[SLOT_FIELD_W-1:0], 2'b00};
+
+  always_comb begin
+    bound = next;
+    if (migrated) begin
+      bound.req.profile     = migr_i.new_profile;
+      bound.req.new_profile = migr_i.new_profile;
+      bound.req.ccol        = '0;
+      bound.column          = '0;
+      if (new_class != 2'd0) begin
+        bound.req.ccol.slot = cb_carve_slot(next.req.addr.col[1:0], new_class);
+        bound.req.ccol.cls  = new_class;
+        bound.column        = cb_carve_addr(next.req.addr, new_slot_row, new_class);
+      end
+    end
+  end
 
   always_comb begin
     if (look_valid_q) begin
@@ -217,27 +252,62 @@ module lk_pc_host_in
       sched_req_o.ccol.line = look_pinned_q ? look_line_q : lookup_line_i;
     end else begin
       sched_valid_o = next_direct;
-      sched_req_o   = next.req;
-      if (migrated && slot_class_i[migr_i.new_profile] == 2'd0) begin
-        sched_req_o.profile     = migr_i.new_profile;
-        sched_req_o.new_profile = migr_i.new_profile;
-      end
+      sched_req_o   = bound.req;
     end
   end
 
-  // Return one host credit per cycle for every entry the scheduler frees
-  assign host_credit_o = (credit_q != '0);
+  // Stop the migrator at a line whose old-bound request still waits here for its check column
+  assign look_line = {
+    1'b0,
+    look_q.req.addr.row[REGION_ROW_LSB-1:0],
+    look_q.req.addr.sid,
+    look_q.req.addr.bg,
+    look_q.req.addr.ba,
+    look_q.req.addr.col
+  };
+  assign migr_hold_o = migr_i.active && look_valid_q && !look_migrated_q &&
+      (look_q.req.addr.row[ROW_W-1:REGION_ROW_LSB] == migr_i.region) &&
+      (look_line == migr_i.next_line);
+
+  // Count the requests that read the region table up to its write at the switch, until they have
+  // left for the scheduler
+  assign exit_now = look_leave || (next_direct && sched_ready_i);
+  assign resident = SETTLE_W'(in_valid_q) + SETTLE_W'(queue_count_q) + SETTLE_W'(look_valid_q) +
+      SETTLE_W'(host_req_valid_i);
+  assign settle_load = region_wr_valid_i && migr_i.active && (region_wr_idx_i == migr_i.region) &&
+      (migr_i.next_line == (LINE_IN_REGION_W + 1)'(1 << LINE_IN_REGION_W));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_valid_q    <= 1'b0;
-      sweep_q       <= '0;
-      queue_wptr_q  <= '0;
-      queue_rptr_q  <= '0;
-      queue_count_q <= '0;
-      look_valid_q  <= 1'b0;
-      look_pinned_q <= 1'b0;
-      credit_q      <= '0;
+      settle_armed_q <= 1'b0;
+      settle_count_q <= '0;
+    end else if (!migr_i.active) begin
+      settle_armed_q <= 1'b0;
+      settle_count_q <= '0;
+    end else if (settle_load) begin
+      settle_armed_q <= 1'b1;
+      settle_count_q <= resident - SETTLE_W'(exit_now);
+    end else if (settle_count_q != '0) begin
+      settle_count_q <= settle_count_q - SETTLE_W'(exit_now);
+    end
+  end
+
+  assign migr_settled_o = settle_armed_q && (settle_count_q == '0);
+
+  // Return one host credit per cycle for every entry the scheduler frees
+  assign host_credit_o  = (credit_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q      <= 1'b0;
+      sweep_q         <= '0;
+      queue_wptr_q    <= '0;
+      queue_rptr_q    <= '0;
+      queue_count_q   <= '0;
+      look_valid_q    <= 1'b0;
+      look_pinned_q   <= 1'b0;
+      look_migrated_q <= 1'b0;
+      credit_q        <= '0;
     end else begin
       in_valid_q <= host_req_valid_i;
       if (!sweep_done && !region_wr_valid_i) sweep_q <= sweep_q + 1'b1;
@@ -249,8 +319,9 @@ module lk_pc_host_in
       end
       queue_count_q <= queue_count_q + QUEUE_COUNT_W'(queue_push) - QUEUE_COUNT_W'(queue_pop);
       if (look_load) begin
-        look_valid_q  <= 1'b1;
+        look_valid_q <= 1'b1;
         look_pinned_q <= 1'b0;
+        look_migrated_q <= migrated;
       end else if (look_leave) begin
         look_valid_q <= 1'b0;
       end else if (lookup_valid_o && lookup_fire_i) begin
@@ -268,7 +339,7 @@ module lk_pc_host_in
       in_cleared_q <= sweep_done || (host_req_i.addr.row[ROW_W-1:REGION_ROW_LSB] < sweep_q[REGION_W-1:0]);
     end
     if (queue_push) queue_q[queue_wptr_q] <= in_entry;
-    if (look_load) look_q <= next;
+    if (look_load) look_q <= bound;
     if (lookup_valid_o && lookup_fire_i) look_line_q <= lookup_line_i;
   end
 
@@ -286,4 +357,9 @@ module lk_pc_host_in
   `LK_ASSERT(CreditBounded, credit_q <= CREDIT_W'(HOST_IN_DEPTH + HOST_SLOTS))
   `LK_ASSERT(LookupBeforeEnqueue, look_leave |-> look_pinned_q || lookup_fire_i)
   `LK_ASSERT(NoLookupWhilePinned, look_pinned_q |-> !lookup_fire_i || !lookup_valid_o)
+  `LK_ASSERT(HeldLineNotMigrated, migr_hold_o |-> !migr_enq_i)
+  `LK_ASSERT(
+      OldBoundAheadOfPointer,
+      migr_i.active && look_valid_q && !look_migrated_q && look_q.req.addr.row[ROW_W-1:REGION_ROW_LSB] == migr_i.region |-> look_line >= migr_i.next_line)
+  `LK_ASSERT(SettleCountBounded, settle_count_q <= SETTLE_W'(QUEUE_DEPTH + 3))
 endmodule

@@ -16,8 +16,14 @@ module lk_pc_merge
     output logic                             lookup_valid_o,
     output pc_addr_t                         lookup_addr_o,
     output slot_class_t                      lookup_class_o,
+    output logic                             lookup_nofill_o,
     input  logic                             lookup_fire_i,
     input  cb_line_t                         lookup_line_i,
+    input  logic          [    CB_LINES-1:0] write_ok_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Slot numbers past the row range cannot lie inside the carve-out
+    input  logic          [            15:0] new_slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             maint_req_valid_i,
     input  sched_req_t                       maint_req_i,
     input  maint_wdata_t                     maint_wdata_i,
@@ -40,6 +46,7 @@ module lk_pc_merge
     output logic          [  AXI_DATA_W-1:0] rdata_o,
     output logic                             poison_o,
     output logic          [  SIDEBAND_W-1:0] raw_sb_o,
+    output ccol_ref_t                        migr_ccol_o,
     input  logic                             buf_ready_busy_i,
     output logic                             buf_ready_valid_o,
     output logic          [     MERGE_W-1:0] buf_ready_idx_o
@@ -80,6 +87,20 @@ module lk_pc_merge
   logic                                          column_ok;
   logic        [      ROW_W-1:0]                 slot_row;
 
+  // Check column of a migration's write, in the slot of its new profile
+  logic                                          migrate;
+  logic                                          look_new;
+  logic                                          old_ok;
+  logic                                          new_ok;
+  slot_class_t                                   new_class;
+  slot_class_t                                   new_class_q;
+  cb_slot_t                                      new_slot_q;
+  pc_addr_t                                      new_column_q;
+  logic                                          new_pinned_q;
+  cb_line_t                                      new_line_q;
+  logic        [      ROW_W-1:0]                 new_row;
+  ccol_ref_t   [MAINT_SLOTS-1:0]                 migr_ccol_q;
+
   logic                                          needs_idx;
   logic                                          has_data;
   logic                                          resources_ok;
@@ -118,20 +139,30 @@ module lk_pc_merge
   assign resources_ok = (!needs_idx || alloc_ok) &&
       (!has_data || (!dec_wr_valid_i && !buf_ready_busy_i));
 
-  // Scrubs and maintenance reads and writes decode under their region's profile, so they read the
-  // region table and, in a degraded region, pin their check column before they enter the queue
-  assign bind_kind = maint_req_i.kind inside {REQ_SCRUB, REQ_MAINT_RD, REQ_MAINT_WR};
+  // Scrubs, maintenance reads and writes and migrations decode under their region's profile, so they read
+  // the region table and, in a degraded region, pin their check column before they enter the queue
+  assign bind_kind = maint_req_i.kind inside {REQ_SCRUB, REQ_MAINT_RD, REQ_MAINT_WR, REQ_MIGRATE};
   assign bound = !bind_kind || bind_q == BIND_DONE;
-  assign column_ok = bound_class_q == 2'd0 || pinned_q || lookup_fire_i;
   assign region_re_o = maint_req_valid_i && bind_kind && bind_q == BIND_IDLE;
   assign region_idx_o = maint_req_i.addr.row[ROW_W-1:REGION_ROW_LSB];
   assign bound_class = slot_class_i[region_i.profile];
   assign slot_row = carve_row_i + {region_i.slot[SLOT_FIELD_W-1:0], 2'b00};
 
+  // A migration also pins the column of its new slot, after the old one. It enters the queue only once
+  // that column is held, because the scheduler gates its write on the old column's flags only.
+  assign migrate = maint_req_i.kind == REQ_MIGRATE;
+  assign new_class = slot_class_i[maint_req_i.new_profile];
+  assign new_row = carve_row_i + {new_slot_i[SLOT_FIELD_W-1:0], 2'b00};
+  assign look_new = bound_class_q == 2'd0 || pinned_q;
+  assign old_ok = bound_class_q == 2'd0 || pinned_q || (lookup_fire_i && !look_new);
+  assign new_ok = !migrate || new_class_q == 2'd0 || (new_pinned_q && write_ok_i[new_line_q]);
+  assign column_ok = old_ok && new_ok;
+
   assign lookup_valid_o = maint_req_valid_i && bind_kind && bind_q == BIND_DONE &&
-      bound_class_q != 2'd0 && !pinned_q;
-  assign lookup_addr_o = column_q;
-  assign lookup_class_o = bound_class_q;
+      ((bound_class_q != 2'd0 && !pinned_q) || (migrate && look_new && new_class_q != 2'd0 && !new_pinned_q));
+  assign lookup_addr_o = look_new ? new_column_q : column_q;
+  assign lookup_class_o = look_new ? new_class_q : bound_class_q;
+  assign lookup_nofill_o = look_new && new_slot_q == '0;
 
   assign sched_valid_o = maint_req_valid_i && resources_ok && bound && (!bind_kind || column_ok);
   assign maint_req_ready_o = sched_ready_i && resources_ok && bound && (!bind_kind || column_ok);
@@ -140,8 +171,9 @@ module lk_pc_merge
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bind_q   <= BIND_IDLE;
-      pinned_q <= 1'b0;
+      bind_q       <= BIND_IDLE;
+      pinned_q     <= 1'b0;
+      new_pinned_q <= 1'b0;
     end else begin
       unique case (bind_q)
         BIND_IDLE: if (region_re_o) bind_q <= BIND_READ;
@@ -149,8 +181,13 @@ module lk_pc_merge
         BIND_DONE: if (accept) bind_q <= BIND_IDLE;
         default:   bind_q <= BIND_IDLE;
       endcase
-      if (accept) pinned_q <= 1'b0;
-      else if (lookup_valid_o && lookup_fire_i) pinned_q <= 1'b1;
+      if (accept) begin
+        pinned_q     <= 1'b0;
+        new_pinned_q <= 1'b0;
+      end else if (lookup_valid_o && lookup_fire_i) begin
+        if (!look_new) pinned_q <= 1'b1;
+        else new_pinned_q <= 1'b1;
+      end
     end
   end
 
@@ -160,21 +197,24 @@ module lk_pc_merge
       bound_class_q   <= bound_class;
       bound_slot_q    <= cb_carve_slot(maint_req_i.addr.col[1:0], bound_class);
       column_q        <= cb_carve_addr(maint_req_i.addr, slot_row, bound_class);
+      new_class_q     <= migrate ? new_class : 2'd0;
+      new_slot_q      <= cb_carve_slot(maint_req_i.addr.col[1:0], new_class);
+      new_column_q    <= cb_carve_addr(maint_req_i.addr, new_row, new_class);
     end
-    if (lookup_valid_o && lookup_fire_i) line_q <= lookup_line_i;
+    if (lookup_valid_o && lookup_fire_i && !look_new) line_q <= lookup_line_i;
+    if (lookup_valid_o && lookup_fire_i && look_new) new_line_q <= lookup_line_i;
   end
 
   // Bind the index and the profile. A request without a buffer names one past the merge buffer,
-  // because the scheduler releases the named buffer when any maintenance entry completes. A
-  // migration whose profile needs inline slots is carried out with profile 0, because migration
-  // does not look up check columns.
+  // because the scheduler releases the named buffer when any maintenance entry completes. A migration
+  // reads under its region's current profile and writes under the new one.
   always_comb begin
     sched_req_o = maint_req_i;
     sched_req_o.buf_idx = needs_idx ? alloc_buf : MERGE_W'(MERGE_DEPTH);
     sched_req_o.ccol = '0;
     if (bind_kind) begin
       sched_req_o.profile     = bound_profile_q;
-      sched_req_o.new_profile = bound_profile_q;
+      sched_req_o.new_profile = migrate ? maint_req_i.new_profile : bound_profile_q;
       if (bound_class_q != 2'd0) begin
         sched_req_o.ccol.pinned = 1'b1;
         sched_req_o.ccol.line   = pinned_q ? line_q : lookup_line_i;
@@ -186,6 +226,20 @@ module lk_pc_merge
       if (slot_class_i[maint_req_i.new_profile] != 2'd0) sched_req_o.new_profile = '0;
     end
   end
+
+  // Keep the new column of every migration entry by its maintenance index, for its WR
+  always_ff @(posedge clk_i) begin
+    if (accept && migrate) begin
+      migr_ccol_q[alloc_idx] <= '{
+          pinned: new_class_q != 2'd0,
+          line: new_line_q,
+          slot: new_slot_q,
+          cls: new_class_q
+      };
+    end
+  end
+
+  assign migr_ccol_o = migr_ccol_q[issue_idx];
 
   // Release an index when its write issues, and when a scrub completes without writing after a
   // clean read or a second uncorrectable one
@@ -262,4 +316,6 @@ module lk_pc_merge
   `LK_ASSERT(WriteIndexInRange, write_issue |-> col_info_i.buf_idx < MERGE_W'(MERGE_DEPTH))
   `LK_ASSERT(BoundRequestHeld, bind_q != BIND_IDLE |-> maint_req_valid_i && $stable(maint_req_i))
   `LK_ASSERT(PinnedOnlyBound, pinned_q |-> bind_q == BIND_DONE)
+  `LK_ASSERT(NewPinnedOnlyMigrate, new_pinned_q |-> bind_q == BIND_DONE && migrate)
+  `LK_ASSERT(MigrateHasIndex, accept && migrate |-> needs_idx)
 endmodule

@@ -13,6 +13,7 @@ module lk_sched_dir
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic   [SCHED_DEPTH-1:0] write_ready_i,
     input  logic   [SCHED_DEPTH-1:0] read_ready_i,
+    input  logic                     wb_wait_i,
     output logic                     urgent_o,
     output logic   [    ENTRY_W-1:0] urgent_idx_o,
     output bank_t                    urgent_bank_o,
@@ -61,15 +62,19 @@ module lk_sched_dir
     end
   end
 
-  // Count writes that could issue now, leaving out those that an urgent head holds back from forcing
+  // Count writes that could issue now, leaving out those that an urgent head holds back from forcing.
+  // While a cache lookup waits for a victim, every issuable writeback forces the turn like a write that a
+  // read waits on.
   always_comb begin
     host_writes_d = '0;
     blocking_d    = 1'b0;
     for (int i = 0; i < SCHED_DEPTH; i++) begin
       logic held;
+      logic waited;
       held = head_q.urgent && head_q.bank == bank_of(entry_i[i].addr) && head_q.idx != ENTRY_W'(i);
+      waited = entry_i[i].blocking || (wb_wait_i && entry_i[i].kind == REQ_CB_WB);
       host_writes_d = host_writes_d + CNT_W'(write_ready_i[i] && kind_host(entry_i[i].kind));
-      blocking_d = blocking_d | (write_ready_i[i] && entry_i[i].blocking && !held);
+      blocking_d = blocking_d | (write_ready_i[i] && waited && !held);
     end
     writes_d = |write_ready_i;
     reads_d  = |read_ready_i;

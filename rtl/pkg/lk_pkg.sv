@@ -421,12 +421,14 @@ package lk_pkg;
     logic                 idle;
   } tim_status_t;
 
-  // Online migration of one region, as seen by a PC
+  // Online migration of one region, as seen by a PC. next_line counts the lines that the PC has
+  // accepted, so it reaches 2^(PC_LINE_W-REGION_W) after the last one.
   typedef struct packed {
-    logic                  active;
-    region_t               region;
-    logic [PC_LINE_W-REGION_W-1:0] next_line;
-    profile_id_t           new_profile;
+    logic                        active;
+    region_t                     region;
+    logic [PC_LINE_W-REGION_W:0] next_line;
+    profile_id_t                 new_profile;
+    logic [15:0]                 new_slot;
   } migr_state_t;
 
   // Read result returned to lk_ras or lk_defect

@@ -23,16 +23,31 @@ module lk_defect
     input  logic                                           maint_req_ready_i,
     input  logic          [     NUM_PCS-1:0]               maint_rsp_valid_i,
     input  maint_rsp_t    [     NUM_PCS-1:0]               maint_rsp_i,
+    output logic          [     NUM_PCS-1:0]               ccol_inval_valid_o,
+    output logic          [   SLOT_ID_W-1:0]               ccol_inval_slot_o,
+    output slot_class_t                                    ccol_inval_class_o,
+    input  logic          [     NUM_PCS-1:0]               ccol_inval_ready_i,
     output logic                                           region_wr_valid_o,
     output logic          [        PC_W-1:0]               region_wr_pc_o,
     output region_t                                        region_wr_idx_o,
     output region_entry_t                                  region_wr_o,
-    input  logic                                           solve_req_i,
-    input  logic          [        PC_W-1:0]               solve_pc_i,
-    input  region_t                                        solve_region_i,
-    output logic                                           solve_done_o,
-    output logic                                           solve_migrate_o,
-    output profile_id_t                                    solve_profile_o,
+    input  logic                                           persist_valid_i,
+    output logic                                           persist_ready_o,
+    input  logic          [        PC_W-1:0]               persist_pc_i,
+    input  region_t                                        persist_region_i,
+    input  erasure_rec_t                                   persist_record_i,
+    output logic                                           migrate_valid_o,
+    input  logic                                           migrate_ready_i,
+    output logic          [        PC_W-1:0]               migrate_pc_o,
+    output region_t                                        migrate_region_o,
+    output region_entry_t                                  migrate_old_o,
+    output region_entry_t                                  migrate_new_o,
+    input  logic                                           migrate_switch_valid_i,
+    input  logic          [        PC_W-1:0]               migrate_switch_pc_i,
+    input  region_t                                        migrate_switch_region_i,
+    input  logic                                           migrate_release_valid_i,
+    input  logic          [        PC_W-1:0]               migrate_release_pc_i,
+    input  region_t                                        migrate_release_region_i,
     output logic                                           slot_exhausted_o,
     output logic                                           select_event_o,
     output logic                                           map_closed_o
@@ -63,6 +78,8 @@ module lk_defect
   localparam offset_t OFS_LIST_POS23 = 12'h20C;
   localparam offset_t OFS_LIST_PUSH = 12'h210;
   localparam offset_t OFS_LIST_STATUS = 12'h214;
+  localparam offset_t OFS_LIST_XFER = 12'h218;
+  localparam offset_t OFS_LIST_HOLDER = 12'h21C;
   localparam offset_t OFS_SELECT = 12'h220;
   localparam offset_t OFS_SELECT_STATUS = 12'h224;
   localparam offset_t OFS_SELECT_EVENT = 12'h228;
@@ -85,11 +102,17 @@ module lk_defect
   localparam offset_t OFS_BOOT_STATUS = 12'h28C;
   localparam offset_t OFS_BOOT_COUNT = 12'h290;
   localparam offset_t OFS_BOOT_CYCLES = 12'h294;
+  localparam offset_t OFS_MIGRATE = 12'h2A0;
+  localparam offset_t OFS_MIGRATE_STATUS = 12'h2A4;
+  localparam offset_t OFS_INTAKE_STATUS = 12'h2B0;
+  localparam offset_t OFS_INTAKE_COUNT = 12'h2B4;
+  localparam offset_t OFS_LIST_AREA = 12'h2B8;
 
   // ASSIGN fields
   localparam int unsigned ASSIGN_PC_LSB = 16;
   localparam int unsigned ASSIGN_PROFILE_LSB = 24;
   localparam word_t ASSIGN_FIELDS = 32'h0707_03FF;
+  localparam int unsigned ASSIGN_INVALIDATE_BIT = 1;
 
   // Pool fields
   localparam int unsigned POOL_SIZE_LSB = 16;
@@ -117,6 +140,26 @@ module lk_defect
   localparam int unsigned MARCH_DONE_BIT = 1;
   localparam int unsigned MARCH_OVERFLOW_BIT = 2;
 
+  // List transfer, holder and area fields
+  localparam int unsigned XFER_PC_LSB = 16;
+  localparam int unsigned XFER_LOAD_BIT = 24;
+  localparam int unsigned HOLDER_BUSY_BIT = 25;
+  localparam int unsigned HOLDER_ERROR_BIT = 26;
+  localparam int unsigned AREA_COLUMNS_LSB = 16;
+  localparam word_t XFER_FIELDS = 32'h0107_03FF;
+
+  // Migration and intake fields
+  localparam int unsigned MIGRATE_PC_LSB = 16;
+  localparam int unsigned MIGRATE_PROFILE_LSB = 24;
+  localparam int unsigned MIGRATE_SWITCHED_BIT = 1;
+  localparam int unsigned MIGRATE_NO_SLOT_BIT = 2;
+  localparam int unsigned MIGRATE_SAME_BIT = 3;
+  localparam int unsigned MIGRATE_RECORD_BIT = 4;
+  localparam int unsigned MIGRATE_OLD_LSB = 8;
+  localparam int unsigned MIGRATE_SLOT_LSB = 16;
+  localparam int unsigned INTAKE_FAILED_LSB = 16;
+  localparam int unsigned COUNTER_W = 16;
+
   // Boot fields
   localparam int unsigned BOOT_PC_MASK_LSB = 8;
   localparam int unsigned BOOT_LAST_LSB = 16;
@@ -128,6 +171,7 @@ module lk_defect
   // Settings and event registers
   logic            [        SLOT_ID_W-1:0]                 assign_slot_q;
   word_t                                                   assign_q;
+  word_t                                                   xfer_q;
   list_count_t                                             list_limit_q;
   position_t       [          REC_POS-1:0]                 list_pos_q;
   word_t                                                   list_push_q;
@@ -189,6 +233,16 @@ module lk_defect
   march_cfg_t                                              march_cfg;
   logic                                                    march_cfg_ok;
   logic                                                    boot_start_ok;
+  logic                                                    wr_xfer;
+  logic                                                    wr_migrate;
+  logic                                                    wr_intake_count;
+  logic                                                    online_busy;
+  logic                                                    inval_busy;
+  logic                                                    list_free;
+  profile_id_t                                             migrate_profile;
+  area_quarters_t                                          area_quarters;
+  logic            [        COUNTER_W-1:0]                 intake_records_q;
+  logic            [        COUNTER_W-1:0]                 intake_failed_q;
 
   // State of the datapath
   logic            [     NUM_PROFILES-1:0][REFCOUNT_W-1:0] refcount;
@@ -221,9 +275,31 @@ module lk_defect
   logic            [                 15:0]                 boot_count;
   logic            [                 31:0]                 boot_cycles;
   pool_size_t      [        NUM_POOLS-1:0]                 pool_available;
-  logic            [        NUM_POOLS-1:0][           3:0] pool_queued;
+  pool_size_t      [        NUM_POOLS-1:0]                 pool_queued;
   logic            [        NUM_POOLS-1:0]                 pool_miss;
   logic            [        NUM_POOLS-1:0]                 pool_lost;
+  slot_class_t     [     NUM_PROFILES-1:0]                 profile_class;
+  logic                                                    xfer_busy;
+  logic                                                    load_error;
+  logic                                                    holder_valid;
+  logic            [             PC_W-1:0]                 holder_pc;
+  region_t                                                 holder_region;
+  logic                                                    intake_busy;
+  logic                                                    intake_merged;
+  logic                                                    intake_failed;
+  logic                                                    intake_ordered;
+  logic                                                    record_taken;
+  logic                                                    record_failed;
+  logic                                                    migrate_busy;
+  logic                                                    migrate_switched;
+  logic                                                    migrate_no_slot;
+  logic                                                    migrate_same;
+  logic                                                    migrate_from_record;
+  logic            [             PC_W-1:0]                 order_pc;
+  region_t                                                 order_region;
+  profile_id_t                                             order_old;
+  profile_id_t                                             order_new;
+  logic            [        SLOT_ID_W-1:0]                 order_slot;
 
   function automatic logic march_cfg_valid(input logic [ELEMENT_IDX_W:0] num_elements,
                                            input march_element_t [MAX_ELEMENTS-1:0] elements);
@@ -240,6 +316,10 @@ module lk_defect
   assign offset = reg_req_i.addr;
   assign reg_write = reg_req_i.valid && reg_req_i.write;
   assign busy = assign_busy || select_busy;
+  assign online_busy = intake_busy || migrate_busy;
+  assign list_free = !select_busy && !march_busy && !xfer_busy && !online_busy;
+  assign migrate_profile = profile_id_t'(reg_req_i.wdata[MIGRATE_PROFILE_LSB+:$bits(profile_id_t)]);
+  assign area_quarters = list_area_quarters(list_limit_q);
   assign pool_index = offset[3:2];
   assign march_element_idx = offset[4:2];
   assign mask_profile = profile_id_t'(offset[6:4]);
@@ -279,7 +359,8 @@ module lk_defect
   // A boot flow needs a step, PCs that the build has, an ascending range and a valid march
   assign boot_start_ok = (boot_steps_q != '0) && (boot_pc_mask_q != '0) &&
       ((32'(boot_pc_mask_q) >> NUM_PCS) == 0) && (boot_first_q <= boot_last_q) &&
-      (!boot_steps_q.march || march_cfg_ok) && !busy && !march_busy && !fill_busy;
+      (!boot_steps_q.march || march_cfg_ok) && !busy && !march_busy && !fill_busy && !xfer_busy &&
+      !online_busy;
 
   // Decode the window and check the write rules
   always_comb begin
@@ -309,6 +390,9 @@ module lk_defect
     wr_boot_ctrl = 1'b0;
     wr_boot_range = 1'b0;
     wr_boot_start = 1'b0;
+    wr_xfer = 1'b0;
+    wr_migrate = 1'b0;
+    wr_intake_count = 1'b0;
 
     if (offset <= OFS_PROFILE_LAST) begin
       rdata = profile_mask_o[mask_profile][REG_W*mask_word+:REG_W];
@@ -321,13 +405,14 @@ module lk_defect
       writable = 1'b1;
       if (pool_index == '0) begin
         rdata[0] = pool_enable_q;
-        write_ok = !busy && (!reg_req_i.wdata[0] || pools_fit(pool_cfg_q, carve_k_i));
+        write_ok = !busy && !online_busy && !inval_busy &&
+            (!reg_req_i.wdata[0] || pools_fit(pool_cfg_q, carve_k_i, area_quarters));
         wr_pool_ctrl = 1'b1;
       end else begin
         rdata[QUARTER_W-1:0] = pool_cfg_q[pool_index-1].base;
         rdata[POOL_SIZE_LSB+:POOL_SIZE_W] = pool_cfg_q[pool_index-1].size;
-        write_ok = !busy && !pool_enable_q &&
-            pool_fits(pool_candidate, 32'(pool_index) - 1, carve_k_i);
+        write_ok = !busy && !online_busy && !inval_busy && !pool_enable_q &&
+            pool_fits(pool_candidate, 32'(pool_index) - 1, carve_k_i, area_quarters);
         wr_pool_cfg = 1'b1;
       end
     end else if (offset >= OFS_POOL_EVENT && offset <= OFS_POOL_STATUS_LAST) begin
@@ -338,7 +423,7 @@ module lk_defect
         wr_pool_event = 1'b1;
       end else begin
         rdata[POOL_SIZE_W-1:0] = pool_available[pool_index-1];
-        rdata[POOL_QUEUED_LSB+:4] = pool_queued[pool_index-1];
+        rdata[POOL_QUEUED_LSB+:POOL_SIZE_W] = pool_queued[pool_index-1];
       end
     end else if (offset >= OFS_SELECT_MASK && offset <= OFS_SELECT_MASK_LAST) begin
       rdata = select_mask[REG_W*offset[3:2]+:REG_W];
@@ -360,20 +445,24 @@ module lk_defect
         OFS_ASSIGN: begin
           rdata = assign_q;
           writable = 1'b1;
-          write_ok = !busy && (32'(reg_req_i.wdata[ASSIGN_PC_LSB+:PC_W]) < NUM_PCS);
+          write_ok = !busy && !online_busy && (32'(reg_req_i.wdata[ASSIGN_PC_LSB+:PC_W]) < NUM_PCS);
           wr_assign = 1'b1;
         end
-        OFS_ASSIGN_STATUS: rdata = REG_W'(busy);
+        OFS_ASSIGN_STATUS: begin
+          rdata[0] = busy;
+          rdata[ASSIGN_INVALIDATE_BIT] = inval_busy;
+        end
         OFS_LIST_LIMIT: begin
           rdata = REG_W'(list_limit_q);
           writable = 1'b1;
-          write_ok = !select_busy && !march_busy && list_count == '0 && reg_req_i.wdata != '0 &&
-              reg_req_i.wdata <= LIST_DEPTH;
+          write_ok = list_free && list_count == '0 && reg_req_i.wdata != '0 &&
+              reg_req_i.wdata <= LIST_DEPTH && (!pool_enable_q ||
+              pools_fit(pool_cfg_q, carve_k_i, list_area_quarters(list_count_t'(reg_req_i.wdata))));
           wr_limit = 1'b1;
         end
         OFS_LIST_CLEAR: begin
           writable = 1'b1;
-          write_ok = !select_busy && !march_busy;
+          write_ok = list_free;
           wr_clear = reg_req_i.wdata[0];
         end
         OFS_LIST_POS01: begin
@@ -389,20 +478,68 @@ module lk_defect
         OFS_LIST_PUSH: begin
           rdata = list_push_q;
           writable = 1'b1;
-          write_ok = !select_busy && !march_busy &&
-              record_well_formed(push_rec.count, push_rec.pos);
+          write_ok = list_free && record_well_formed(push_rec.count, push_rec.pos);
           wr_push = 1'b1;
         end
         OFS_LIST_STATUS: begin
           rdata = REG_W'(list_count);
           rdata[LIST_OVERFLOW_BIT] = list_overflow;
         end
+        OFS_LIST_XFER: begin
+          rdata = xfer_q;
+          writable = 1'b1;
+          write_ok = list_free && !busy && (32'(reg_req_i.wdata[XFER_PC_LSB+:PC_W]) < NUM_PCS);
+          wr_xfer = 1'b1;
+        end
+        OFS_LIST_HOLDER: begin
+          rdata[REGION_W-1:0] = holder_region;
+          rdata[XFER_PC_LSB+:PC_W] = holder_pc;
+          rdata[XFER_LOAD_BIT] = holder_valid;
+          rdata[HOLDER_BUSY_BIT] = xfer_busy;
+          rdata[HOLDER_ERROR_BIT] = load_error;
+        end
+        OFS_LIST_AREA: begin
+          rdata[AREA_QUARTERS_W-1:0] = area_quarters;
+          rdata[AREA_COLUMNS_LSB+:LIST_COL_W+1] = (LIST_COL_W + 1)'(1) <<
+              list_columns_log(list_limit_q);
+        end
+        OFS_MIGRATE: begin
+          rdata[REGION_W-1:0] = order_region;
+          rdata[MIGRATE_PC_LSB+:PC_W] = order_pc;
+          rdata[MIGRATE_PROFILE_LSB+:$bits(profile_id_t)] = order_new;
+          writable = 1'b1;
+          write_ok = list_free && !busy && !inval_busy &&
+              (32'(reg_req_i.wdata[MIGRATE_PC_LSB+:PC_W]) < NUM_PCS) &&
+              profile_busy_o[migrate_profile] && (pool_enable_q || profile_class[migrate_profile] == '0);
+          wr_migrate = 1'b1;
+        end
+        OFS_MIGRATE_STATUS: begin
+          rdata[0] = migrate_busy;
+          rdata[MIGRATE_SWITCHED_BIT] = migrate_switched;
+          rdata[MIGRATE_NO_SLOT_BIT] = migrate_no_slot;
+          rdata[MIGRATE_SAME_BIT] = migrate_same;
+          rdata[MIGRATE_RECORD_BIT] = migrate_from_record;
+          rdata[MIGRATE_OLD_LSB+:$bits(profile_id_t)] = order_old;
+          rdata[MIGRATE_SLOT_LSB+:SLOT_ID_W] = order_slot;
+        end
+        OFS_INTAKE_STATUS: begin
+          rdata[0] = intake_busy;
+          rdata[1] = intake_merged;
+          rdata[2] = intake_failed;
+          rdata[3] = intake_ordered;
+        end
+        OFS_INTAKE_COUNT: begin
+          rdata[COUNTER_W-1:0] = intake_records_q;
+          rdata[INTAKE_FAILED_LSB+:COUNTER_W] = intake_failed_q;
+          writable = 1'b1;
+          wr_intake_count = 1'b1;
+        end
         OFS_SELECT: begin
           rdata[REGION_W-1:0] = select_region;
           rdata[SELECT_PC_LSB+:PC_W] = select_pc;
           rdata[SELECT_CURRENT_BIT] = select_current;
           writable = 1'b1;
-          write_ok = !busy && !march_busy && (32'(reg_req_i.wdata[SELECT_PC_LSB+:PC_W]) < NUM_PCS);
+          write_ok = !busy && list_free && (32'(reg_req_i.wdata[SELECT_PC_LSB+:PC_W]) < NUM_PCS);
           wr_select = 1'b1;
         end
         OFS_SELECT_STATUS: begin
@@ -447,7 +584,7 @@ module lk_defect
         end
         OFS_MARCH_START: begin
           writable = 1'b1;
-          write_ok = !march_busy && !select_busy && march_cfg_ok;
+          write_ok = list_free && march_cfg_ok;
           wr_march_start = reg_req_i.wdata[0];
         end
         OFS_MARCH_STATUS: begin
@@ -501,87 +638,140 @@ module lk_defect
       .NUM_PCS   (NUM_PCS),
       .FOLD_LIMIT(FOLD_LIMIT)
   ) u_core (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .e_i               (e_i),
-      .carve_k_i         (carve_k_i),
-      .mask_we_i         (accept && wr_mask),
-      .mask_profile_i    (mask_profile),
-      .mask_word_i       (mask_word),
-      .mask_wdata_i      (reg_req_i.wdata),
-      .assign_i          (accept && wr_assign),
-      .assign_pc_i       (reg_req_i.wdata[ASSIGN_PC_LSB+:PC_W]),
-      .assign_region_i   (reg_req_i.wdata[REGION_W-1:0]),
-      .assign_profile_i  (reg_req_i.wdata[ASSIGN_PROFILE_LSB+:$bits(profile_id_t)]),
-      .assign_slot_i     (assign_slot_q),
-      .list_clear_i      (accept && wr_clear),
-      .list_push_i       (accept && wr_push),
-      .push_rec_i        (push_rec),
-      .list_limit_i      (list_limit_q),
-      .select_i          (accept && wr_select),
-      .select_pc_i       (reg_req_i.wdata[SELECT_PC_LSB+:PC_W]),
-      .select_region_i   (reg_req_i.wdata[REGION_W-1:0]),
-      .select_current_i  (reg_req_i.wdata[SELECT_CURRENT_BIT]),
-      .march_start_i     (accept && wr_march_start),
-      .march_cfg_i       (march_cfg),
-      .march_pc_i        (march_pc_q),
-      .march_region_i    (march_region_q),
-      .boot_start_i      (accept && wr_boot_start),
-      .boot_steps_i      (boot_steps_q),
-      .boot_pc_mask_i    (boot_pc_mask_q),
-      .boot_first_i      (boot_first_q),
-      .boot_last_i       (boot_last_q),
-      .pools_enable_i    (pool_enable_q),
-      .pool_cfg_i        (pool_cfg_q),
-      .pool_clear_i      (pool_clear),
-      .profile_mask_o    (profile_mask_o),
-      .profile_busy_o    (profile_busy_o),
-      .refcount_o        (refcount),
-      .assign_busy_o     (assign_busy),
-      .select_busy_o     (select_busy),
-      .march_busy_o      (march_busy),
-      .fill_busy_o       (fill_busy),
-      .list_count_o      (list_count),
-      .list_overflow_o   (list_overflow),
-      .select_pc_o       (select_pc),
-      .select_region_o   (select_region),
-      .select_current_o  (select_current),
-      .select_outcome_o  (select_outcome),
-      .select_profile_o  (select_profile),
-      .select_install_o  (select_install),
-      .select_no_slot_o  (select_no_slot),
-      .select_folded_o   (select_folded),
-      .select_cycles_o   (select_cycles),
-      .select_mask_o     (select_mask),
-      .select_events_o   (select_events),
-      .march_done_o      (march_done),
-      .march_overflow_o  (march_overflow),
-      .march_fail_words_o(march_fail_words),
-      .march_cycles_o    (march_cycles),
-      .boot_busy_o       (boot_busy),
-      .boot_done_o       (boot_done),
-      .boot_step_o       (boot_step),
-      .boot_pc_o         (boot_pc),
-      .boot_region_o     (boot_region),
-      .boot_count_o      (boot_count),
-      .boot_cycles_o     (boot_cycles),
-      .pool_available_o  (pool_available),
-      .pool_queued_o     (pool_queued),
-      .pool_miss_o       (pool_miss),
-      .pool_lost_o       (pool_lost),
-      .maint_req_valid_o (maint_req_valid_o),
-      .maint_req_pc_o    (maint_req_pc_o),
-      .maint_req_o       (maint_req_o),
-      .maint_wdata_o     (maint_wdata_o),
-      .maint_req_ready_i (maint_req_ready_i),
-      .maint_rsp_valid_i (maint_rsp_valid_i),
-      .maint_rsp_i       (maint_rsp_i),
-      .region_wr_valid_o (region_wr_valid_o),
-      .region_wr_pc_o    (region_wr_pc_o),
-      .region_wr_idx_o   (region_wr_idx_o),
-      .region_wr_o       (region_wr_o),
-      .slot_exhausted_o  (slot_exhausted_o),
-      .select_event_o    (select_event_o)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .e_i                     (e_i),
+      .carve_k_i               (carve_k_i),
+      .mask_we_i               (accept && wr_mask),
+      .mask_profile_i          (mask_profile),
+      .mask_word_i             (mask_word),
+      .mask_wdata_i            (reg_req_i.wdata),
+      .assign_i                (accept && wr_assign),
+      .assign_pc_i             (reg_req_i.wdata[ASSIGN_PC_LSB+:PC_W]),
+      .assign_region_i         (reg_req_i.wdata[REGION_W-1:0]),
+      .assign_profile_i        (reg_req_i.wdata[ASSIGN_PROFILE_LSB+:$bits(profile_id_t)]),
+      .assign_slot_i           (assign_slot_q),
+      .list_clear_i            (accept && wr_clear),
+      .list_push_i             (accept && wr_push),
+      .push_rec_i              (push_rec),
+      .list_limit_i            (list_limit_q),
+      .select_i                (accept && wr_select),
+      .select_pc_i             (reg_req_i.wdata[SELECT_PC_LSB+:PC_W]),
+      .select_region_i         (reg_req_i.wdata[REGION_W-1:0]),
+      .select_current_i        (reg_req_i.wdata[SELECT_CURRENT_BIT]),
+      .march_start_i           (accept && wr_march_start),
+      .march_cfg_i             (march_cfg),
+      .march_pc_i              (march_pc_q),
+      .march_region_i          (march_region_q),
+      .boot_start_i            (accept && wr_boot_start),
+      .boot_steps_i            (boot_steps_q),
+      .boot_pc_mask_i          (boot_pc_mask_q),
+      .boot_first_i            (boot_first_q),
+      .boot_last_i             (boot_last_q),
+      .pools_enable_i          (pool_enable_q),
+      .pool_cfg_i              (pool_cfg_q),
+      .pool_clear_i            (pool_clear),
+      .reg_write_i             (reg_write),
+      .xfer_i                  (accept && wr_xfer),
+      .xfer_load_i             (reg_req_i.wdata[XFER_LOAD_BIT]),
+      .xfer_pc_i               (reg_req_i.wdata[XFER_PC_LSB+:PC_W]),
+      .xfer_region_i           (reg_req_i.wdata[REGION_W-1:0]),
+      .order_i                 (accept && wr_migrate),
+      .order_pc_i              (reg_req_i.wdata[MIGRATE_PC_LSB+:PC_W]),
+      .order_region_i          (reg_req_i.wdata[REGION_W-1:0]),
+      .order_profile_i         (migrate_profile),
+      .persist_valid_i         (persist_valid_i),
+      .persist_ready_o         (persist_ready_o),
+      .persist_pc_i            (persist_pc_i),
+      .persist_region_i        (persist_region_i),
+      .persist_record_i        (persist_record_i),
+      .migrate_valid_o         (migrate_valid_o),
+      .migrate_ready_i         (migrate_ready_i),
+      .migrate_pc_o            (migrate_pc_o),
+      .migrate_region_o        (migrate_region_o),
+      .migrate_old_o           (migrate_old_o),
+      .migrate_new_o           (migrate_new_o),
+      .migrate_switch_valid_i  (migrate_switch_valid_i),
+      .migrate_switch_pc_i     (migrate_switch_pc_i),
+      .migrate_switch_region_i (migrate_switch_region_i),
+      .migrate_release_valid_i (migrate_release_valid_i),
+      .migrate_release_pc_i    (migrate_release_pc_i),
+      .migrate_release_region_i(migrate_release_region_i),
+      .profile_mask_o          (profile_mask_o),
+      .profile_busy_o          (profile_busy_o),
+      .refcount_o              (refcount),
+      .profile_class_o         (profile_class),
+      .assign_busy_o           (assign_busy),
+      .select_busy_o           (select_busy),
+      .march_busy_o            (march_busy),
+      .fill_busy_o             (fill_busy),
+      .xfer_busy_o             (xfer_busy),
+      .load_error_o            (load_error),
+      .holder_valid_o          (holder_valid),
+      .holder_pc_o             (holder_pc),
+      .holder_region_o         (holder_region),
+      .intake_busy_o           (intake_busy),
+      .intake_merged_o         (intake_merged),
+      .intake_failed_o         (intake_failed),
+      .intake_ordered_o        (intake_ordered),
+      .record_taken_o          (record_taken),
+      .record_failed_o         (record_failed),
+      .migrate_busy_o          (migrate_busy),
+      .migrate_switched_o      (migrate_switched),
+      .migrate_no_slot_o       (migrate_no_slot),
+      .migrate_same_o          (migrate_same),
+      .migrate_from_record_o   (migrate_from_record),
+      .order_pc_o              (order_pc),
+      .order_region_o          (order_region),
+      .order_old_o             (order_old),
+      .order_new_o             (order_new),
+      .order_slot_o            (order_slot),
+      .list_count_o            (list_count),
+      .list_overflow_o         (list_overflow),
+      .select_pc_o             (select_pc),
+      .select_region_o         (select_region),
+      .select_current_o        (select_current),
+      .select_outcome_o        (select_outcome),
+      .select_profile_o        (select_profile),
+      .select_install_o        (select_install),
+      .select_no_slot_o        (select_no_slot),
+      .select_folded_o         (select_folded),
+      .select_cycles_o         (select_cycles),
+      .select_mask_o           (select_mask),
+      .select_events_o         (select_events),
+      .march_done_o            (march_done),
+      .march_overflow_o        (march_overflow),
+      .march_fail_words_o      (march_fail_words),
+      .march_cycles_o          (march_cycles),
+      .boot_busy_o             (boot_busy),
+      .boot_done_o             (boot_done),
+      .boot_step_o             (boot_step),
+      .boot_pc_o               (boot_pc),
+      .boot_region_o           (boot_region),
+      .boot_count_o            (boot_count),
+      .boot_cycles_o           (boot_cycles),
+      .pool_available_o        (pool_available),
+      .pool_queued_o           (pool_queued),
+      .pool_miss_o             (pool_miss),
+      .pool_lost_o             (pool_lost),
+      .maint_req_valid_o       (maint_req_valid_o),
+      .maint_req_pc_o          (maint_req_pc_o),
+      .maint_req_o             (maint_req_o),
+      .maint_wdata_o           (maint_wdata_o),
+      .maint_req_ready_i       (maint_req_ready_i),
+      .maint_rsp_valid_i       (maint_rsp_valid_i),
+      .maint_rsp_i             (maint_rsp_i),
+      .ccol_inval_valid_o      (ccol_inval_valid_o),
+      .ccol_inval_slot_o       (ccol_inval_slot_o),
+      .ccol_inval_class_o      (ccol_inval_class_o),
+      .ccol_inval_ready_i      (ccol_inval_ready_i),
+      .inval_busy_o            (inval_busy),
+      .region_wr_valid_o       (region_wr_valid_o),
+      .region_wr_pc_o          (region_wr_pc_o),
+      .region_wr_idx_o         (region_wr_idx_o),
+      .region_wr_o             (region_wr_o),
+      .slot_exhausted_o        (slot_exhausted_o),
+      .select_event_o          (select_event_o)
   );
 
   // Update the settings and the event registers
@@ -589,6 +779,9 @@ module lk_defect
     if (!rst_ni) begin
       assign_slot_q <= '0;
       assign_q <= '0;
+      xfer_q <= '0;
+      intake_records_q <= '0;
+      intake_failed_q <= '0;
       list_limit_q <= list_count_t'(LIST_DEPTH);
       list_pos_q <= '0;
       list_push_q <= '0;
@@ -610,6 +803,16 @@ module lk_defect
     end else begin
       if (accept && wr_slot) assign_slot_q <= reg_req_i.wdata[SLOT_ID_W-1:0];
       if (accept && wr_assign) assign_q <= reg_req_i.wdata & ASSIGN_FIELDS;
+      if (accept && wr_xfer) xfer_q <= reg_req_i.wdata & XFER_FIELDS;
+
+      // Count records and failed words, saturating
+      if (accept && wr_intake_count) begin
+        intake_records_q <= '0;
+        intake_failed_q  <= '0;
+      end else begin
+        if (record_taken && intake_records_q != '1) intake_records_q <= intake_records_q + 1'b1;
+        if (record_failed && intake_failed_q != '1) intake_failed_q <= intake_failed_q + 1'b1;
+      end
 
       // Stage list records
       if (accept && wr_pos01) begin
@@ -689,19 +892,9 @@ module lk_defect
   assign reg_rsp_o = rsp_q;
   assign map_closed_o = boot_busy;
 
-  // Hold the online re-solve outputs idle, because it is not built
-  assign solve_done_o = 1'b0;
-  assign solve_migrate_o = 1'b0;
-  assign solve_profile_o = '0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // These inputs serve the online re-solve, which is not built
-  logic unused_inputs;
-  assign unused_inputs = ^{solve_req_i, solve_pc_i, solve_region_i};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   `LK_ASSERT(NoPushDuringMarch, accept && wr_push |-> !march_busy)
   `LK_ASSERT(PoolsFixedWhileEnabled, $past(pool_enable_q) |-> $stable(pool_cfg_q))
   `LK_ASSERT(BootStartsIdle, accept && wr_boot_start |-> !boot_busy && !busy && !march_busy)
+  `LK_ASSERT(OrderStartsIdle, accept && wr_migrate |-> !online_busy && !xfer_busy && !busy)
   `LK_ASSERT(ResponseKnown, $past(reg_req_i.valid) |-> !$isunknown(reg_rsp_o))
 endmodule

@@ -18,6 +18,15 @@ module lk_defect_assign
     input  region_t                                          sel_region_i,
     input  profile_id_t                                      sel_profile_i,
     input  slot_class_t                                      sel_class_i,
+    input  logic                                             set_valid_i,
+    input  logic          [        PC_W-1:0]                 set_pc_i,
+    input  region_t                                          set_region_i,
+    input  region_entry_t                                    set_entry_i,
+    input  logic                                             move_valid_i,
+    input  logic          [        PC_W-1:0]                 move_pc_i,
+    input  profile_id_t                                      move_from_i,
+    input  profile_id_t                                      move_to_i,
+    input  logic          [   SLOT_ID_W-1:0]                 move_slot_i,
     input  logic                                             pools_enable_i,
     input  slot_class_t   [NUM_PROFILES-1:0]                 profile_class_i,
     input  logic                                             lookup_i,
@@ -30,8 +39,13 @@ module lk_defect_assign
     input  quarter_t      [   NUM_POOLS-1:0]                 take_slot_i,
     output logic          [   NUM_POOLS-1:0]                 give_o,
     output quarter_t                                         give_slot_o,
+    output logic          [     NUM_PCS-1:0]                 inval_valid_o,
+    output logic          [   SLOT_ID_W-1:0]                 inval_slot_o,
+    output slot_class_t                                      inval_class_o,
+    input  logic          [     NUM_PCS-1:0]                 inval_ready_i,
     output logic          [NUM_PROFILES-1:0][REFCOUNT_W-1:0] refcount_o,
     output logic                                             busy_o,
+    output logic                                             inval_busy_o,
     output logic                                             select_pending_o,
     output logic                                             region_wr_valid_o,
     output logic          [        PC_W-1:0]                 region_wr_pc_o,
@@ -57,6 +71,7 @@ module lk_defect_assign
   region_t                                          clear_idx_q;
   logic                                             pending_q;
   logic                                             pending_select_q;
+  logic                                             pending_set_q;
   logic          [        PC_W-1:0]                 pending_pc_q;
   region_t                                          pending_region_q;
   profile_id_t                                      pending_profile_q;
@@ -67,8 +82,17 @@ module lk_defect_assign
   logic          [        PC_W-1:0]                 region_wr_pc_q;
   region_t                                          region_wr_idx_q;
   region_entry_t                                    region_wr_q;
+  logic          [     NUM_PCS-1:0]                 inval_valid_q;
+  logic          [   SLOT_ID_W-1:0]                 inval_slot_q;
+  slot_class_t                                      inval_class_q;
 
   logic                                             start;
+  logic                                             finish;
+  logic                                             inval_fire;
+  logic                                             returned;
+  logic          [        PC_W-1:0]                 returned_pc;
+  logic          [   SLOT_ID_W-1:0]                 returned_slot;
+  slot_class_t                                      returned_class;
   logic                                             table_we;
   logic                                             table_re;
   region_t                                          table_waddr;
@@ -78,6 +102,8 @@ module lk_defect_assign
   entry_t                                           old_entry;
   entry_t                                           new_entry;
   slot_class_t                                      old_class;
+  slot_class_t                                      new_class;
+  slot_class_t                                      move_class;
   logic                                             use_pool;
   logic                                             same_profile;
   logic                                             need_slot;
@@ -100,44 +126,84 @@ module lk_defect_assign
     return total;
   endfunction
 
-  assign start = sw_valid_i || sel_valid_i;
+  assign start = sw_valid_i || sel_valid_i || set_valid_i;
+
+  // Hold a request in its second cycle while an earlier returned slot waits for its invalidate, because
+  // the invalidate register holds one slot
+  assign finish = pending_q && (inval_valid_q == '0);
 
   // Read the old entry on a start or a lookup
   assign table_re = start || lookup_i;
-  assign table_raddr = sel_valid_i ? sel_region_i : sw_valid_i ? sw_region_i : lookup_region_i;
+  always_comb begin
+    table_raddr = lookup_region_i;
+    if (sel_valid_i) table_raddr = sel_region_i;
+    else if (sw_valid_i) table_raddr = sw_region_i;
+    else if (set_valid_i) table_raddr = set_region_i;
+  end
   assign old_entry = entry_of(table_rdata, pending_pc_q);
   assign old_class = profile_class_i[old_entry.profile];
+  assign new_class = profile_class_i[pending_profile_q];
+  assign move_class = profile_class_i[move_from_i];
 
   // Take a slot of the new class and return the old one, for selections with the pools on
   assign use_pool = pending_select_q && pools_enable_i;
   assign same_profile = (old_entry.profile == pending_profile_q);
   assign need_slot = use_pool && !same_profile && (pending_class_q != '0);
 
+  // Find the slot that leaves its region, and take a slot of the new class for a selection
   always_comb begin
     take_o = '0;
-    give_o = '0;
+    returned = 1'b0;
+    returned_pc = pending_pc_q;
+    returned_slot = old_entry.slot;
+    returned_class = old_class;
     move = pending_q;
     new_entry = '{profile: pending_profile_q, slot: pending_slot_q};
+
+    // Return the slot that an ASSIGN replaces
+    if (pending_q && !pending_select_q && !pending_set_q && pools_enable_i && old_class != '0 &&
+        (new_class != old_class || old_entry.slot != pending_slot_q)) begin
+      returned = 1'b1;
+    end
+
     if (pending_q && use_pool) begin
       if (same_profile) begin
         new_entry.slot = old_entry.slot;
       end else begin
         new_entry.slot = '0;
         if (need_slot) begin
-          take_o[pending_class_q-1] = 1'b1;
+          take_o[pending_class_q-1] = finish;
           move = take_ok_i[pending_class_q-1];
           new_entry.slot = SLOT_ID_W'(take_slot_i[pending_class_q-1]);
         end
-        if (move && old_class != '0) give_o[old_class-1] = 1'b1;
+        if (move && old_class != '0) returned = 1'b1;
       end
+    end
+    returned = returned && finish;
+
+    // Return the slot of a migrated region at its release
+    if (move_valid_i && pools_enable_i && move_class != '0) begin
+      returned = 1'b1;
+      returned_pc = move_pc_i;
+      returned_slot = move_slot_i;
+      returned_class = move_class;
     end
   end
 
-  assign give_slot_o = quarter_t'(old_entry.slot);
+  // Give the slot to its pool only once its PC has dropped the slot's cached check columns
+  assign inval_fire = (inval_valid_q & inval_ready_i) != '0;
+  always_comb begin
+    give_o = '0;
+    if (inval_fire) give_o[inval_class_q-1] = 1'b1;
+  end
+  assign give_slot_o   = quarter_t'(inval_slot_q);
+  assign inval_valid_o = inval_valid_q;
+  assign inval_slot_o  = inval_slot_q;
+  assign inval_class_o = inval_class_q;
 
   // Write the new entry into the moving PC's column of the row
   always_comb begin
-    table_we = clearing_q || (pending_q && move);
+    table_we = clearing_q || (finish && move);
     table_waddr = clearing_q ? clear_idx_q : pending_region_q;
     table_wdata = '0;
     if (!clearing_q) begin
@@ -166,12 +232,14 @@ module lk_defect_assign
   always_comb begin
     for (int unsigned p = 0; p < NUM_PROFILES; p++) begin
       refcount_d[p] = refcount_q[p];
-      if (pending_q && move && old_entry.profile == profile_id_t'(p)) begin
+      if (finish && move && !pending_set_q && old_entry.profile == profile_id_t'(p)) begin
         refcount_d[p] = refcount_d[p] - 1'b1;
       end
-      if (pending_q && move && pending_profile_q == profile_id_t'(p)) begin
+      if (finish && move && !pending_set_q && pending_profile_q == profile_id_t'(p)) begin
         refcount_d[p] = refcount_d[p] + 1'b1;
       end
+      if (move_valid_i && move_from_i == profile_id_t'(p)) refcount_d[p] = refcount_d[p] - 1'b1;
+      if (move_valid_i && move_to_i == profile_id_t'(p)) refcount_d[p] = refcount_d[p] + 1'b1;
     end
   end
 
@@ -183,6 +251,7 @@ module lk_defect_assign
       clear_idx_q <= '0;
       pending_q <= 1'b0;
       pending_select_q <= 1'b0;
+      pending_set_q <= 1'b0;
       pending_pc_q <= '0;
       pending_region_q <= '0;
       pending_profile_q <= '0;
@@ -193,6 +262,9 @@ module lk_defect_assign
       region_wr_pc_q <= '0;
       region_wr_idx_q <= '0;
       region_wr_q <= '0;
+      inval_valid_q <= '0;
+      inval_slot_q <= '0;
+      inval_class_q <= '0;
     end else begin
       refcount_q <= refcount_d;
 
@@ -207,20 +279,32 @@ module lk_defect_assign
       if (start) begin
         pending_q <= 1'b1;
         pending_select_q <= sel_valid_i;
-        pending_pc_q <= sel_valid_i ? sel_pc_i : sw_pc_i;
-        pending_region_q <= sel_valid_i ? sel_region_i : sw_region_i;
-        pending_profile_q <= sel_valid_i ? sel_profile_i : sw_profile_i;
-        pending_slot_q <= sw_slot_i;
+        pending_set_q <= set_valid_i;
+        pending_pc_q <= sel_valid_i ? sel_pc_i : set_valid_i ? set_pc_i : sw_pc_i;
+        pending_region_q <= sel_valid_i ? sel_region_i : set_valid_i ? set_region_i : sw_region_i;
+        pending_profile_q <= sel_valid_i ? sel_profile_i :
+            set_valid_i ? set_entry_i.profile : sw_profile_i;
+        pending_slot_q <= set_valid_i ? set_entry_i.slot : sw_slot_i;
         pending_class_q <= sel_class_i;
-      end else if (pending_q) begin
+      end else if (finish) begin
         pending_q <= 1'b0;
         pending_select_q <= 1'b0;
+        pending_set_q <= 1'b0;
         region_wr_valid_q <= move;
         region_wr_pc_q <= pending_pc_q;
         region_wr_idx_q <= pending_region_q;
         region_wr_q <= '{profile: new_entry.profile, slot: new_entry.slot};
       end
       if (lookup_i) lookup_pc_q <= lookup_pc_i;
+
+      // Hold the invalidate of a returned slot until its PC takes it
+      if (returned) begin
+        for (int unsigned c = 0; c < NUM_PCS; c++) inval_valid_q[c] <= (returned_pc == PC_W'(c));
+        inval_slot_q  <= returned_slot;
+        inval_class_q <= returned_class;
+      end else if (inval_fire) begin
+        inval_valid_q <= '0;
+      end
     end
   end
 
@@ -233,17 +317,27 @@ module lk_defect_assign
 
   assign refcount_o = refcount_q;
   assign busy_o = clearing_q || pending_q;
+  assign inval_busy_o = inval_valid_q != '0;
   assign select_pending_o = pending_q && pending_select_q;
   assign region_wr_valid_o = region_wr_valid_q;
   assign region_wr_pc_o = region_wr_pc_q;
   assign region_wr_idx_o = region_wr_idx_q;
   assign region_wr_o = region_wr_q;
 
-  `LK_ASSERT(OneStart, !(sw_valid_i && sel_valid_i))
+  `LK_ASSERT(OneStart, $onehot0({sw_valid_i, sel_valid_i, set_valid_i}))
+  `LK_ASSERT(
+      MoveOnlyBesideSet,
+      move_valid_i |-> !sw_valid_i && !sel_valid_i && !lookup_i && !(pending_q && !pending_set_q))
+  `LK_ASSERT(MoveFromUsedProfile, move_valid_i |-> refcount_q[move_from_i] != '0)
   `LK_ASSERT(StartWhenIdle, start |-> !pending_q && !clearing_q)
   `LK_ASSERT(LookupAlone, lookup_i |-> !start && !pending_q && !clearing_q)
   `LK_ASSERT(EveryRegionCounted, refcount_total(refcount_q) == ALL_REGIONS)
-  `LK_ASSERT(OnlyPoolMissStays, pending_q && !move |-> need_slot)
+  `LK_ASSERT(OnlyPoolMissStays, finish && !move |-> need_slot)
+  `LK_ASSERT(OneReturnAtATime, returned |-> inval_valid_q == '0)
+  `LK_ASSERT(InvalidateOnePc, $onehot0(inval_valid_q))
+  `LK_ASSERT(InvalidateHeld, inval_valid_q != '0 && !inval_fire |=> $stable
+                             ({inval_valid_q, inval_slot_q, inval_class_q}))
+  `LK_ASSERT(InvalidateHasClass, inval_valid_q != '0 |-> inval_class_q != '0)
   `LK_ASSERT(OneTake, $onehot0(take_o))
   `LK_ASSERT(OneGive, $onehot0(give_o))
   `LK_ASSERT(RegionWritePcInRange, region_wr_valid_o |-> (32'(region_wr_pc_o) < NUM_PCS))

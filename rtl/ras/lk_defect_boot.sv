@@ -14,6 +14,9 @@ module lk_defect_boot
     input  region_t                                 last_i,
     output logic                                    march_start_o,
     input  logic                                    march_busy_i,
+    output logic                                    store_o,
+    output logic                                    load_o,
+    input  logic                                    xfer_done_i,
     output logic                                    select_start_o,
     input  logic                                    select_busy_i,
     output logic                                    lookup_o,
@@ -34,12 +37,17 @@ module lk_defect_boot
 );
   `include "lk_assert.svh"
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ST_IDLE,
     ST_PC,
     ST_MARCH,
     ST_MARCH_WAIT,
+    ST_STORE,
+    ST_STORE_WAIT,
     ST_SELECT,
+    ST_LOAD,
+    ST_LOAD_WAIT,
+    ST_SELECT_GO,
     ST_SELECT_WAIT,
     ST_LOOKUP,
     ST_LOOKUP_WAIT,
@@ -122,17 +130,28 @@ module lk_defect_boot
           end
         end
 
-        ST_MARCH_WAIT: if (!march_busy_i) state_q <= ST_SELECT;
+        ST_MARCH_WAIT: if (!march_busy_i) state_q <= ST_STORE;
 
-        // Select its rows, install the profile and take a slot
+        // Keep the list in the carve-out
+        ST_STORE: state_q <= ST_STORE_WAIT;
+
+        ST_STORE_WAIT: if (xfer_done_i) state_q <= ST_SELECT;
+
+        // Select its rows, install the profile and take a slot, from the stored list without a march
         ST_SELECT: begin
           if (steps_q.select) begin
             step_q  <= BOOT_SELECT;
-            state_q <= ST_SELECT_WAIT;
+            state_q <= steps_q.march ? ST_SELECT_GO : ST_LOAD;
           end else begin
             state_q <= ST_LOOKUP;
           end
         end
+
+        ST_LOAD: state_q <= ST_LOAD_WAIT;
+
+        ST_LOAD_WAIT: if (xfer_done_i) state_q <= ST_SELECT_GO;
+
+        ST_SELECT_GO: state_q <= ST_SELECT_WAIT;
 
         ST_SELECT_WAIT: if (!select_busy_i) state_q <= ST_LOOKUP;
 
@@ -179,7 +198,9 @@ module lk_defect_boot
   end
 
   assign march_start_o = (state_q == ST_MARCH) && steps_q.march;
-  assign select_start_o = (state_q == ST_SELECT) && steps_q.select;
+  assign store_o = (state_q == ST_STORE);
+  assign load_o = (state_q == ST_LOAD);
+  assign select_start_o = (state_q == ST_SELECT_GO);
   assign lookup_o = (state_q == ST_LOOKUP) && steps_q.fill;
   assign fill_start_o = (state_q == ST_FILL);
   assign fill_class_o = fill_class_q;
@@ -196,6 +217,6 @@ module lk_defect_boot
   `LK_ASSERT(PcInRange, busy_o |-> 32'(pc_q) < NUM_PCS)
   `LK_ASSERT(MarchSeenBusy, state_q == ST_MARCH_WAIT && $past(state_q) == ST_MARCH |-> march_busy_i)
   `LK_ASSERT(SelectSeenBusy, state_q == ST_SELECT_WAIT && $past(state_q)
-                             == ST_SELECT |-> select_busy_i)
+                             == ST_SELECT_GO |-> select_busy_i)
   `LK_ASSERT(FillSeenBusy, state_q == ST_FILL_WAIT && $past(state_q) == ST_FILL |-> fill_busy_i)
 endmodule

@@ -124,23 +124,29 @@ module lk_defect_check
     end
   end
 
-  // Advance the data
+  // Advance the data with its valid bit only, so that an idle engine holds every stage still
   always_ff @(posedge clk_i) begin
-    decode_rec_q <= rec_i;
-    decode_erased_q <= erased;
-    decode_sideband_q <= sideband;
+    if (valid_i) begin
+      decode_rec_q <= rec_i;
+      decode_erased_q <= erased;
+      decode_sideband_q <= sideband;
+    end
 
-    rows_rec_q <= decode_rec_q;
-    rows_erased_q <= decode_erased_q;
-    rows_bad_one_q <= bad_one;
-    rows_bad_two_q <= bad_two;
-    rows_cover_min_q <= cover_min;
+    if (decode_valid_q) begin
+      rows_rec_q <= decode_rec_q;
+      rows_erased_q <= decode_erased_q;
+      rows_bad_one_q <= bad_one;
+      rows_bad_two_q <= bad_two;
+      rows_cover_min_q <= cover_min;
+    end
 
-    flags_rec_q <= rows_rec_q;
-    flags_erased_q <= rows_erased_q;
-    flags_bad_one_q <= rows_bad_one_q;
-    flags_bad_two_q <= rows_bad_two_q;
-    flags_deficient_q <= deficient;
+    if (rows_valid_q) begin
+      flags_rec_q <= rows_rec_q;
+      flags_erased_q <= rows_erased_q;
+      flags_bad_one_q <= rows_bad_one_q;
+      flags_bad_two_q <= rows_bad_two_q;
+      flags_deficient_q <= deficient;
+    end
   end
 
   assign valid_o = flags_valid_q;

@@ -41,13 +41,61 @@ module lk_defect_core
     input  logic                                                    pools_enable_i,
     input  pool_cfg_t       [        NUM_POOLS-1:0]                 pool_cfg_i,
     input  logic            [        NUM_POOLS-1:0]                 pool_clear_i,
+    input  logic                                                    reg_write_i,
+    input  logic                                                    xfer_i,
+    input  logic                                                    xfer_load_i,
+    input  logic            [             PC_W-1:0]                 xfer_pc_i,
+    input  region_t                                                 xfer_region_i,
+    input  logic                                                    order_i,
+    input  logic            [             PC_W-1:0]                 order_pc_i,
+    input  region_t                                                 order_region_i,
+    input  profile_id_t                                             order_profile_i,
+    input  logic                                                    persist_valid_i,
+    output logic                                                    persist_ready_o,
+    input  logic            [             PC_W-1:0]                 persist_pc_i,
+    input  region_t                                                 persist_region_i,
+    input  erasure_rec_t                                            persist_record_i,
+    output logic                                                    migrate_valid_o,
+    input  logic                                                    migrate_ready_i,
+    output logic            [             PC_W-1:0]                 migrate_pc_o,
+    output region_t                                                 migrate_region_o,
+    output region_entry_t                                           migrate_old_o,
+    output region_entry_t                                           migrate_new_o,
+    input  logic                                                    migrate_switch_valid_i,
+    input  logic            [             PC_W-1:0]                 migrate_switch_pc_i,
+    input  region_t                                                 migrate_switch_region_i,
+    input  logic                                                    migrate_release_valid_i,
+    input  logic            [             PC_W-1:0]                 migrate_release_pc_i,
+    input  region_t                                                 migrate_release_region_i,
     output logic            [     NUM_PROFILES-1:0][  NUM_ROWS-1:0] profile_mask_o,
     output logic            [     NUM_PROFILES-1:0]                 profile_busy_o,
     output logic            [     NUM_PROFILES-1:0][REFCOUNT_W-1:0] refcount_o,
+    output slot_class_t     [     NUM_PROFILES-1:0]                 profile_class_o,
     output logic                                                    assign_busy_o,
     output logic                                                    select_busy_o,
     output logic                                                    march_busy_o,
     output logic                                                    fill_busy_o,
+    output logic                                                    xfer_busy_o,
+    output logic                                                    load_error_o,
+    output logic                                                    holder_valid_o,
+    output logic            [             PC_W-1:0]                 holder_pc_o,
+    output region_t                                                 holder_region_o,
+    output logic                                                    intake_busy_o,
+    output logic                                                    intake_merged_o,
+    output logic                                                    intake_failed_o,
+    output logic                                                    intake_ordered_o,
+    output logic                                                    record_taken_o,
+    output logic                                                    record_failed_o,
+    output logic                                                    migrate_busy_o,
+    output logic                                                    migrate_switched_o,
+    output logic                                                    migrate_no_slot_o,
+    output logic                                                    migrate_same_o,
+    output logic                                                    migrate_from_record_o,
+    output logic            [             PC_W-1:0]                 order_pc_o,
+    output region_t                                                 order_region_o,
+    output profile_id_t                                             order_old_o,
+    output profile_id_t                                             order_new_o,
+    output logic            [        SLOT_ID_W-1:0]                 order_slot_o,
     output list_count_t                                             list_count_o,
     output logic                                                    list_overflow_o,
     output logic            [             PC_W-1:0]                 select_pc_o,
@@ -73,7 +121,7 @@ module lk_defect_core
     output logic            [                 15:0]                 boot_count_o,
     output logic            [                 31:0]                 boot_cycles_o,
     output pool_size_t      [        NUM_POOLS-1:0]                 pool_available_o,
-    output logic            [        NUM_POOLS-1:0][           3:0] pool_queued_o,
+    output pool_size_t      [        NUM_POOLS-1:0]                 pool_queued_o,
     output logic            [        NUM_POOLS-1:0]                 pool_miss_o,
     output logic            [        NUM_POOLS-1:0]                 pool_lost_o,
     output logic                                                    maint_req_valid_o,
@@ -83,6 +131,11 @@ module lk_defect_core
     input  logic                                                    maint_req_ready_i,
     input  logic            [          NUM_PCS-1:0]                 maint_rsp_valid_i,
     input  maint_rsp_t      [          NUM_PCS-1:0]                 maint_rsp_i,
+    output logic            [          NUM_PCS-1:0]                 ccol_inval_valid_o,
+    output logic            [        SLOT_ID_W-1:0]                 ccol_inval_slot_o,
+    output slot_class_t                                             ccol_inval_class_o,
+    input  logic            [          NUM_PCS-1:0]                 ccol_inval_ready_i,
+    output logic                                                    inval_busy_o,
     output logic                                                    region_wr_valid_o,
     output logic            [             PC_W-1:0]                 region_wr_pc_o,
     output region_t                                                 region_wr_idx_o,
@@ -115,11 +168,13 @@ module lk_defect_core
   logic                                no_slot_q;
   logic                                select_event_q;
   logic                                refuse;
+  profile_id_t                         launch_profile_q;
   logic                                select_start;
   logic            [         PC_W-1:0] select_pc;
   region_t                             select_region;
 
   // Pools
+  logic            [    NUM_POOLS-1:0] assign_take;
   logic            [    NUM_POOLS-1:0] pool_take;
   logic            [    NUM_POOLS-1:0] pool_ok;
   quarter_t        [    NUM_POOLS-1:0] pool_slot;
@@ -135,6 +190,10 @@ module lk_defect_core
   logic                                list_re;
   list_idx_t                           list_raddr;
   erasure_rec_t                        list_rdata;
+  logic                                engine_list_re;
+  list_idx_t                           engine_list_raddr;
+  logic                                engine_probe_done;
+  logic                                engine_probe_pass;
   profile_mask_t                       start_mask;
   logic            [ NUM_PROFILES-1:0] profile_installed;
   logic            [ NUM_PROFILES-1:0] profile_free;
@@ -179,15 +238,75 @@ module lk_defect_core
   sched_req_t                          fill_req;
   maint_wdata_t                        fill_wdata;
 
+  // List transfers and the list holder
+  logic                                xfer_store;
+  logic                                xfer_load;
+  logic            [         PC_W-1:0] xfer_pc;
+  region_t                             xfer_region;
+  logic            [         PC_W-1:0] xfer_pc_q;
+  region_t                             xfer_region_q;
+  logic                                xfer_busy;
+  logic                                xfer_done;
+  logic                                xfer_col_re;
+  list_col_t                           xfer_col_raddr;
+  list_column_t                        list_col_rdata;
+  logic                                xfer_col_we;
+  list_col_t                           xfer_col_waddr;
+  list_column_t                        xfer_col_wdata;
+  logic                                xfer_set;
+  list_count_t                         xfer_set_count;
+  logic                                xfer_set_overflow;
+  logic                                xfer_req_valid;
+  logic            [         PC_W-1:0] xfer_req_pc;
+  sched_req_t                          xfer_req;
+  maint_wdata_t                        xfer_wdata;
+  logic                                boot_store;
+  logic                                boot_load;
+  logic                                holder_valid_q;
+  logic            [         PC_W-1:0] holder_pc_q;
+  region_t                             holder_region_q;
+
+  // Online intake and migration
+  logic                                online_idle;
+  logic                                online_lookup;
+  logic            [         PC_W-1:0] online_pc;
+  region_t                             online_region;
+  logic                                online_load;
+  logic                                online_store;
+  logic                                online_list_re;
+  list_idx_t                           online_list_raddr;
+  logic                                online_push;
+  erasure_rec_t                        online_push_rec;
+  logic                                online_rec_we;
+  list_idx_t                           online_rec_waddr;
+  erasure_rec_t                        online_rec_wdata;
+  logic                                online_probe;
+  erasure_rec_t                        online_probe_rec;
+  profile_id_t                         online_profile;
+  logic                                online_select;
+  logic                                online_select_q;
+  logic            [    NUM_POOLS-1:0] online_take;
+  logic                                online_set;
+  region_entry_t                       online_set_entry;
+  logic                                online_move;
+  profile_id_t                         online_move_from;
+  profile_id_t                         online_move_to;
+  logic            [    SLOT_ID_W-1:0] online_move_slot;
+  logic                                online_hold;
+  profile_id_t                         online_hold_profile;
+
   assign select_busy_o = launch_q || engine_busy || select_pending;
   assign march_busy_o  = march_start_q || march_engine_busy;
 
-  // Drive the installed masks and busy flags
+  // Drive the installed masks and busy flags. The target of a migration counts as used from the order
+  // on, so that no selection installs over it before its reference arrives at the release.
   always_comb begin
     profile_mask_o[0] = PROFILE0_MASK;
     profile_mask_o[NUM_PROFILES-1] = PROFILE7_MASK;
     for (int unsigned p = FIRST_FREE; p <= LAST_FREE; p++) profile_mask_o[p] = mask_q[p-FIRST_FREE];
-    for (int unsigned p = 0; p < NUM_PROFILES; p++) profile_busy_o[p] = (refcount_o[p] != '0);
+    for (int unsigned p = 0; p < NUM_PROFILES; p++) begin
+      profile_busy_o[p] = (refcount_o[p] != '0) || (online_hold && 32'(online_hold_profile) == p);
+    end
   end
 
   // Treat profiles 0 and 7 as always installed, and 1 to 6 while a region uses them
@@ -212,11 +331,21 @@ module lk_defect_core
   end
 
   assign select_class = engine_install ? engine_class_q : profile_class_q[engine_profile];
+  assign profile_class_o = profile_class_q;
 
-  // Start a selection from SELECT or from the boot flow
-  assign select_start = select_i || boot_select_start;
-  assign select_pc = boot_select_start ? boot_pc : select_pc_i;
-  assign select_region = boot_select_start ? boot_region : select_region_i;
+  // Start a selection from SELECT, from the boot flow or from a record
+  assign select_start = select_i || boot_select_start || online_select;
+  always_comb begin
+    select_pc = select_pc_i;
+    select_region = select_region_i;
+    if (boot_select_start) begin
+      select_pc = boot_pc;
+      select_region = boot_region;
+    end else if (online_select) begin
+      select_pc = online_pc;
+      select_region = online_region;
+    end
+  end
 
   // Refuse a region on profile 7, which keeps its profile until software reassigns it
   assign refuse = launch_q && (current_profile == LAST_PROFILE);
@@ -224,38 +353,54 @@ module lk_defect_core
   lk_defect_assign #(
       .NUM_PCS(NUM_PCS)
   ) u_assign (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .sw_valid_i       (assign_i),
-      .sw_pc_i          (assign_pc_i),
-      .sw_region_i      (assign_region_i),
-      .sw_profile_i     (assign_profile_i),
-      .sw_slot_i        (assign_slot_i),
-      .sel_valid_i      (engine_done),
-      .sel_pc_i         (select_pc_q),
-      .sel_region_i     (select_region_q),
-      .sel_profile_i    (engine_profile),
-      .sel_class_i      (select_class),
-      .pools_enable_i   (pools_enable_i),
-      .profile_class_i  (profile_class_q),
-      .lookup_i         (select_start || boot_lookup),
-      .lookup_pc_i      (select_start ? select_pc : boot_pc),
-      .lookup_region_i  (select_start ? select_region : boot_region),
-      .lookup_profile_o (current_profile),
-      .lookup_slot_o    (current_slot),
-      .take_o           (pool_take),
-      .take_ok_i        (pool_ok),
-      .take_slot_i      (pool_slot),
-      .give_o           (pool_give),
-      .give_slot_o      (pool_give_slot),
-      .refcount_o       (refcount_o),
-      .busy_o           (assign_busy_o),
-      .select_pending_o (select_pending),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .sw_valid_i(assign_i),
+      .sw_pc_i(assign_pc_i),
+      .sw_region_i(assign_region_i),
+      .sw_profile_i(assign_profile_i),
+      .sw_slot_i(assign_slot_i),
+      .sel_valid_i(engine_done && !online_select_q),
+      .sel_pc_i(select_pc_q),
+      .sel_region_i(select_region_q),
+      .sel_profile_i(engine_profile),
+      .sel_class_i(select_class),
+      .set_valid_i(online_set),
+      .set_pc_i(online_pc),
+      .set_region_i(online_region),
+      .set_entry_i(online_set_entry),
+      .move_valid_i(online_move),
+      .move_pc_i(online_pc),
+      .move_from_i(online_move_from),
+      .move_to_i(online_move_to),
+      .move_slot_i(online_move_slot),
+      .pools_enable_i(pools_enable_i),
+      .profile_class_i(profile_class_q),
+      .lookup_i(select_start || boot_lookup || online_lookup),
+      .lookup_pc_i(select_start ? select_pc : online_lookup ? online_pc : boot_pc),
+      .lookup_region_i(select_start ? select_region : online_lookup ? online_region : boot_region),
+      .lookup_profile_o(current_profile),
+      .lookup_slot_o(current_slot),
+      .take_o(assign_take),
+      .take_ok_i(pool_ok),
+      .take_slot_i(pool_slot),
+      .give_o(pool_give),
+      .give_slot_o(pool_give_slot),
+      .inval_valid_o(ccol_inval_valid_o),
+      .inval_slot_o(ccol_inval_slot_o),
+      .inval_class_o(ccol_inval_class_o),
+      .inval_ready_i(ccol_inval_ready_i),
+      .inval_busy_o(inval_busy_o),
+      .refcount_o(refcount_o),
+      .busy_o(assign_busy_o),
+      .select_pending_o(select_pending),
       .region_wr_valid_o(region_wr_valid_o),
-      .region_wr_pc_o   (region_wr_pc_o),
-      .region_wr_idx_o  (region_wr_idx_o),
-      .region_wr_o      (region_wr_o)
+      .region_wr_pc_o(region_wr_pc_o),
+      .region_wr_idx_o(region_wr_idx_o),
+      .region_wr_o(region_wr_o)
   );
+
+  assign pool_take = assign_take | online_take;
 
   // Slot pools of classes 1, 2 and 3; only an online migration may take the last slot
   for (genvar c = 0; c < NUM_POOLS; c++) begin : g_pool
@@ -267,7 +412,7 @@ module lk_defect_core
         .clear_i    (pool_clear_i[c]),
         .cfg_i      (pool_cfg_i[c]),
         .take_i     (pool_take[c]),
-        .spare_i    (1'b0),
+        .spare_i    (online_take[c]),
         .ok_o       (pool_ok[c]),
         .slot_o     (pool_slot[c]),
         .give_i     (pool_give[c]),
@@ -280,28 +425,194 @@ module lk_defect_core
 
   assign pool_miss_o = pool_take & ~pool_ok;
 
-  // Feed the list from the march while it runs, and from LIST_PUSH otherwise
-  assign list_clear = list_clear_i || march_start_q;
-  assign list_push = list_push_i || march_rec_valid;
-  assign list_rec = march_busy_o ? march_rec : push_rec_i;
+
+  // Feed the list from the march while it runs, from a record, and from LIST_PUSH otherwise
+  assign list_clear  = list_clear_i || march_start_q;
+  assign list_push   = list_push_i || march_rec_valid || online_push;
+  always_comb begin
+    list_rec = push_rec_i;
+    if (march_busy_o) list_rec = march_rec;
+    else if (online_push) list_rec = online_push_rec;
+  end
   assign list_overflow_o = list_overflow || march_overflow_q;
+  assign list_re = engine_list_re || online_list_re;
+  assign list_raddr = online_list_re ? online_list_raddr : engine_list_raddr;
 
   lk_defect_list u_list (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (list_clear),
-      .limit_i   (list_limit_i),
-      .push_i    (list_push),
-      .push_rec_i(list_rec),
-      .re_i      (list_re),
-      .raddr_i   (list_raddr),
-      .rdata_o   (list_rdata),
-      .count_o   (list_count_o),
-      .overflow_o(list_overflow)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (list_clear),
+      .limit_i       (list_limit_i),
+      .push_i        (list_push),
+      .push_rec_i    (list_rec),
+      .rec_we_i      (online_rec_we),
+      .rec_waddr_i   (online_rec_waddr),
+      .rec_wdata_i   (online_rec_wdata),
+      .col_we_i      (xfer_col_we),
+      .col_waddr_i   (xfer_col_waddr),
+      .col_wdata_i   (xfer_col_wdata),
+      .set_i         (xfer_set),
+      .set_count_i   (xfer_set_count),
+      .set_overflow_i(xfer_set_overflow),
+      .re_i          (list_re),
+      .raddr_i       (list_raddr),
+      .rdata_o       (list_rdata),
+      .col_re_i      (xfer_col_re),
+      .col_raddr_i   (xfer_col_raddr),
+      .col_rdata_o   (list_col_rdata),
+      .count_o       (list_count_o),
+      .overflow_o    (list_overflow)
   );
 
-  // Start from profile 0, or from the mask of the region's current profile
-  assign start_mask = select_current_q ? profile_mask_o[current_profile] : PROFILE0_MASK;
+  // Store and load lists for the registers, the boot flow and the record intake, one at a time
+  assign xfer_store = (xfer_i && !xfer_load_i) || boot_store || online_store;
+  assign xfer_load  = (xfer_i && xfer_load_i) || boot_load || online_load;
+  always_comb begin
+    xfer_pc = xfer_pc_i;
+    xfer_region = xfer_region_i;
+    if (boot_store || boot_load) begin
+      xfer_pc = boot_pc;
+      xfer_region = boot_region;
+    end else if (online_store || online_load) begin
+      xfer_pc = online_pc;
+      xfer_region = online_region;
+    end
+  end
+
+  lk_defect_xfer #(
+      .NUM_PCS(NUM_PCS)
+  ) u_xfer (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .store_i          (xfer_store),
+      .load_i           (xfer_load),
+      .pc_i             (xfer_pc),
+      .region_i         (xfer_region),
+      .limit_i          (list_limit_i),
+      .carve_k_i        (carve_k_i),
+      .list_count_i     (list_count_o),
+      .list_overflow_i  (list_overflow_o),
+      .col_re_o         (xfer_col_re),
+      .col_raddr_o      (xfer_col_raddr),
+      .col_rdata_i      (list_col_rdata),
+      .col_we_o         (xfer_col_we),
+      .col_waddr_o      (xfer_col_waddr),
+      .col_wdata_o      (xfer_col_wdata),
+      .set_o            (xfer_set),
+      .set_count_o      (xfer_set_count),
+      .set_overflow_o   (xfer_set_overflow),
+      .busy_o           (xfer_busy),
+      .done_o           (xfer_done),
+      .load_error_o     (load_error_o),
+      .maint_req_valid_o(xfer_req_valid),
+      .maint_req_pc_o   (xfer_req_pc),
+      .maint_req_o      (xfer_req),
+      .maint_wdata_o    (xfer_wdata),
+      .maint_req_ready_i(maint_req_ready_i),
+      .maint_rsp_valid_i(maint_rsp_valid_i),
+      .maint_rsp_i      (maint_rsp_i)
+  );
+
+  assign xfer_busy_o = xfer_busy;
+  assign holder_valid_o = holder_valid_q;
+  assign holder_pc_o = holder_pc_q;
+  assign holder_region_o = holder_region_q;
+
+  // Take records only while nothing else uses the list, the engine or the table. A register write holds
+  // the intake off for its cycle, because the write may start any of them in that same cycle.
+  assign online_idle = !select_busy_o && !march_busy_o && !boot_busy && !fill_busy && !xfer_busy &&
+      !assign_busy_o && !inval_busy_o && !reg_write_i;
+
+  lk_defect_online u_online (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .idle_i          (online_idle),
+      .pools_enable_i  (pools_enable_i),
+      .profile_class_i (profile_class_q),
+      .persist_valid_i (persist_valid_i),
+      .persist_ready_o (persist_ready_o),
+      .persist_pc_i    (persist_pc_i),
+      .persist_region_i(persist_region_i),
+      .persist_record_i(persist_record_i),
+      .order_i         (order_i),
+      .order_pc_i      (order_pc_i),
+      .order_region_i  (order_region_i),
+      .order_profile_i (order_profile_i),
+      .migrate_valid_o (migrate_valid_o),
+      .migrate_ready_i (migrate_ready_i),
+      .migrate_pc_o    (migrate_pc_o),
+      .migrate_region_o(migrate_region_o),
+      .migrate_old_o   (migrate_old_o),
+      .migrate_new_o   (migrate_new_o),
+      .switch_valid_i  (migrate_switch_valid_i),
+      .switch_pc_i     (migrate_switch_pc_i),
+      .switch_region_i (migrate_switch_region_i),
+      .release_valid_i (migrate_release_valid_i),
+      .release_pc_i    (migrate_release_pc_i),
+      .release_region_i(migrate_release_region_i),
+      .lookup_o        (online_lookup),
+      .pc_o            (online_pc),
+      .region_o        (online_region),
+      .lookup_profile_i(current_profile),
+      .lookup_slot_i   (current_slot),
+      .holder_valid_i  (holder_valid_q),
+      .holder_pc_i     (holder_pc_q),
+      .holder_region_i (holder_region_q),
+      .load_o          (online_load),
+      .store_o         (online_store),
+      .xfer_done_i     (xfer_done),
+      .list_count_i    (list_count_o),
+      .list_re_o       (online_list_re),
+      .list_raddr_o    (online_list_raddr),
+      .list_rdata_i    (list_rdata),
+      .push_o          (online_push),
+      .push_rec_o      (online_push_rec),
+      .rec_we_o        (online_rec_we),
+      .rec_waddr_o     (online_rec_waddr),
+      .rec_wdata_o     (online_rec_wdata),
+      .probe_o         (online_probe),
+      .probe_rec_o     (online_probe_rec),
+      .profile_o       (online_profile),
+      .probe_done_i    (engine_probe_done),
+      .probe_pass_i    (engine_probe_pass),
+      .select_o        (online_select),
+      .select_done_i   (engine_done && online_select_q),
+      .select_profile_i(engine_profile),
+      .select_class_i  (select_class),
+      .take_o          (online_take),
+      .take_ok_i       (pool_ok),
+      .take_slot_i     (pool_slot),
+      .set_o           (online_set),
+      .set_entry_o     (online_set_entry),
+      .move_o          (online_move),
+      .move_from_o     (online_move_from),
+      .move_to_o       (online_move_to),
+      .move_slot_o     (online_move_slot),
+      .hold_o          (online_hold),
+      .hold_profile_o  (online_hold_profile),
+      .intake_busy_o   (intake_busy_o),
+      .intake_merged_o (intake_merged_o),
+      .intake_failed_o (intake_failed_o),
+      .intake_ordered_o(intake_ordered_o),
+      .migrate_busy_o  (migrate_busy_o),
+      .switched_o      (migrate_switched_o),
+      .no_slot_o       (migrate_no_slot_o),
+      .same_o          (migrate_same_o),
+      .from_record_o   (migrate_from_record_o),
+      .order_pc_o      (order_pc_o),
+      .order_region_o  (order_region_o),
+      .old_profile_o   (order_old_o),
+      .new_profile_o   (order_new_o),
+      .new_slot_o      (order_slot_o),
+      .record_taken_o  (record_taken_o),
+      .record_failed_o (record_failed_o)
+  );
+
+  // Start from profile 0, from the mask of the region's current profile, or probe a record against it
+  always_comb begin
+    start_mask = select_current_q ? profile_mask_o[current_profile] : PROFILE0_MASK;
+    if (online_probe) start_mask = profile_mask_o[online_profile];
+  end
 
   lk_defect_select #(
       .FOLD_LIMIT(FOLD_LIMIT)
@@ -309,18 +620,22 @@ module lk_defect_core
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .start_i            (launch_q && !refuse),
+      .probe_i            (online_probe),
+      .probe_rec_i        (online_probe_rec),
       .start_mask_i       (start_mask),
       .e_i                (e_i),
       .list_count_i       (list_count_o),
       .list_overflow_i    (list_overflow_o),
-      .list_re_o          (list_re),
-      .list_raddr_o       (list_raddr),
+      .list_re_o          (engine_list_re),
+      .list_raddr_o       (engine_list_raddr),
       .list_rdata_i       (list_rdata),
       .profile_mask_i     (profile_mask_o),
       .profile_installed_i(profile_installed),
       .profile_free_i     (profile_free),
       .busy_o             (engine_busy),
       .done_o             (engine_done),
+      .probe_done_o       (engine_probe_done),
+      .probe_pass_o       (engine_probe_pass),
       .outcome_o          (engine_outcome),
       .mask_o             (engine_mask),
       .folded_o           (engine_folded),
@@ -336,6 +651,7 @@ module lk_defect_core
     select_install_o = engine_install;
     select_no_slot_o = no_slot_q;
     select_folded_o  = engine_folded;
+    if (no_slot_q) select_profile_o = launch_profile_q;
     if (refused_q) begin
       select_outcome_o = SELECT_REFUSED;
       select_profile_o = LAST_PROFILE;
@@ -412,11 +728,22 @@ module lk_defect_core
 
   assign fill_busy_o = fill_busy;
 
-  // Share the maintenance port, which the march and the fill never use at once
-  assign maint_req_valid_o = march_req_valid || fill_req_valid;
-  assign maint_req_pc_o = fill_req_valid ? fill_req_pc : march_req_pc;
-  assign maint_req_o = fill_req_valid ? fill_req : march_req;
-  assign maint_wdata_o = fill_req_valid ? fill_wdata : march_wdata;
+  // Share the maintenance port, which the march, the fill and the list transfers never use at once
+  assign maint_req_valid_o = march_req_valid || fill_req_valid || xfer_req_valid;
+  always_comb begin
+    maint_req_pc_o = march_req_pc;
+    maint_req_o = march_req;
+    maint_wdata_o = march_wdata;
+    if (fill_req_valid) begin
+      maint_req_pc_o = fill_req_pc;
+      maint_req_o = fill_req;
+      maint_wdata_o = fill_wdata;
+    end else if (xfer_req_valid) begin
+      maint_req_pc_o = xfer_req_pc;
+      maint_req_o = xfer_req;
+      maint_wdata_o = xfer_wdata;
+    end
+  end
 
   lk_defect_boot #(
       .NUM_PCS(NUM_PCS)
@@ -430,6 +757,9 @@ module lk_defect_core
       .last_i          (boot_last_i),
       .march_start_o   (boot_march_start),
       .march_busy_i    (march_busy_o),
+      .store_o         (boot_store),
+      .load_o          (boot_load),
+      .xfer_done_i     (xfer_done),
       .select_start_o  (boot_select_start),
       .select_busy_i   (select_busy_o),
       .lookup_o        (boot_lookup),
@@ -462,11 +792,18 @@ module lk_defect_core
       select_current_q <= 1'b0;
       refused_q <= 1'b0;
       no_slot_q <= 1'b0;
+      launch_profile_q <= '0;
       select_event_q <= 1'b0;
       slot_exhausted_q <= 1'b0;
       march_start_q <= 1'b0;
       march_done_q <= 1'b0;
       march_overflow_q <= 1'b0;
+      online_select_q <= 1'b0;
+      xfer_pc_q <= '0;
+      xfer_region_q <= '0;
+      holder_valid_q <= 1'b0;
+      holder_pc_q <= '0;
+      holder_region_q <= '0;
     end else begin
       // Write a mask from the registers, or install the selected one in a free profile
       if (mask_we_i) begin
@@ -481,13 +818,16 @@ module lk_defect_core
       if (select_start) begin
         select_pc_q <= select_pc;
         select_region_q <= select_region;
-        select_current_q <= select_i && select_current_i;
+        select_current_q <= (select_i && select_current_i) || online_select;
       end
+      if (online_select) online_select_q <= 1'b1;
+      else if (engine_done) online_select_q <= 1'b0;
       if (launch_q) begin
         refused_q <= refuse;
         no_slot_q <= 1'b0;
+        launch_profile_q <= current_profile;
       end
-      if (pool_miss_o != '0) no_slot_q <= 1'b1;
+      if ((assign_take & ~pool_ok) != '0) no_slot_q <= 1'b1;
       select_event_q <= (select_events_o != '0);
       slot_exhausted_q <= (pool_miss_o != '0);
 
@@ -496,9 +836,26 @@ module lk_defect_core
       if (march_start_q) march_done_q <= 1'b0;
       else if (march_engine_done) march_done_q <= 1'b1;
 
-      // Count a store overflow of the march as a list overflow until the list is cleared
-      if (list_clear) march_overflow_q <= 1'b0;
+      // Count a store overflow of the march as a list overflow until the list is cleared or loaded
+      if (list_clear || xfer_set) march_overflow_q <= 1'b0;
       else if (march_engine_overflow) march_overflow_q <= 1'b1;
+
+      // Track the region whose list the unit holds
+      if (xfer_store || xfer_load) begin
+        xfer_pc_q <= xfer_pc;
+        xfer_region_q <= xfer_region;
+      end
+      if (march_start_q) begin
+        holder_valid_q <= 1'b1;
+        holder_pc_q <= march_pc;
+        holder_region_q <= march_region;
+      end else if (xfer_done) begin
+        holder_valid_q <= 1'b1;
+        holder_pc_q <= xfer_pc_q;
+        holder_region_q <= xfer_region_q;
+      end else if (list_clear_i || list_push_i) begin
+        holder_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -517,7 +874,17 @@ module lk_defect_core
   `LK_ASSERT(MarchAndSelectionExclusive, !(march_busy_o && select_busy_o))
   `LK_ASSERT(AssignmentsDoNotOverlap, engine_done |-> !assign_i && !assign_busy_o)
   `LK_ASSERT(OneSelectionSource, !(select_i && boot_select_start))
-  `LK_ASSERT(OneMaintenanceSource, !(march_req_valid && fill_req_valid))
+  `LK_ASSERT(OneMaintenanceSource, $onehot0({march_req_valid, fill_req_valid, xfer_req_valid}))
+  `LK_ASSERT(OneTransferSource, $onehot0({xfer_i, boot_store || boot_load,
+                                          online_store || online_load}))
+  `LK_ASSERT(TransferAlone, xfer_busy |-> !march_busy_o && !fill_busy && !engine_busy)
+  `LK_ASSERT(OneListReader, !(engine_list_re && online_list_re))
+  `LK_ASSERT(OneTaker, !(assign_take != '0 && online_take != '0))
+  `LK_ASSERT(OnlineSelectionsOnly, online_select_q && engine_done |-> !assign_busy_o)
   `LK_ASSERT(FillOnlyInBoot, fill_busy |-> boot_busy)
+  `LK_ASSERT(
+      WaitingSlotNotTaken,
+      inval_busy_o && pool_take[ccol_inval_class_o-1] |-> SLOT_ID_W'(pool_slot[ccol_inval_class_o-1]) != ccol_inval_slot_o)
+  `LK_ASSERT(NoOrderWhileInvalidating, inval_busy_o |-> !migrate_valid_o)
   `LK_ASSERT(PoolsFixedWhileEnabled, $past(pools_enable_i) |-> $stable(pool_cfg_i))
 endmodule

@@ -30,6 +30,19 @@ package lk_defect_pkg;
   typedef logic [LIST_COUNT_W-1:0] list_count_t;
   typedef logic [FOLD_COUNT_W-1:0] fold_count_t;
 
+  // List area of the carve-out: 4 records per check column, one header in column 0
+  localparam int unsigned COLUMN_RECS = 4;
+  localparam int unsigned REC_W = $bits(erasure_rec_t);
+  localparam int unsigned LIST_COLUMNS = LIST_DEPTH / COLUMN_RECS;
+  localparam int unsigned LIST_COL_W = $clog2(LIST_COLUMNS);
+  localparam int unsigned COLUMNS_LOG_W = $clog2(LIST_COL_W + 1);
+  localparam int unsigned AREA_QUARTERS_W = $clog2(LIST_COLUMNS / 4 + 1);
+
+  typedef logic [LIST_COL_W-1:0] list_col_t;
+  typedef logic [COLUMNS_LOG_W-1:0] columns_log_t;
+  typedef erasure_rec_t [COLUMN_RECS-1:0] list_column_t;
+  typedef logic [AREA_QUARTERS_W-1:0] area_quarters_t;
+
   // Scoring of rows 32 to 127, one group of 16 per scan cycle
   localparam int unsigned GROUP_ROWS = 16;
   localparam int unsigned SCORED_GROUPS = INLINE_W / GROUP_ROWS;
@@ -64,7 +77,6 @@ package lk_defect_pkg;
   localparam int unsigned QUARTER_W = $clog2(NUM_QUARTERS);
   localparam int unsigned POOL_SIZE_W = QUARTER_W + 1;
   localparam int unsigned NUM_POOLS = 3;
-  localparam int unsigned FREE_DEPTH = 8;
 
   typedef logic [QUARTER_W-1:0] quarter_t;
   typedef logic [POOL_SIZE_W-1:0] pool_size_t;
@@ -74,6 +86,31 @@ package lk_defect_pkg;
     quarter_t   base;
     pool_size_t size;
   } pool_cfg_t;
+
+  // Columns of one list, as a power of two, for a list limit of 1 to 256 records
+  function automatic columns_log_t list_columns_log(input list_count_t limit);
+    columns_log_t log2;
+    log2 = '0;
+    for (int unsigned k = 1; k <= LIST_COL_W; k++) begin
+      if (32'(limit) > (COLUMN_RECS << (k - 1))) log2 = columns_log_t'(k);
+    end
+    return log2;
+  endfunction
+
+  // Quarter regions of the list area, at least one
+  function automatic area_quarters_t list_area_quarters(input list_count_t limit);
+    int unsigned columns;
+    columns = 1 << list_columns_log(limit);
+    return (columns <= 4) ? area_quarters_t'(1) : area_quarters_t'(columns / 4);
+  endfunction
+
+  // Quarter regions of the carve-out left for the pools below the list area
+  function automatic int unsigned pool_quarters(input logic [REGION_W:0] carve_k,
+                                                input area_quarters_t area);
+    int unsigned total;
+    total = 32'(carve_k) * QUARTERS_PER_REGION;
+    return (total > 32'(area)) ? total - 32'(area) : 0;
+  endfunction
 
   // Boot flow steps, as BOOT_STATUS reports them
   typedef enum logic [2:0] {
@@ -94,14 +131,16 @@ package lk_defect_pkg;
     return 32'(cfg.base) + (32'(cfg.size) << index);
   endfunction
 
-  // Pool `index` must lie inside a carve-out of carve_k regions and overlap no other non-empty pool
+  // Pool `index` must lie below the list area of a carve-out of carve_k regions and overlap no other
+  // non-empty pool
   function automatic logic pool_fits(input pool_cfg_t [NUM_POOLS-1:0] pools,
-                                     input int unsigned index, input logic [REGION_W:0] carve_k);
+                                     input int unsigned index, input logic [REGION_W:0] carve_k,
+                                     input area_quarters_t area);
     logic ok;
     logic overlap;
     ok = 1'b1;
     if (pools[index].size != '0) begin
-      if (pool_end(pools[index], index) > 32'(carve_k) * QUARTERS_PER_REGION) ok = 1'b0;
+      if (pool_end(pools[index], index) > pool_quarters(carve_k, area)) ok = 1'b0;
       for (int unsigned j = 0; j < NUM_POOLS; j++) begin
         overlap = (pool_end(pools[index], index) > 32'(pools[j].base)) &&
             (pool_end(pools[j], j) > 32'(pools[index].base));
@@ -113,24 +152,38 @@ package lk_defect_pkg;
 
   // Every pool must fit
   function automatic logic pools_fit(input pool_cfg_t [NUM_POOLS-1:0] pools,
-                                     input logic [REGION_W:0] carve_k);
+                                     input logic [REGION_W:0] carve_k, input area_quarters_t area);
     logic ok;
     ok = 1'b1;
-    for (int unsigned i = 0; i < NUM_POOLS; i++) ok = ok && pool_fits(pools, i, carve_k);
+    for (int unsigned i = 0; i < NUM_POOLS; i++) ok = ok && pool_fits(pools, i, carve_k, area);
     return ok;
   endfunction
 
-  // Data bit k (ascending) of row r, from the H-matrix constant
-  function automatic int unsigned row_bit(input row_t row, input int unsigned k);
+  // Data bits of every row in ascending order, from the H-matrix constant
+  typedef logic [NUM_ROWS-1:0][GROUP_ROWS-1:0][7:0] row_bits_t;
+
+  function automatic row_bits_t row_bit_table();
+    row_bits_t   table_bits;
     int unsigned seen;
-    seen = 0;
-    for (int unsigned b = 0; b < WORD_W; b++) begin
-      if (lk_ols_h_pkg::H_ROW[row][b]) begin
-        if (seen == k) return b;
-        seen++;
+    for (int unsigned r = 0; r < NUM_ROWS; r++) begin
+      for (int unsigned k = 0; k < GROUP_ROWS; k++) table_bits[r][k] = '0;
+      seen = 0;
+      for (int unsigned b = 0; b < WORD_W; b++) begin
+        if (lk_ols_h_pkg::H_ROW[r][b] && seen < GROUP_ROWS) begin
+          table_bits[r][seen] = 8'(b);
+          seen++;
+        end
       end
     end
-    return 0;
+    return table_bits;
+  endfunction
+
+  // Keep the search in a parameter, where it runs once at elaboration instead of in every evaluation
+  localparam row_bits_t ROW_BITS = row_bit_table();
+
+  // Data bit k (ascending) of row r
+  function automatic int unsigned row_bit(input row_t row, input int unsigned k);
+    return 32'(ROW_BITS[row][k]);
   endfunction
 
   // Check the count and that the recorded positions are in range and ascend

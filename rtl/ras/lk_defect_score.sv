@@ -115,8 +115,8 @@ module lk_defect_score
       eligible_q <= eligible_q >> LANES;
     end
 
-    level1_q <= level1;
-    level2_q <= level2;
+    if (scan_q) level1_q <= level1;
+    if (level1_valid_q) level2_q <= level2;
   end
 
   // Sequence the scan and keep the running best, which must score above zero

@@ -9,6 +9,8 @@ module lk_defect_select
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
     input  logic                                              start_i,
+    input  logic                                              probe_i,
+    input  erasure_rec_t                                      probe_rec_i,
     input  profile_mask_t                                     start_mask_i,
     input  logic            [              2:0]               e_i,
     input  list_count_t                                       list_count_i,
@@ -21,6 +23,8 @@ module lk_defect_select
     input  logic            [ NUM_PROFILES-1:0]               profile_free_i,
     output logic                                              busy_o,
     output logic                                              done_o,
+    output logic                                              probe_done_o,
+    output logic                                              probe_pass_o,
     output select_outcome_e                                   outcome_o,
     output profile_mask_t                                     mask_o,
     output fold_count_t                                       folded_o,
@@ -36,7 +40,7 @@ module lk_defect_select
   localparam int unsigned FIRST_FREE = 1;
   localparam int unsigned LAST_FREE = NUM_PROFILES - 2;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_SCAN,
     ST_SOLVE,
@@ -44,7 +48,8 @@ module lk_defect_select
     ST_CHECK,
     ST_PROFILE,
     ST_CHOOSE,
-    ST_FINISH
+    ST_FINISH,
+    ST_PROBE
   } state_e;
 
   typedef logic [RANK_W-1:0] rank_t;
@@ -59,6 +64,8 @@ module lk_defect_select
   logic                                              install_q;
   logic            [  CYCLE_COUNT_W-1:0]             cycles_q;
   logic                                              done_q;
+  logic                                              probe_done_q;
+  logic                                              probe_pass_q;
 
   // Record stream
   logic                                              issuing_q;
@@ -184,6 +191,12 @@ module lk_defect_select
     unique case (state_q)
       ST_IDLE: begin
         stream_start = start_i && list_count_i != '0 && !list_overflow_i;
+        if (probe_i) begin
+          stream_start = 1'b1;
+          stream_from_fold = 1'b1;
+          stream_len = list_count_t'(1);
+          stream_mask = start_mask_i;
+        end
       end
       ST_SCAN: begin
         if (!stream_busy_q && !too_many_q) begin
@@ -270,7 +283,7 @@ module lk_defect_select
 
   // Hold the fed record, the check mask, the first failing record and the mask's row count
   always_ff @(posedge clk_i) begin
-    feed_q <= fold_q[FOLD_IDX_W'(issue_idx_q)];
+    if (issuing_q) feed_q <= fold_q[FOLD_IDX_W'(issue_idx_q)];
     if (stream_start) check_mask_q <= stream_mask;
     if (check_valid_out && !check_pass && !fail_found_q) fail_rec_q <= check_rec_out;
     for (int unsigned q = 0; q < POPCOUNT_PARTS; q++) begin
@@ -298,6 +311,8 @@ module lk_defect_select
       install_q <= 1'b0;
       cycles_q <= '0;
       done_q <= 1'b0;
+      probe_done_q <= 1'b0;
+      probe_pass_q <= 1'b0;
       best_count_q <= '0;
       best_rec_q <= '0;
       too_many_q <= 1'b0;
@@ -309,7 +324,8 @@ module lk_defect_select
       choice_q <= '0;
     end else begin
       done_q <= 1'b0;
-      if (state_q != ST_IDLE) cycles_q <= cycles_q + 1'b1;
+      probe_done_q <= 1'b0;
+      if (state_q != ST_IDLE && state_q != ST_PROBE) cycles_q <= cycles_q + 1'b1;
 
       unique case (state_q)
         ST_IDLE: begin
@@ -332,6 +348,19 @@ module lk_defect_select
             end else begin
               state_q <= ST_SCAN;
             end
+          end else if (probe_i) begin
+            e_q <= e_i;
+            fold_q[0] <= probe_rec_i;
+            state_q <= ST_PROBE;
+          end
+        end
+
+        // Check one record against the start mask, leaving the selection results alone
+        ST_PROBE: begin
+          if (!stream_busy_q) begin
+            probe_done_q <= 1'b1;
+            probe_pass_q <= all_pass_q;
+            state_q <= ST_IDLE;
           end
         end
 
@@ -437,8 +466,10 @@ module lk_defect_select
     end
   end
 
-  assign busy_o = state_q != ST_IDLE || done_q;
+  assign busy_o = state_q != ST_IDLE || done_q || probe_done_q;
   assign done_o = done_q;
+  assign probe_done_o = probe_done_q;
+  assign probe_pass_o = probe_pass_q;
   assign outcome_o = outcome_q;
   assign mask_o = mask_q;
   assign folded_o = folded_q;
@@ -447,6 +478,7 @@ module lk_defect_select
   assign cycles_o = cycles_q;
 
   `LK_ASSERT(StartWhenIdle, start_i |-> state_q == ST_IDLE)
+  `LK_ASSERT(ProbeWhenIdle, probe_i |-> state_q == ST_IDLE && !start_i)
   `LK_ASSERT(FoldSetBounded, 32'(folded_q) <= FOLD_LIMIT && FOLD_LIMIT <= FOLD_DEPTH)
   `LK_ASSERT(AddedRowIsNew, add_row |-> !mask_q[score_row] && score_row >= row_t'(BASE_ROWS))
   `LK_ASSERT(MaskHeldOutsidePick, state_q != ST_IDLE && state_q != ST_PICK |=> $stable(mask_q))

@@ -22,7 +22,7 @@ module lk_ras_scrub
 
   logic       [SCRUB_INTERVAL_W-1:0] timer_q;
   logic       [       PC_LINE_W-1:0] addr_q;
-  logic       [           SEQ_W-1:0] seq_q;
+  logic       [     SCRUB_SEQ_W-1:0] seq_q;
   logic                              valid_q;
   logic                              in_flight_q;
   sched_req_t                        req_q;
@@ -58,7 +58,7 @@ module lk_ras_scrub
             kind: REQ_SCRUB,
             addr: pc_addr_t'(addr_q),
             port: '0,
-            tag: {SLOT_W'(SCRUB_SLOT), seq_q},
+            tag: {SLOT_W'(SCRUB_SLOT), SCRUB_PATROL, seq_q},
             buf_idx: SCRUB_BUF,
             profile: '0,
             new_profile: '0,

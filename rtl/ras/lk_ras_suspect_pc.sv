@@ -2,7 +2,8 @@
 module lk_ras_suspect_pc
   import lk_pkg::*;
   import lk_ras_pkg::SLOT_W;
-  import lk_ras_pkg::SEQ_W;
+  import lk_ras_pkg::SCRUB_SEQ_W;
+  import lk_ras_pkg::SCRUB_SUSPECT;
   import lk_defect_pkg::*;
   import lk_ras_suspect_pkg::*;
 (
@@ -53,7 +54,7 @@ module lk_ras_suspect_pc
   logic [SUSPECT_IDX_W-1:0] service_q;
   suspect_key_t service_key;
   sched_req_t req_q;
-  logic [SEQ_W-1:0] seq_q;
+  logic [SCRUB_SEQ_W-1:0] seq_q;
   logic [NUM_ROWS-1:0] scrub_syndrome_q;
   profile_id_t profile_q;
   logic profile_seen_q;
@@ -281,7 +282,7 @@ module lk_ras_suspect_pc
                 kind: REQ_SCRUB,
                 addr: key_q[pick].addr,
                 port: '0,
-                tag: {SLOT_W'(SUSPECT_SLOT), seq_q},
+                tag: {SLOT_W'(SUSPECT_SLOT), SCRUB_SUSPECT, seq_q},
                 buf_idx: SUSPECT_BUF,
                 profile: '0,
                 new_profile: '0,
@@ -300,7 +301,7 @@ module lk_ras_suspect_pc
             scrub_syndrome_q <= word_status.syndrome;
             seq_q <= seq_q + 1'b1;
             req_q.kind <= REQ_MAINT_RD;
-            req_q.tag <= {SLOT_W'(SUSPECT_SLOT), seq_q};
+            req_q.tag <= {SLOT_W'(SUSPECT_SLOT), SCRUB_SUSPECT, seq_q};
           end
         end
 

@@ -11,9 +11,8 @@ package lk_ras_suspect_pkg;
   localparam int unsigned RATE_W = 24;
   localparam logic [RATE_W-1:0] RATE_DEFAULT = RATE_W'(65536);
 
-  // Targeted scrubs and verify reads carry this slot in the tag. Migration uses the same slot number
-  // but never gets a maintenance response, so the tag stays unique among responses.
-  localparam int unsigned SUSPECT_SLOT = 5;
+  // Targeted scrubs and verify reads share the scrub side's slot and set tag bit 2
+  localparam int unsigned SUSPECT_SLOT = lk_ras_pkg::SCRUB_SLOT;
 
   // Position walk: data bits, then the sideband check bits
   localparam int unsigned WALK_W = $clog2(WORD_W + BASE_ROWS);

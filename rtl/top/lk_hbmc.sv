@@ -141,21 +141,42 @@ module lk_hbmc
   logic          [  NUM_PCS-1:0]                ecc_event_valid;
   ecc_event_t    [  NUM_PCS-1:0]                ecc_event;
   migr_state_t   [  NUM_PCS-1:0]                migr;
+  logic          [  NUM_PCS-1:0]                migr_done;
+  logic          [  NUM_PCS-1:0][    TAG_W-1:0] migr_done_tag;
+  logic          [  NUM_PCS-1:0]                migr_done_poison;
+  logic          [  NUM_PCS-1:0]                migr_settled;
+
+  // Defect unit and RAS unit: persistent records, migration orders, switch and release
+  logic                                         persist_valid;
+  logic          [     PC_W-1:0]                persist_pc;
+  region_t                                      persist_region;
+  lk_defect_pkg::erasure_rec_t                  persist_record;
+  logic                                         persist_ready;
+  logic                                         migrate_valid;
+  logic                                         migrate_ready;
+  logic          [     PC_W-1:0]                migrate_pc;
+  region_t                                      migrate_region;
+  region_entry_t                                migrate_old;
+  region_entry_t                                migrate_new;
+  logic                                         migrate_switch_valid;
+  logic          [     PC_W-1:0]                migrate_switch_pc;
+  region_t                                      migrate_switch_region;
+  logic                                         migrate_release_valid;
+  logic          [     PC_W-1:0]                migrate_release_pc;
+  region_t                                      migrate_release_region;
   logic                                         region_wr_valid;
   logic          [     PC_W-1:0]                region_wr_pc;
   region_t                                      region_wr_idx;
   region_entry_t                                region_wr;
+  logic          [  NUM_PCS-1:0]                ccol_inval_valid;
+  logic          [         15:0]                ccol_inval_slot;
+  slot_class_t                                  ccol_inval_class;
+  logic          [  NUM_PCS-1:0]                ccol_inval_ready;
   logic                                         defect_req_valid;
   logic          [     PC_W-1:0]                defect_req_pc;
   sched_req_t                                   defect_req;
   maint_wdata_t                                 defect_wdata;
   logic                                         defect_req_ready;
-  logic                                         solve_req;
-  logic          [     PC_W-1:0]                solve_pc;
-  region_t                                      solve_region;
-  logic                                         solve_done;
-  logic                                         solve_migrate;
-  profile_id_t                                  solve_profile;
   logic                                         slot_exhausted;
   // Selection events reach software through the defect window only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -332,6 +353,14 @@ module lk_hbmc
         .region_wr_idx_i   (region_wr_idx),
         .region_wr_i       (region_wr),
         .migr_i            (migr[c]),
+        .migr_done_o       (migr_done[c]),
+        .migr_done_tag_o   (migr_done_tag[c]),
+        .migr_done_poison_o(migr_done_poison[c]),
+        .migr_settled_o    (migr_settled[c]),
+        .ccol_inval_valid_i(ccol_inval_valid[c]),
+        .ccol_inval_slot_i (ccol_inval_slot),
+        .ccol_inval_class_i(ccol_inval_class),
+        .ccol_inval_ready_o(ccol_inval_ready[c]),
         .ecc_event_valid_o (ecc_event_valid[c]),
         .ecc_event_o       (ecc_event[c]),
         .phy_row_o         (phy_row),
@@ -378,12 +407,27 @@ module lk_hbmc
       .defect_wdata_i    (defect_wdata),
       .defect_req_ready_o(defect_req_ready),
       .migr_o            (migr),
-      .solve_req_o       (solve_req),
-      .solve_pc_o        (solve_pc),
-      .solve_region_o    (solve_region),
-      .solve_done_i      (solve_done),
-      .solve_migrate_i   (solve_migrate),
-      .solve_profile_i   (solve_profile),
+      .migr_done_i       (migr_done),
+      .migr_done_tag_i   (migr_done_tag),
+      .migr_done_poison_i(migr_done_poison),
+      .migr_settled_i    (migr_settled),
+      .migrate_valid_i   (migrate_valid),
+      .migrate_ready_o   (migrate_ready),
+      .migrate_pc_i      (migrate_pc),
+      .migrate_region_i  (migrate_region),
+      .migrate_old_i     (migrate_old),
+      .migrate_new_i     (migrate_new),
+      .migrate_switch_valid_o(migrate_switch_valid),
+      .migrate_switch_pc_o(migrate_switch_pc),
+      .migrate_switch_region_o(migrate_switch_region),
+      .migrate_release_valid_o(migrate_release_valid),
+      .migrate_release_pc_o(migrate_release_pc),
+      .migrate_release_region_o(migrate_release_region),
+      .persist_valid_o   (persist_valid),
+      .persist_pc_o      (persist_pc),
+      .persist_region_o  (persist_region),
+      .persist_record_o  (persist_record),
+      .persist_ready_i   (persist_ready),
       .slot_exhausted_i  (slot_exhausted),
       .profile_mask_i    (profile_mask)
   );
@@ -406,16 +450,31 @@ module lk_hbmc
       .maint_req_ready_i(defect_req_ready),
       .maint_rsp_valid_i(maint_rsp_valid),
       .maint_rsp_i      (maint_rsp),
+      .ccol_inval_valid_o(ccol_inval_valid),
+      .ccol_inval_slot_o(ccol_inval_slot),
+      .ccol_inval_class_o(ccol_inval_class),
+      .ccol_inval_ready_i(ccol_inval_ready),
       .region_wr_valid_o(region_wr_valid),
       .region_wr_pc_o   (region_wr_pc),
       .region_wr_idx_o  (region_wr_idx),
       .region_wr_o      (region_wr),
-      .solve_req_i      (solve_req),
-      .solve_pc_i       (solve_pc),
-      .solve_region_i   (solve_region),
-      .solve_done_o     (solve_done),
-      .solve_migrate_o  (solve_migrate),
-      .solve_profile_o  (solve_profile),
+      .persist_valid_i  (persist_valid),
+      .persist_ready_o  (persist_ready),
+      .persist_pc_i     (persist_pc),
+      .persist_region_i (persist_region),
+      .persist_record_i (persist_record),
+      .migrate_valid_o  (migrate_valid),
+      .migrate_ready_i  (migrate_ready),
+      .migrate_pc_o     (migrate_pc),
+      .migrate_region_o (migrate_region),
+      .migrate_old_o    (migrate_old),
+      .migrate_new_o    (migrate_new),
+      .migrate_switch_valid_i(migrate_switch_valid),
+      .migrate_switch_pc_i(migrate_switch_pc),
+      .migrate_switch_region_i(migrate_switch_region),
+      .migrate_release_valid_i(migrate_release_valid),
+      .migrate_release_pc_i(migrate_release_pc),
+      .migrate_release_region_i(migrate_release_region),
       .slot_exhausted_o (slot_exhausted),
       .select_event_o   (select_event),
       .map_closed_o     (map_closed)
