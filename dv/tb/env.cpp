@@ -254,6 +254,7 @@ void Env::sample_outputs() {
       wdata = get_line(t.phy_wdata_o, 512 * pc);
       obs.wdata = &wdata;
       obs.wsb = get_bits(t.phy_wsb_o, 64 * pc, 64);
+      last_write_cycle_ = cycle_;
     }
     obs.init_req = get_bits(t.phy_init_req_o, pc, 1);
     obs.upd_ack = get_bits(t.phy_upd_ack_o, pc, 1);
@@ -297,11 +298,12 @@ void Env::step() {
   context_->timeInc(1);
   cycle_++;
 
-  // Reset release: the logic leaves reset on the second rising edge
+  // Reset release: the logic leaves reset on the second rising edge. A WR that reached the PHY before the
+  // reset still lands its data WL cycles later, so the model reloads the stack only after the last one.
   if (release_cycle_ != kNever && logic_reset_ && cycle_ >= release_cycle_ + 2) {
     logic_reset_ = false;
     for (auto& stack : stacks_) stack->reset_released(cycle_);
-    rebase_cycle_ = cycle_;
+    rebase_cycle_ = std::max(cycle_, last_write_cycle_ + kPhyWl + 1);
   }
   if (cycle_ == rebase_cycle_ && resets_ > 1) ref_->rebase(cycle_);
 
@@ -352,6 +354,7 @@ void Env::apply_reset(int cycles) {
   rst_n_ = false;
   logic_reset_ = true;
   release_cycle_ = kNever;
+  rebase_cycle_ = kNever;
   for (auto& stack : stacks_) stack->reset_asserted(cycle_);
   for (auto& m : masters_) m->reset();
   ref_->reset(cycle_);

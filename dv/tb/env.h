@@ -126,6 +126,7 @@ class Env {
   bool logic_reset_ = true;
   int64_t release_cycle_ = kNever;
   int64_t rebase_cycle_ = kNever;
+  int64_t last_write_cycle_ = kNever;
   int64_t window_start_ = 0;
   int resets_ = 0;
   int64_t trace_from_ = 0;

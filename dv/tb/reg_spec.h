@@ -29,6 +29,7 @@ struct RegSpec {
   std::vector<std::string> vars;
   uint32_t base = 0;
   std::map<std::string, uint32_t> stride;
+  std::map<std::string, std::pair<uint32_t, uint32_t>> range;  // index ranges that the chapter gives
   std::string access;
   std::string reset_text;
   std::vector<RegField> fields;
@@ -195,6 +196,16 @@ inline void parse_fields(const std::string& field_text, RegSpec& reg, std::vecto
   if (count == 0) problems.push_back("register " + reg.name + ": cannot read the field list '" + field_text + "'");
 }
 
+// Index ranges written as "c (1 to 3)" or "(p = 0 to 7, w = 0 to 3)" in a register's description
+inline void parse_ranges(const std::string& text, RegSpec& reg) {
+  static const std::regex pattern(R"(\b([a-z])(?: =|) \(?(\d+) to (\d+)\b)");
+  for (std::sregex_iterator it(text.begin(), text.end(), pattern), end; it != end; ++it) {
+    const std::string var = (*it)[1];
+    if (!reg.stride.count(var) || reg.range.count(var)) continue;
+    reg.range[var] = {uint32_t(std::stoul((*it)[2])), uint32_t(std::stoul((*it)[3]))};
+  }
+}
+
 inline void parse_resets(const std::string& reset_text, RegSpec& reg, size_t first_field) {
   const size_t count = reg.fields.size() - first_field;
   if (count == 0) return;
@@ -270,6 +281,7 @@ inline RegChapter read_chapter(const std::string& path) {
         continue;
       }
       RegSpec& reg = chapter.regs.back();
+      parse_ranges(row[5], reg);
       if (!row[0].empty() || !row[2].empty()) {
         const size_t first = reg.fields.size();
         parse_fields(row[2], reg, chapter.problems);
@@ -289,6 +301,8 @@ inline RegChapter read_chapter(const std::string& path) {
     parse_number(m[1], reg.base);
     reg.stride = {{"p", 16}, {"w", 4}};
     reg.vars = {"p", "w"};
+    std::smatch ranges;
+    if (std::regex_search(chapter.text, ranges, std::regex(R"(The 32 words at [^)]*\))"))) parse_ranges(ranges[0], reg);
     reg.access = "RO";
     reg.reset_text = "see below";
     reg.fields.push_back(RegField{"", 0, 32});

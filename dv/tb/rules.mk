@@ -1,6 +1,7 @@
 # Top-level testbench
-TB_CXX_SRC := $(addprefix dv/tb/,tb_main.cpp env.cpp tests.cpp tests_power.cpp tests_ecc.cpp timing_check.cpp \
-  stack.cpp ref_model.cpp axi_master.cpp) dv/model/ols_codec.cpp dv/model/ols_select.cpp
+TB_CXX_SRC := $(addprefix dv/tb/,tb_main.cpp env.cpp tests.cpp tests_power.cpp tests_ecc.cpp tests_boot.cpp \
+  tests_migrate.cpp timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp) dv/model/ols_codec.cpp \
+  dv/model/ols_select.cpp dv/model/defect_map.cpp
 TB_MODEL_SRC := $(addprefix dv/tb/,selftest.cpp timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp) \
   dv/model/ols_codec.cpp
 TB_DEPS := $(wildcard dv/tb/*.h dv/tb/*.cpp dv/model/*.h dv/model/*.cpp rtl/*.f rtl/*/*.sv rtl/*/*.svh) \
@@ -31,7 +32,8 @@ TB_REDUCED_TESTS := random:1 random:2 early_traffic:3 bursts:1 id_order:1 w_befo
   phy_update_power:1 wake_bound_power_down:1 reset_power_states:1 \
   ecc_random:1 ecc_fill_full_queue:1 ecc_writeback_reclaim:1 ecc_poisoned_column:1 ecc_reset_degraded:1 \
   ecc_codec_reads:1 order_fill_transient:1 order_reclaim_writeback:1 order_poisoned_writeback:1 \
-  order_reclaim_at_writeback:1 order_evict_at_writeback:1 order_fill_spacing:1 \
+  order_reclaim_at_writeback:1 order_evict_at_writeback:1 order_fill_spacing:1 order_enqueue_at_completion:1 \
+  boot_flow:1 boot_three_erasures:1 boot_list_overflow:1 boot_shared_profile:1 boot_pool_exhausted:1 \
   early_traffic:4 decerr:2 dr3_partial_write_under_stream:2 dr8_update_at_credit_end:2
 TB_FULL_TESTS := random:1 slverr_burst:1 reset_mid_traffic:1 latency:1 perf_stream:1 perf_random:1
 
@@ -118,7 +120,7 @@ $(foreach t,$(TB_FULL_TESTS),$(eval $(call tb_test_rule,full,$(t),$(TB_FULL))))
 
 # Measurements outside CI: one million reads against the codec, and slot use on degraded regions
 TB_MILLION_LIMIT := 36000
-.PHONY: tb-million tb-ecc-bandwidth
+.PHONY: tb-million tb-ecc-bandwidth tb-boot-rates
 tb-million: $(TB_REDUCED)
 	@mkdir -p $(BUILD)/tb_reduced/results
 	@echo "tb: reduced ecc_million seed 1 started"
@@ -127,9 +129,75 @@ tb-million: $(TB_REDUCED)
 	  status=$${PIPESTATUS[0]}; test "$$status" = 0 || \
 	  { echo "FAIL: ecc_million ended with status $$status (failure, crash or time-out)"; exit 1; }
 
+# The million reads as eight parts of 125,000 with seeds 1 to 8, four processes at a time, then each part's
+# figures per profile
+TB_MILLION_PARTS := 1 2 3 4 5 6 7 8
+TB_MILLION_PROCS ?= 4
+.PHONY: tb-million-parts tb-reprofile
+tb-million-parts: $(TB_REDUCED)
+	@mkdir -p $(BUILD)/tb_reduced/results
+	@printf '%s\n' $(TB_MILLION_PARTS) | xargs -P $(TB_MILLION_PROCS) -I{} sh -c '\
+	  result=$(BUILD)/tb_reduced/results/ecc_million_part-s{}; \
+	  echo "tb: reduced ecc_million_part seed {} started"; \
+	  timeout $(TB_MILLION_LIMIT) $(TB_REDUCED) --test ecc_million_part --seed {} +verilator+rand+reset+2 \
+	    +verilator+seed+{} > $$result.log 2>&1; \
+	  status=$$?; echo $$status > $$result.status; \
+	  echo "tb: reduced ecc_million_part seed {} ended with status $$status"'
+	@failed=0; for part in $(TB_MILLION_PARTS); do \
+	  result=$(BUILD)/tb_reduced/results/ecc_million_part-s$$part; \
+	  echo "part $$part:"; grep -E "^(codec reads|PASS|FAIL)" $$result.log; \
+	  status=$$(cat $$result.status); test "$$status" = 0 || \
+	    { echo "FAIL: ecc_million_part seed $$part ended with status $$status (failure, crash or time-out)"; failed=1; }; \
+	done; exit $$failed
+
+# Online migration tests, side by side. Each walks a whole region of 16,384 lines, too long for CI.
+TB_MIGRATE_TESTS := migrate_writes migrate_burst_slverr migrate_stuck_bit migrate_reset
+TB_MIGRATE_LIMIT := 7200
+.PHONY: tb-migrate
+tb-migrate: $(TB_REDUCED)
+	@mkdir -p $(BUILD)/tb_reduced/results
+	@for test in $(TB_MIGRATE_TESTS); do \
+	  echo "tb: reduced $$test seed 1 started"; \
+	  ( timeout $(TB_MIGRATE_LIMIT) $(TB_REDUCED) --test $$test --seed 1 +verilator+rand+reset+2 +verilator+seed+1 \
+	    > $(BUILD)/tb_reduced/results/$$test-s1.log 2>&1; \
+	    echo $$? > $(BUILD)/tb_reduced/results/$$test-s1.status ) & \
+	done; wait
+	@failed=0; for test in $(TB_MIGRATE_TESTS); do \
+	  result=$(BUILD)/tb_reduced/results/$$test-s1; \
+	  grep -E "^(migrat|MIGRATE|selector|INTAKE|PASS|FAIL)" $$result.log; \
+	  status=$$(cat $$result.status); test "$$status" = 0 || \
+	    { echo "FAIL: $$test ended with status $$status (failure, crash or time-out)"; failed=1; }; \
+	done; exit $$failed
+
+# Re-profiling of one region under full random traffic, against the same traffic without migration
+tb-reprofile: $(TB_REDUCED)
+	@mkdir -p $(BUILD)/tb_reduced/results
+	@timeout $(TB_MILLION_LIMIT) $(TB_REDUCED) --test migrate_reprofile --seed 1 +verilator+rand+reset+2 \
+	  +verilator+seed+1 | tee $(BUILD)/tb_reduced/results/migrate_reprofile-s1.log; \
+	  status=$${PIPESTATUS[0]}; test "$$status" = 0 || \
+	  { echo "FAIL: migrate_reprofile ended with status $$status (failure, crash or time-out)"; exit 1; }
+
 tb-ecc-bandwidth: $(TB_REDUCED)
 	@mkdir -p $(BUILD)/tb_reduced/results
 	@timeout $(TB_RUN_LIMIT) $(TB_REDUCED) --test ecc_bandwidth --seed 1 +verilator+rand+reset+2 +verilator+seed+1 \
 	  | tee $(BUILD)/tb_reduced/results/ecc_bandwidth-s1.log; \
 	  status=$${PIPESTATUS[0]}; test "$$status" = 0 || \
 	  { echo "FAIL: ecc_bandwidth ended with status $$status (failure, crash or time-out)"; exit 1; }
+
+# Boot flow over a whole region at each of the three bit-error rates, one process per rate, then the counts
+TB_BOOT_RATES := 1e5 1e4 1e3
+TB_BOOT_LIMIT := 3600
+tb-boot-rates: $(TB_REDUCED)
+	@mkdir -p $(BUILD)/tb_reduced/results
+	@for rate in $(TB_BOOT_RATES); do \
+	  echo "tb: reduced boot_rate_$$rate seed 1 started"; \
+	  ( timeout $(TB_BOOT_LIMIT) $(TB_REDUCED) --test boot_rate_$$rate --seed 1 +verilator+rand+reset+2 \
+	    +verilator+seed+1 > $(BUILD)/tb_reduced/results/boot_rate_$$rate-s1.log 2>&1; \
+	    echo $$? > $(BUILD)/tb_reduced/results/boot_rate_$$rate-s1.status ) & \
+	done; wait
+	@failed=0; for rate in $(TB_BOOT_RATES); do \
+	  log=$(BUILD)/tb_reduced/results/boot_rate_$$rate-s1; \
+	  grep -E "^(counts|boot: flow|PASS|FAIL)" $$log.log; \
+	  status=$$(cat $$log.status); test "$$status" = 0 || \
+	    { echo "FAIL: boot_rate_$$rate ended with status $$status (failure, crash or time-out)"; failed=1; }; \
+	done; exit $$failed

@@ -117,6 +117,20 @@ void StackModel::set_region(int region, const ols::Rows128& mask, int slot) {
   r.slot = slot;
 }
 
+void StackModel::set_migrating(int region, bool migrating) {
+  if (migrating) {
+    migrating_.insert(region);
+    return;
+  }
+  migrating_.erase(region);
+
+  // Forget the region's slots, so they are learned again from the next fill or write
+  for (auto it = slots_.begin(); it != slots_.end();) {
+    if (int((it->first >> 8) & 0x3ff) == region) it = slots_.erase(it);
+    else ++it;
+  }
+}
+
 const RegionProfile* StackModel::region_of(uint32_t key) const {
   if (regions_.empty()) return nullptr;
   auto it = regions_.find(int((key >> 8) & 0x3ff));
@@ -292,17 +306,29 @@ void StackModel::observe(int64_t cycle, const PhyObs& obs, int temp) {
   }
 }
 
+// Count the corrected and flagged words of one decode
+static void count_words(ReadRecord& record, const ols::Result& result) {
+  for (const ols::WordStatus& status : result.status) {
+    record.corrected_words += status.ce;
+    record.flagged_words += status.ue;
+  }
+}
+
 void StackModel::column_read(int64_t cycle, uint32_t key) {
   const Column stored = peek(key);
   Column column = stored;
 
   // Defects from the map, directed stuck bits, then one-shot transients
+  auto history = read_log_.find(key);
+  const bool first_read = history == read_log_.end() || history->second.empty() ||
+                          history->second.back().cycle < last_write_cycle(key);
   auto apply = [&](const Defect& d) {
     const bool current = d.bit < 512 ? column.data.bit(d.bit) : ((column.sb >> (d.bit - 512)) & 1);
     bool flip = false;
     if (d.kind == kStuck0) flip = current;
     else if (d.kind == kStuck1) flip = !current;
-    else flip = rng_.chance(0.5);
+    else if (d.kind == kWeak) flip = rng_.chance(0.5);
+    else flip = first_read && current != (d.kind == kLeak1);
     if (!flip) return;
     if (d.bit < 512) column.data.flip(d.bit);
     else column.sb ^= uint64_t{1} << (d.bit - 512);
@@ -324,12 +350,22 @@ void StackModel::column_read(int64_t cycle, uint32_t key) {
   record.cycle = cycle;
   record.corrupted = !(column == stored);
   record.decoded = column.data;
+  if (raw_) {
+    reads_++;
+    read_log_[key].push_back(record);
+    if (read_log_[key].size() > 16) read_log_[key].pop_front();
+    returns_.push_back(PendingRead{cycle + kPhyRl, column});
+    return;
+  }
   const bool clean_stored = stored.sb == sideband_of(stored.data);
   const RegionProfile* region = in_carve_out(key) ? nullptr : region_of(key);
   if (in_carve_out(key)) {
     const ols::Result result = ols::decode_ccol(to_stored(column));
     record.ue = result.status[0].ue;
     ccol_read(cycle, key, result);
+  } else if (region && migrating(key)) {
+    degraded_reads_++;
+    record.unknown = region->slot_class > 0;
   } else if (region) {
     degraded_reads_++;
 
@@ -356,6 +392,7 @@ void StackModel::column_read(int64_t cycle, uint32_t key) {
       if (inline_rows) read.slot = state->second.bits;
       const ols::Result result = ols::decode_line(read, region->mask);
       record.ue = result.status[0].ue || result.status[1].ue;
+      count_words(record, result);
       for (int k = 0; k < 8; k++) record.decoded.w[k] = result.data.w[k];
       if (!record.ue)
         for (int k = 0; k < 8; k++) record.miscorrected |= result.data.w[k] != stored.data.w[k];
@@ -363,6 +400,7 @@ void StackModel::column_read(int64_t cycle, uint32_t key) {
   } else if (record.corrupted || !clean_stored) {
     const ols::Result result = ols::decode_line(to_stored(column), ols::profile0_mask());
     record.ue = result.status[0].ue || result.status[1].ue;
+    count_words(record, result);
     for (int k = 0; k < 8; k++) record.decoded.w[k] = result.data.w[k];
     if (!record.ue && clean_stored)
       for (int k = 0; k < 8; k++) record.miscorrected |= result.data.w[k] != stored.data.w[k];
@@ -386,6 +424,13 @@ void StackModel::column_write(int64_t cycle, uint32_t key, const PhyObs& obs) {
   Column column;
   if (obs.wdata) column.data = *obs.wdata;
   column.sb = obs.wsb;
+  if (raw_) {
+    ue_since_write_[key] = 0;
+    write_count_[key]++;
+    last_write_[key] = cycle;
+    writes_.push_back(PendingWrite{cycle + kPhyWl, key, column});
+    return;
+  }
 
   bool poisoned = false;
   if (!in_carve_out(key)) {
@@ -411,6 +456,7 @@ void StackModel::column_write(int64_t cycle, uint32_t key, const PhyObs& obs) {
     }
   }
   if (in_carve_out(key)) ccol_write(cycle, key, column);
+  else if (migrating(key)) slots_.erase(key);
   else if (const RegionProfile* region = region_of(key)) degraded_write(cycle, key, *region, column);
   ue_since_write_[key] = 0;
   write_count_[key]++;
@@ -436,7 +482,7 @@ void StackModel::ccol_read(int64_t cycle, uint32_t key, const ols::Result& resul
   }
 
   const std::vector<uint32_t> lines = ccol_lines(key);
-  if (lines.empty()) return;
+  if (lines.empty() || migrating(lines[0])) return;
   const RegionProfile* region = region_of(lines[0]);
   const ols::Word256 payload = result.data.slice<ols::kWordBits>(0);
   int votes = int(payload.get(192)) + int(payload.get(216)) + int(payload.get(240));
@@ -483,7 +529,7 @@ void StackModel::ccol_write(int64_t cycle, uint32_t key, const Column& column) {
 
   // Every slot the model knows holds the cache's bits, inverted where the slot is poisoned
   const std::vector<uint32_t> lines = ccol_lines(key);
-  if (lines.empty()) return;
+  if (lines.empty() || migrating(lines[0])) return;
   const RegionProfile* region = region_of(lines[0]);
   const int c = ols::inline_count(region->mask);
   for (size_t p = 0; p < lines.size(); p++) {

@@ -7,6 +7,7 @@
 #include <functional>
 #include <string>
 #include <unordered_map>
+#include <unordered_set>
 #include <vector>
 
 #include "addr_map.h"
@@ -37,7 +38,8 @@ struct DefectMap {
   static DefectMap named(const std::string& name, double ber) { return DefectMap{name, ber, hash_string(name)}; }
 };
 
-enum DefectKind : uint8_t { kStuck0, kStuck1, kWeak };
+// A leaky cell reads as 0 (kLeak0) or 1 (kLeak1) on the first read after each write, and as written after that
+enum DefectKind : uint8_t { kStuck0, kStuck1, kWeak, kLeak0, kLeak1 };
 
 struct Defect {
   uint16_t bit;
@@ -51,6 +53,8 @@ struct ReadRecord {
   bool miscorrected = false;   // the codec returns other data without flagging it
   bool unknown = false;        // the line's inline slot is not known, so the decode cannot be predicted
   bool slot_poisoned = false;  // the cache holds the line's slot poisoned, which alone gives SLVERR
+  int corrected_words = 0;     // words that the codec corrected
+  int flagged_words = 0;       // words that the codec flagged uncorrectable
   Line decoded;                // data that the codec returns for this read
 };
 
@@ -107,6 +111,10 @@ class StackModel {
   // Region table: a region whose mask is profile 0 has no check column
   void set_region(int region, const ols::Rows128& mask, int slot);
   const RegionProfile* region_of(uint32_t key) const;
+  // A migrating region's lines are bound to the old or the new profile line by line, which the model does not
+  // follow: their reads are not predicted and their slots not tracked until the migration ends
+  void set_migrating(int region, bool migrating);
+  bool migrating(uint32_t key) const { return !migrating_.empty() && migrating_.count(int((key >> 8) & 0x3ff)); }
   bool in_carve_out(uint32_t key) const { return ((key >> 4) & 0x3fff) >> 4 >= uint32_t(1024 - carve_k_); }
   // Check column of a data line in a degraded region, and the line's position in it
   uint32_t ccol_of(uint32_t key, int* position = nullptr) const;
@@ -121,6 +129,9 @@ class StackModel {
   int64_t ccol_failed_fills() const { return ccol_failed_fills_; }
   int64_t degraded_reads() const { return degraded_reads_; }
   void add_stuck(uint32_t key, int bit, bool value);
+  void add_defect(uint32_t key, const Defect& defect) { directed_stuck_[key].push_back(defect); }
+  // Raw columns of the march and the zero fill: stored and read without code checks or decode
+  void set_raw(bool raw) { raw_ = raw; }
   // Flip bits on the next reads of one column only
   void add_transient(uint32_t key, const std::vector<int>& bits, int reads = 1);
   void clear_transient(uint32_t key) { transients_.erase(key); }
@@ -208,6 +219,8 @@ class StackModel {
   };
   std::unordered_map<uint32_t, Transient> transients_;
   int carve_k_ = 0;
+  bool raw_ = false;
+  std::unordered_set<int> migrating_;
 
   std::unordered_map<int, RegionProfile> regions_;
   std::unordered_map<uint32_t, SlotState> slots_;

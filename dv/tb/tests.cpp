@@ -1302,14 +1302,32 @@ struct RegInstance {
   std::string label;
 };
 
+// Registers of the chapter under walk, for index ranges given once for several registers
+const std::vector<RegSpec>* walk_registers = nullptr;
+
+// Index range of a register: from its own description, else from the last register of its window before it
+// that gives one for the same index, else 4 words or 8 PCs, profiles and elements
+std::pair<uint32_t, uint32_t> index_range(const RegSpec& reg, const std::string& var) {
+  auto own = reg.range.find(var);
+  if (own != reg.range.end()) return own->second;
+  std::pair<uint32_t, uint32_t> found{0, var == "w" ? 3u : 7u};
+  if (!walk_registers) return found;
+  for (const RegSpec& other : *walk_registers) {
+    if (&other == &reg) break;
+    auto it = other.range.find(var);
+    if (other.window == reg.window && it != other.range.end()) found = it->second;
+  }
+  return found;
+}
+
 std::vector<RegInstance> instances_of(const RegSpec& reg) {
   std::vector<RegInstance> list;
   std::vector<std::map<std::string, uint32_t>> indices = {{}};
   for (const std::string& var : reg.vars) {
-    const uint32_t count = var == "w" ? 4 : 8;
+    const auto [low, high] = index_range(reg, var);
     std::vector<std::map<std::string, uint32_t>> next;
     for (const auto& partial : indices)
-      for (uint32_t k = 0; k < count; k++) {
+      for (uint32_t k = low; k <= high; k++) {
         auto index = partial;
         index[var] = k;
         next.push_back(index);
@@ -1483,6 +1501,37 @@ void cross_check(const RegChapter& chapter, const HeaderMacros& header) {
     else Report::get().pass_check();
   }
 
+  // Check header constants whose values the chapter gives in prose or in a table
+  struct ProseConstant {
+    const char* name;
+    const char* pattern;
+    int group;
+  };
+  const ProseConstant prose[] = {
+      {"LK_SELECT_REFUSED", R"(Selection outcomes[\s\S]*?\* - (\d+) - refused -)", 1},
+      {"LK_BOOT_IDLE", R"(Boot steps[\s\S]*?\* - (\d+) - idle -)", 1},
+      {"LK_BOOT_MARCH", R"(Boot steps[\s\S]*?\* - (\d+) - march -)", 1},
+      {"LK_BOOT_SELECT", R"(Boot steps[\s\S]*?\* - (\d+) - select -)", 1},
+      {"LK_BOOT_FILL", R"(Boot steps[\s\S]*?\* - (\d+) - fill -)", 1},
+      {"LK_RAS_SUSPECT_DEPTH", R"(keeps a suspect table of (\d+) words)", 1},
+      {"LK_RAS_MIGRATE_LINES", R"(walks the region's ([\d,]+) lines)", 1},
+      {"LK_RAS_MIGRATE_IN_FLIGHT_MAX", R"(At most (\d+) lines are in flight)", 1}};
+  for (const ProseConstant& c : prose) {
+    uint64_t v = 0;
+    if (!value_of(c.name, {}, v)) continue;
+    std::smatch m;
+    const std::string text = std::regex_replace(chapter.text, std::regex(R"(\s+)"), " ");
+    if (!std::regex_search(text, m, std::regex(c.pattern))) {
+      TB_FAIL("header defines %s, and the register chapter gives no value for it", c.name);
+      continue;
+    }
+    std::string digits = m[c.group];
+    digits.erase(std::remove(digits.begin(), digits.end(), ','), digits.end());
+    const uint64_t expected = std::strtoull(digits.c_str(), nullptr, 10);
+    if (v != expected) mismatch(c.name, v, expected);
+    else Report::get().pass_check();
+  }
+
   // Check the operation slots of a march element, bits 9 + 2 k to 8 + 2 k
   if (header.has("LK_DEFECT_MARCH_ELEMENT_OP_SHIFT"))
     for (uint64_t op = 0; op < 6; op++) {
@@ -1562,6 +1611,7 @@ TB_TEST(register_walk, kBothBuilds, 200000,
   HeaderMacros header;
   if (!header.load(repo_file("sw/lk_hbmc_regs.h"))) TB_FAIL("cannot read the register header");
   add_irq_fields(chapter);
+  walk_registers = &chapter.regs;
   for (const std::string& problem : chapter.problems) TB_FAIL("register chapter: %s", problem.c_str());
   std::printf("register_walk: %zu registers, %zu and %zu interrupt sources in the chapter, %zu header definitions\n",
               chapter.regs.size(), chapter.csr_irqs.size(), chapter.ras_irqs.size(), header.names().size());
@@ -2060,8 +2110,8 @@ TB_TEST(reset_scrub_partial, kBothBuilds, 400000,
     std::printf("progress: APB setup at rst_ni rise + %lld, PREADY at + %lld\n", (long long)(setup - rise),
                 (long long)(ready_cycle - rise));
 
-    // Expect zero wait states, plus one when the setup phase fell in reset
-    const int64_t expected = setup + 1 + (setup < rise + 2 ? 1 : 0);
+    // Expect zero wait states, counted from cycle 1 (rise + 2) for a transfer set up before it
+    const int64_t expected = std::max(setup, rise + 2) + 1;
     if (ready_cycle != expected)
       TB_FAIL("APB transfer with setup at rst_ni rise + %lld completed at + %lld, expected + %lld",
               (long long)(setup - rise), (long long)(ready_cycle - rise), (long long)(expected - rise));

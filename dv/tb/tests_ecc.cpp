@@ -166,6 +166,12 @@ std::vector<uint64_t> set_lines(Env& env, int pc, const Region& region, int set,
   return lines;
 }
 
+// Wait until queued writebacks and early writebacks have issued
+void settle(Env& env) {
+  env.drain();
+  env.run(2000);
+}
+
 // Evict a check column by writes to its set
 // The writes go on until the stack has seen the column written back since the count `since`, and four more then
 // take the set's ways again. An early writeback may already have cleaned the column, which is why the caller can
@@ -592,32 +598,88 @@ void codec_reads(Env& env, int64_t total) {
   struct Pending {
     TxnPtr txn;
     size_t target;
+    bool read;
     bool within;
+  };
+  struct Tally {
+    int64_t reads = 0, exact = 0, corrected_words = 0, flagged_words = 0, slverr = 0, mismatches = 0;
   };
   std::deque<Pending> pending;
   int64_t issued = 0, within = 0, beyond = 0, okay = 0, slverr = 0, rewrites = 0, compared = 0;
-  std::map<int, int64_t> per_profile;
+  std::map<int, Tally> per_profile;
   const int64_t start = env.cycle();
-  int64_t next_report = 100000;
+  int64_t next_report = 10000;
+
+  // Print the figures of each profile
+  auto print_tallies = [&](const char* label) {
+    std::printf("%s: profile class   reads   exact  corrected words  flagged words  slverr  mismatches\n", label);
+    for (const auto& [profile, tally] : per_profile)
+      std::printf("%s: %7d %5d %7lld %7lld %16lld %14lld %7lld %11lld\n", label, profile,
+                  ols::slot_class(degraded.mask(profile)), (long long)tally.reads, (long long)tally.exact,
+                  (long long)tally.corrected_words, (long long)tally.flagged_words, (long long)tally.slverr,
+                  (long long)tally.mismatches);
+    std::fflush(stdout);
+  };
 
   // Compare one read with the codec
   auto finish = [&](const Pending& p) {
     Target& t = targets[p.target];
     t.busy = false;
+    if (!p.read) return;
+    Tally& tally = per_profile[t.profile];
     const int resp = p.txn->resp_seen.empty() ? -1 : p.txn->resp_seen[0];
     okay += resp == kOkay;
     slverr += resp == kSlvErr;
+    tally.slverr += resp == kSlvErr;
+
+    // Gather the PHY reads of this request
+    // A read answered from the write-data store has no PHY read of its own.
     const auto* log = env.pc(t.d.pc).read_log(t.d.key());
-    if (resp != kOkay || !log || log->empty() || p.txn->rdata_seen.empty()) return;
-    // A read answered from the write-data store has no PHY read of its own
     const ReadRecord* last = nullptr;
-    for (const ReadRecord& r : *log)
-      if (r.cycle > p.txn->addr_cycle && r.cycle + kPhyRl < p.txn->done_cycle) last = &r;
-    if (!last || last->unknown) return;
+    int phy_reads = 0, flagged_reads = 0;
+    if (log)
+      for (const ReadRecord& r : *log)
+        if (r.cycle > p.txn->addr_cycle && r.cycle + kPhyRl < p.txn->done_cycle) {
+          last = &r;
+          phy_reads++;
+          flagged_reads += r.ue || r.unknown;
+          tally.corrected_words += r.corrected_words;
+          tally.flagged_words += r.flagged_words;
+        }
+
+    // Check the response against the codec's flags
+    if (resp == kOkay && phy_reads > 0 && flagged_reads == phy_reads) {
+      tally.mismatches++;
+      TB_FAIL("read of PC %d bank %d row %d column %d (profile %d) returned OKAY, and the codec flagged all %d of "
+              "its PHY reads",
+              t.d.pc, t.d.bank, t.d.row, t.d.col, t.profile, phy_reads);
+    }
+    if (resp == kSlvErr && flagged_reads < 2) {
+      tally.mismatches++;
+      TB_FAIL("read of PC %d bank %d row %d column %d (profile %d) returned SLVERR after %d flagged PHY reads", t.d.pc,
+              t.d.bank, t.d.row, t.d.col, t.profile, flagged_reads);
+    }
+    if (resp != kOkay || p.txn->rdata_seen.empty()) return;
+    if (!last) {
+      tally.exact++;
+      return;
+    }
+    if (last->unknown) return;
+
+    // Compare the data word for word
     compared++;
-    if (p.txn->rdata_seen[0] != last->decoded)
+    if (p.txn->rdata_seen[0] != last->decoded) {
+      tally.mismatches++;
       TB_FAIL("read of PC %d bank %d row %d column %d (profile %d) returned %s, the codec decodes %s", t.d.pc,
               t.d.bank, t.d.row, t.d.col, t.profile, p.txn->rdata_seen[0].hex().c_str(), last->decoded.hex().c_str());
+    } else if (!last->miscorrected) {
+      tally.exact++;
+    } else if (p.within) {
+      tally.mismatches++;
+      TB_FAIL("read of PC %d bank %d row %d column %d (profile %d) holds erasures and at most %d random bits, and the "
+              "codec miscorrects it",
+              t.d.pc, t.d.bank, t.d.row, t.d.col, t.profile, kErasureMargin);
+    }
   };
 
   while (issued < total || !pending.empty()) {
@@ -634,7 +696,7 @@ void codec_reads(Env& env, int64_t total) {
           // Rewrite the line now and then, so that miscorrected lines become known again
           t.busy = true;
           TxnPtr w = write_line(env, port, 20, t.line, Strobe::kFull);
-          pending.push_back(Pending{w, index, false});
+          pending.push_back(Pending{w, index, false, false});
           rewrites++;
         } else {
           const bool in = rng.chance(0.6);
@@ -653,11 +715,11 @@ void codec_reads(Env& env, int64_t total) {
           t.busy = true;
           TxnPtr r = read_line(env, port, int(rng.range(0, 7)), t.line);
           if (in) r->expect_resp = {kOkay};
-          pending.push_back(Pending{r, index, in});
+          pending.push_back(Pending{r, index, true, in});
           issued++;
           within += in;
           beyond += !in;
-          per_profile[t.profile]++;
+          per_profile[t.profile].reads++;
         }
       }
     }
@@ -665,8 +727,8 @@ void codec_reads(Env& env, int64_t total) {
     if (issued >= next_report) {
       std::printf("progress: cycle %lld: %lld reads issued, %lld OKAY, %lld SLVERR, %lld compared with the codec\n",
                   (long long)env.cycle(), (long long)issued, (long long)okay, (long long)slverr, (long long)compared);
-      std::fflush(stdout);
-      next_report += 100000;
+      print_tallies("progress");
+      next_report += 10000;
     }
     if (env.cycle() - start > 400 * total + 200000) {
       TB_FAIL("the reads did not finish within %lld cycles", (long long)(400 * total + 200000));
@@ -684,9 +746,7 @@ void codec_reads(Env& env, int64_t total) {
   std::printf("codec reads: %lld OKAY, %lld SLVERR, %lld OKAY reads compared word for word with the codec, %lld "
               "PHY reads miscorrected by the codec, %lld rewrites\n",
               (long long)okay, (long long)slverr, (long long)compared, (long long)miscorrected, (long long)rewrites);
-  for (const auto& [profile, count] : per_profile)
-    std::printf("codec reads: profile %d (class %d): %lld reads\n", profile, ols::slot_class(degraded.mask(profile)),
-                (long long)count);
+  print_tallies("codec reads");
   check(compared > 0, "no read was compared with the codec");
   expect_cache_use(env);
 }
@@ -699,6 +759,13 @@ TB_TEST(ecc_codec_reads, kReducedOnly, 3000000,
 TB_TEST(ecc_million, kReducedOnly, 0,
         "one million reads with stuck bits and random bits over every profile, each compared with the C++ codec") {
   codec_reads(env, 1000000);
+}
+
+// One of the eight parts that make tb-million-parts runs side by side, each with its own seed and so its own
+// masks, lines and errors
+TB_TEST(ecc_million_part, kReducedOnly, 0,
+        "125,000 reads of the ecc_million kind; seeds 1 to 8 together make the million") {
+  codec_reads(env, 125000);
 }
 
 // Degraded-region bandwidth
@@ -886,6 +953,11 @@ TB_TEST(order_poisoned_writeback, kReducedOnly, 1000000,
   uint32_t ccol;
   const uint64_t line = pick_narrow(env, d, 9, ccol);
   StackModel& stack = env.pc(0);
+
+  // Let the setup's writebacks issue first
+  // A writeback queued before the write of L reclaims C leaves C dirty and cached, so it must not be taken
+  // for the eviction.
+  settle(env);
   const int64_t base = stack.writes_to(ccol);
   write_line(env, 0, 1, line, Strobe::kFull);
   env.drain();
@@ -965,6 +1037,140 @@ TB_TEST(order_reclaim_at_writeback, kReducedOnly, 3000000,
   std::printf("\n");
   std::printf("order_reclaim_at_writeback: C was written back twice or more in %d of 29 sweeps\n", twice);
   check(near > 0, "the sweep never placed the read within 3 cycles of the writeback's WR");
+  expect_cache_use(env);
+}
+
+// Cycles of the WRs and RDs of one column
+struct CommandLog {
+  std::vector<int64_t> writes;
+  std::vector<int64_t> reads;
+};
+
+// Record the commands of one column while a step runs
+// The stack stamps each command with its PHY cycle, and the monitor sees it at the end of that cycle.
+void watch_column(Env& env, int pc, uint32_t key, CommandLog& log) {
+  auto writes = std::make_shared<int64_t>(env.pc(pc).writes_to(key));
+  auto last_read = std::make_shared<int64_t>(kNever);
+  env.monitor = [&env, pc, key, &log, writes, last_read] {
+    StackModel& stack = env.pc(pc);
+    if (stack.writes_to(key) != *writes) {
+      *writes = stack.writes_to(key);
+      log.writes.push_back(stack.last_write_cycle(key));
+    }
+    const auto* reads_seen = stack.read_log(key);
+    if (reads_seen && !reads_seen->empty() && reads_seen->back().cycle != *last_read) {
+      *last_read = reads_seen->back().cycle;
+      log.reads.push_back(*last_read);
+    }
+  };
+}
+
+int64_t accepted(const TxnPtr& t) {
+  return t->write ? std::max(t->addr_cycle, t->last_w_cycle) : t->addr_cycle;
+}
+
+// Scenario 5: a request is accepted in the cycle that the older entry of its line completes
+// The ports show only the handshakes and the PHY commands. The queue takes a request about 4 cycles after its
+// handshake (one more for the check-column lookup), a write completes 3 cycles before its WR reaches the PHY
+// slot, and a read completes at its decode, about 13 cycles after its RD. The critical cycle is therefore near
+// an offset of -7 from the older WR and of 9 from the older RD. The test steers the arrival onto every offset of
+// a window of 7 cycles around each, so that the exact cycle is met whatever the fixed delays are. Whether a
+// dependence was recorded on the completing entry cannot be seen, only its effect: a request that never
+// completes, a write that lands out of order, or a read that returns older data.
+TB_TEST(order_enqueue_at_completion, kReducedOnly, 3000000,
+        "a full write W2 is accepted around the cycle that an older full write W1 of L issues its WR, a read around "
+        "the WR of an older partial write, and a read around the decode of an older read; every request completes, "
+        "the writes reach DRAM in order and the reads return the newest data") {
+  env.map_cfg.carve_k = kCarveK;
+  env.start();
+  Degraded degraded(env);
+  Directed d = directed_setup(env, degraded);
+  StackModel& stack = env.pc(0);
+  const char* names[3] = {"W2 minus the WR of W1", "read minus the WR of the partial write",
+                          "read minus the RD of the older read"};
+  const int64_t centre[3] = {-7, -7, 9};
+  int n = 0;
+
+  // One sequence with the younger request `delay` cycles after the older one, giving the offset seen
+  auto run_once = [&](int variant, int delay) -> int64_t {
+    uint32_t ccol;
+    const uint64_t line = pick_narrow(env, d, n++ % 64, ccol);
+    const uint32_t key = dram_of(env, line).key();
+    const int64_t before = stack.writes_to(key);
+    CommandLog log;
+    watch_column(env, 0, key, log);
+    TxnPtr older, younger;
+    const int64_t start = env.cycle();
+    if (variant == 0) {
+      // W1 waits behind a read of L
+      read_line(env, 0, 1, line);
+      older = write_line(env, 0, 1, line, Strobe::kFull);
+      env.run(delay);
+      younger = write_line(env, 1 % kPorts, 2, line, Strobe::kFull);
+    } else if (variant == 1) {
+      older = write_line(env, 0, 1, line, Strobe::kPartial);
+      env.run(delay);
+      younger = expect_okay(env, 1 % kPorts, 2, line);
+    } else {
+      older = expect_okay(env, 0, 1, line);
+      env.run(delay);
+      younger = expect_okay(env, 1 % kPorts, 2, line);
+    }
+    const bool done = wait_done(env, younger, 20000) && wait_done(env, older, 20000);
+    const int64_t writes = variant == 0 ? 2 : variant == 1 ? 1 : 0;
+    const bool landed = env.wait([&] { return stack.writes_to(key) >= before + writes; }, 20000, "the WRs of L");
+    env.drain();
+    env.run(kPhyWl + 4);
+    env.monitor = nullptr;
+    if (!done || !landed) {
+      TB_FAIL("%s, delay %d: a request of L did not complete or did not reach DRAM", names[variant], delay);
+      return kNever;
+    }
+
+    // Check the order of the writes
+    // Writes from two ports that are both outstanding may land in either order, so the order is checked only
+    // when W2's AW follows W1's B.
+    if (variant == 0 && older->done_cycle < younger->addr_cycle) {
+      check(stack.peek(key).data == younger->wdata[0], "DRAM holds another value than W2 after both writes");
+      TxnPtr after = expect_okay(env, 0, 3, line);
+      env.drain();
+      check(!after->rdata_seen.empty() && after->rdata_seen[0] == younger->wdata[0],
+            "a read after the B of W2 did not return W2");
+    }
+
+    // Offset of the younger acceptance from the older command
+    const std::vector<int64_t>& events = variant == 2 ? log.reads : log.writes;
+    for (int64_t c : events)
+      if (c > start) return accepted(younger) - c;
+    return kNever;
+  };
+
+  for (int variant = 0; variant < 3; variant++) {
+    std::printf("progress: cycle %lld: sweep of %s\n", (long long)env.cycle(), names[variant]);
+    std::fflush(stdout);
+
+    // Calibrate, then steer the delay onto each offset of the window
+    std::map<int64_t, int> offsets;
+    const int64_t first = run_once(variant, 20);
+    if (first == kNever) continue;
+    offsets[first]++;
+    int64_t shift = first - 20;
+    for (int64_t target = centre[variant] - 3; target <= centre[variant] + 3; target++) {
+      for (int attempt = 0; attempt < 6 && !offsets.count(target); attempt++) {
+        const int delay = int(std::clamp<int64_t>(target - shift, 0, 200));
+        const int64_t offset = run_once(variant, delay);
+        if (offset == kNever) break;
+        offsets[offset]++;
+        shift = offset - delay;
+      }
+    }
+    std::printf("order_enqueue_at_completion: %s:", names[variant]);
+    for (const auto& [offset, count] : offsets) std::printf(" %lld (%d)", (long long)offset, count);
+    std::printf("\n");
+    for (int64_t target = centre[variant] - 3; target <= centre[variant] + 3; target++)
+      if (!offsets.count(target))
+        TB_FAIL("the sweep of %s never reached the offset %lld", names[variant], (long long)target);
+  }
   expect_cache_use(env);
 }
 

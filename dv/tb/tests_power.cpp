@@ -419,9 +419,10 @@ void power_setup(Env& env, PowerTrack& track, WakeCheck& wake, std::vector<uint6
 // Self-refresh entry racing a request
 // A round starts with a read that wakes PC 0 from self-refresh. In all-bank refresh the PC then passes PDX
 // and SRE at fixed distances from the end of that read, so calibration rounds give the SRE cycle of the
-// next round. In per-bank refresh the PDE moves with the refreshes owed, but the PDX that starts the
-// self-refresh entry follows the PDE at a fixed distance, so the sweep is aimed at that PDX. A round counts
-// only when the commands that came before the request fell where the calibration put them.
+// next round. In per-bank refresh the PDE moves with the refreshes owed after the read, but the PDX that
+// starts the self-refresh entry comes when the self-refresh idle timer expires, at a fixed distance from the
+// end of the read, so the sweep is aimed at that PDX from the read and not from the PDE. A round counts only
+// when the commands that came before the request fell where the calibration put them.
 TB_TEST(sre_request_race, kBothBuilds, 600000,
         "a read arriving in each cycle from 10 before to 3 after the SRE of PC 0 in all-bank refresh, and from 6 "
         "before to 6 after the PDX that starts the entry and later up to the SRE in per-bank refresh; every read "
@@ -450,7 +451,7 @@ TB_TEST(sre_request_race, kBothBuilds, 600000,
     power_config(env, true, true);
     const int64_t mode_start = env.cycle();
 
-    // Calibrate PDX and SRE against the end of a waking read, or PDX against the PDE
+    // Calibrate PDX and SRE, or PDX alone, against the end of a waking read
     std::map<std::array<int64_t, 2>, int> patterns;
     for (int k = 0; k < 6; k++) {
       TxnPtr r = read_line(env, 0, 4, line);
@@ -468,8 +469,7 @@ TB_TEST(sre_request_race, kBothBuilds, 600000,
       std::printf("sre_request_race: calibration %d: PDE +%lld, PDX +%lld, SRE +%lld after the read%s\n", k,
                   (long long)(pde - end), (long long)(pdx - end), (long long)(sre - end), clean ? "" : " (not clean)");
       if (!clean) continue;
-      if (all_bank) patterns[{pdx - end, sre - end}]++;
-      else patterns[{pdx - pde, 0}]++;
+      patterns[{pdx - end, all_bank ? sre - end : 0}]++;
     }
     std::array<int64_t, 2> pattern{};
     int best = 0;
@@ -483,7 +483,7 @@ TB_TEST(sre_request_race, kBothBuilds, 600000,
       std::printf("sre_request_race: PDX +%lld and SRE +%lld after the waking read in %d rounds\n",
                   (long long)pattern[0], (long long)pattern[1], best);
     else
-      std::printf("sre_request_race: PDX +%lld after the PDE in %d rounds\n", (long long)pattern[0], best);
+      std::printf("sre_request_race: PDX +%lld after the waking read in %d rounds\n", (long long)pattern[0], best);
 
     // Sweep the arrival over the entry. In per-bank refresh the SRE follows the PDX only after the refreshes
     // owed, so later arrivals in steps of 10 cycles reach it.
@@ -504,13 +504,8 @@ TB_TEST(sre_request_race, kBothBuilds, 600000,
         wake.judge(env, track, *first, "round start");
         const int64_t end = first->done_cycle;
 
-        // Find the anchor and the predicted target
-        int64_t anchor = end;
-        if (!all_bank) {
-          if (!poll_until([&] { return track.entry(0, 1, end) != kNever; })) break;
-          anchor = track.entry(0, 1, end);
-        }
-        const int64_t target = anchor + (all_bank ? pattern[1] : pattern[0]);
+        // Predict the target from the end of the waking read
+        const int64_t target = end + (all_bank ? pattern[1] : pattern[0]);
         const int64_t aim = target + offset;
         if (aim <= env.cycle()) {
           TB_FAIL("sre_request_race: the round could not aim at %s %+d", target_name, offset);
@@ -941,17 +936,18 @@ void after_reset(Env& env, const std::vector<uint64_t>& lines, int apb_offset, b
   TxnPtr w = write_line(env, aw_port, 9, lines[1], Strobe::kPartial);
   env.run(apb_offset);
 
-  // Expect the register chapter's wait states, plus one when the setup phase fell in reset
+  // Expect the register chapter's wait states. A transfer set up before cycle 1 (rise + 2) is decoded in
+  // cycle 1 as if set up there, so PREADY comes in cycle 2, or cycle 3 in the RAS window.
   const int64_t setup = env.cycle();
   const uint32_t addr = ras_window ? LK_RAS_SCRUB_INTERVAL : LK_CSR_ID;
   const uint32_t value = env.apb_read(addr);
   const int64_t ready = env.cycle() - 1;
-  const int64_t expected = setup + 1 + (ras_window ? 1 : 0) + (setup < rise + 2 ? 1 : 0);
+  const int64_t expected = std::max(setup, rise + 2) + 1 + (ras_window ? 1 : 0);
   std::printf("progress: APB %s read set up at rst_ni rise + %lld, PREADY at + %lld, expected + %lld\n",
               ras_window ? "RAS window" : "controller window", (long long)(setup - rise), (long long)(ready - rise),
               (long long)(expected - rise));
   if (ready != expected)
-    TB_FAIL("cycle %lld: APB read set up at rst_ni rise + %lld completed at + %lld, the register chapter gives + %lld",
+    TB_FAIL("cycle %lld: APB read set up at rst_ni rise + %lld completed at + %lld, the interface chapter gives + %lld",
             (long long)ready, (long long)(setup - rise), (long long)(ready - rise), (long long)(expected - rise));
   else Report::get().pass_check();
   check(value == (ras_window ? 0u : LK_CSR_ID_RESET), "the first APB read after reset returned a wrong value");
