@@ -292,7 +292,7 @@ module lk_defect_xfer
                 addr: pc_addr_t'(first_line_q + line_t'(col_q)),
                 port: '0,
                 tag: {TAG_SLOT_W'(DEFECT_SLOT), seq_q},
-                buf_idx: '0,
+                buf_idx: DEFECT_BUF,
                 profile: '0,
                 new_profile: '0,
                 ccol: '0
