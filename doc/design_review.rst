@@ -103,8 +103,8 @@ First review
      - Degraded regions need check-column reads beside data reads and miss the bandwidth targets.
      - target miss
      - The targets are measured on profile-0 regions. Degraded-region bandwidth is reported beside them.
-     - The cache is built into the pseudo-channel. The measurement (``make tb-ecc-bandwidth``) has not
-       been run.
+     - The cache is built into the pseudo-channel. ``make tb-ecc-bandwidth`` reports slot use per class
+       beside profile 0, and the README gives the figures.
    * - 11
      - One column per cycle is 20 percent above the pin rate, so 85 percent of slots exceeds the pins.
      - other

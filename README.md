@@ -9,9 +9,10 @@ on one 480 MHz clock, including the command-level PHY interface and the APB4 reg
   (512 b)     map, WDB, ROB   VOQ+iSLIP   lk_sched, lk_timing, lk_refresh, lk_power,
                                           lk_phy_if, lk_ols_codec, WDS, merge buffer, return pool
                                           lk_cbcache (check-column cache)
-  APB4 -----> lk_csr -------> lk_ras (error log, counters, patrol scrub, persistent-error detection)
-                              lk_defect (profiles, erasure list, row selection, march engine,
-                                         slot pools, zero fill, boot flow)
+  APB4 -----> lk_csr -------> lk_ras (error log, counters, patrol scrub, persistent-error detection,
+                                      online migration)
+                              lk_defect (profiles, erasure lists, row selection, march engine,
+                                         slot pools, zero fill, boot flow, record intake)
 ```
 
 ## Features
@@ -36,13 +37,18 @@ on one 480 MHz clock, including the command-level PHY interface and the APB4 reg
   and pin at enqueue, fills and writebacks through the scheduler's four reserved entries, every array
   access at read-latency depth in column-issue order, reclaim of lines awaiting writeback, per-slot
   poison and replay of a read whose fill is repeated.
-- Row selection in hardware (`lk_defect`): an erasure-list store, the greedy good-row and bad-row
-  selection of the specification with its fold loop, and the profile choice with reference counts. A
-  march engine with an erasure scan, slot pools per class with a spare, a zero fill of data and slot
-  columns, and a boot flow that runs march, selection, slot assignment and fill over a range of regions
-  while the AXI map is closed. These run through the defect window and are tested at unit level.
-- Persistent-error detection (`lk_ras`): a suspect table per PC, targeted scrubs and verify reads,
-  rate-limited per region, and an erasure record for each persistent word, counted per PC.
+- Row selection in hardware (`lk_defect`): the greedy good-row and bad-row selection of the
+  specification with its fold loop, and the profile choice with reference counts. Every region's erasure
+  list is kept in the carve-out in the check-column format, with one region's list on chip as the
+  working copy. A march engine with an erasure scan, slot pools per class with a spare and RAM-backed
+  free queues, a zero fill of data and slot columns, and a boot flow that runs march, selection, slot
+  assignment and fill over a range of regions while the AXI map is closed.
+- Persistent-error detection and online re-profiling (`lk_ras`, `lk_defect`): a suspect table per PC,
+  targeted scrubs and verify reads, rate-limited per region, and an erasure record for each persistent
+  word. The record joins the region's list, and only a word that fails the current mask starts a
+  re-solve and a migration. The migrator walks the region with up to six lines in flight under traffic,
+  requests bind to the old or new profile at enqueue, and the old slot's cached columns are invalidated
+  before the slot returns to its pool. Software can also order a migration.
 - Register port with shadowed timing applied at safe points, an error log, CE and UE counters, an
   interrupt, and software-installed profiles.
 
@@ -81,16 +87,17 @@ runs `make ci`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Column slots used, streaming 64-byte reads, 8 ports, 64 reads outstanding each, refresh on | at least 85% | 87.6% (worst PC), 87.6% mean | `make test` (`tb-full-perf-stream-s1`) |
+| Column slots used, streaming 64-byte reads, 8 ports, 64 reads outstanding each, refresh on | at least 85% | 88.3% (worst PC), 88.3% mean | `make test` (`tb-full-perf-stream-s1`) |
 | Column slots used, uniform random reads over all banks, same load | at least 65% | 85.1% (worst PC), 85.9% mean | `make test` (`tb-full-perf-random-s1`) |
-| Idle read to a closed bank, AR to first R beat, PHY latency excluded | at most 30 cycles | 27 (both builds) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
+| Idle read to a closed bank, AR to first R beat, PHY latency excluded | at most 30 cycles | 26 (both builds) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
 | Idle row-conflict read, same measure | at most 30 cycles | 29 (both builds) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
 | Switch throughput per PC, uniform random saturation, 8 x 8 | at least 90% | 90.8% requests, 94.3% responses | `make test` (`test-front-xbar`) |
+| One million reads with injected errors against the C++ codec, profiles 0 to 7 | every response and word as the codec gives | 1,000,000 reads, 0 mismatches (600,370 with erasures and at most e random bits, all read back exactly; 138,182 SLVERR) | `make tb-million-parts` |
 | Ordering models, states explored | pass within 5 minutes each | 3,067,723 (75 s) and 574,295 (38 s) | `make model` |
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
 | March C- and erasure scan of one 1 MiB region, port always ready | none stated | 229,412 cycles (478 us) | `make test` (`test-march`) |
-| CI wall time, clean clone, eight cores | at most 30 minutes | 2,000 s (33.3 minutes), 14,578 CPU seconds, not met | `.ci/run` |
+| CI wall time, clean clone, eight cores | at most 30 minutes | 1,257 s (21.0 minutes), 8,566 CPU seconds, with one other simulation and a synthesis run beside it; 4,298 s estimated on two cores | `.ci/run` |
 
 The latency figures leave out samples whose SID was refreshing, which the test prints separately.
 
@@ -107,15 +114,39 @@ bit-error rate, e = 1, starting from profile 0, against the full code's 128 rows
 At 10^-4 about 930 words fail per region and at 10^-3 about 8,200, so the default list of 256 records
 overflows at both rates. With e = 0 the 10^-5 regions need 65.0 rows on average (72 at most).
 
+The boot flow at the top (`make tb-boot-rates`, reduced build, one region of PC 0 per rate, e = 1, list
+limit 256) installs the same profile and mask as the C++ selector at every rate, and traffic on the
+booted region reads back as written. The march at the top is the erasure scan alone, because a whole
+March C- region takes too long in simulation there; the full march runs in `test-march`.
+
+| Bit-error rate | Failing cells | Outcome | Profile | Check bits (full code 128) |
+| --- | --- | --- | --- | --- |
+| 10^-5 | 83 | solved | 1 | 96 |
+| 10^-4 | 958 | list overflows, unprotectable | 7 | 128 |
+| 10^-3 | 9,284 | list overflows, unprotectable | 7 | 128 |
+
+The flow took 293,826 to 309,071 cycles per region.
+
+Slot use on degraded regions beside profile 0 (`make tb-ecc-bandwidth`, reduced build, 64 reads
+outstanding per port, min and mean over 10,000 cycles; no figure is stated for degraded regions):
+
+| Profile | Class | Streaming | Random | Check-column reads per 1,000 cycles, streaming / random |
+| --- | --- | --- | --- | --- |
+| 0 | 0 | 100.0% / 100.0% | 90.4% / 91.0% | 0 / 0 |
+| 1 | 1 | 47.1% / 47.1% | 49.4% / 49.7% | 91.9 / 0 |
+| 2 | 2 | 32.1% / 32.2% | 32.6% / 33.0% | 214.9 / 223.4 |
+| 3 | 3 | 22.0% / 22.3% | 26.6% / 26.7% | 222.5 / 229.2 |
+
 Unit synthesis on ASAP7 at 480 MHz (`make synth-<unit>`, ABC area script, timed after synthesis unless
 noted, slow corner):
 
 | Unit | Cells | Worst setup slack | Notes |
 | --- | --- | --- | --- |
-| `lk_timing` | 22,771 | +459 ps | timed after floorplan |
-| `lk_sched` | 175,393 | -1,149 ps | measured before the one-hot rewrite of the pick, see known issues |
-| `lk_ols_codec` | 94,734 | +45 ps | |
-| `lk_xbar` (8 x 8) | 188,750 | -854 ps | measured before the switch outputs were registered, see known issues |
+| `lk_timing` | 25,906 | +654 ps | block of `make synth`, timed after floorplan |
+| `lk_sched` | 215,524 | -140 ps | block of `make synth`, timed after floorplan; the worst paths start at `aux_i`, register to register +315 ps |
+| `lk_ols_codec` | 94,727 | +65 ps | block of `make synth`, timed after floorplan |
+| `lk_pc` glue (blocks as timing models) | 181,931 | -553 ps | block of `make synth`, timed after floorplan, 65 register-file macros; `refresh_cfg_i` and the scheduler's `empty_o` through the refresh and power logic into the scheduler's `aux_i` and `hold_i` |
+| `lk_xbar` (8 x 8) | 173,718 | -245 ps | `pc_rsp_avail_i` to `pc_rsp_pop_port_o`, input to output; request path +227 ps |
 | `lk_axi_port` | 75,217 | +110 ps | timed after floorplan, 19 register-file macros |
 | `lk_csr` (8 x 8) | 4,184 | +574 ps | |
 | `lk_cbcache` | 120,086 | +52 ps | |
@@ -126,24 +157,23 @@ noted, slow corner):
 
 | Item | Reason |
 | --- | --- |
-| `tb-reduced-register-walk-s1` fails | The walk reports defect-window constants of the C header (the refused selection outcome, the boot steps, and the reset values of four command and status registers) that the register chapter gives without a description, access type or reset value. |
-| `tb-reduced-reset-power-states-s1` fails | `INIT_STATUS` reads 0 after the resets of this test, although the other tests read every PC done. An APB transfer whose setup phase falls in the first cycle after reset completes one cycle later than the interface chapter says, and the chapter gives no rule for it. The reference model is rebased after a one-cycle reset before writes issued ahead of the reset have landed. |
-| `tb-reduced-order-poisoned-writeback-s1` fails | After the test poisons check column C in the stack, the full write of line L does not refill C. The test's eviction of C may leave C cached, and the fault has not been placed in the RTL or the test. |
-| `tb-reduced-sre-request-race-s1` fails | No clean round of the per-bank sweep had its AR exactly 1 cycle from the PDX that starts the self-refresh entry, so the sweep's coverage check fails. Every read that the test served returned its data within the wake bound. |
-| Not run: one million reads against the C++ codec (`make tb-million`) and degraded-region bandwidth (`make tb-ecc-bandwidth`) | Both targets are built. Under the load of this state's work a simulation ran at 20 to 100 cycles per second, so neither was run. |
-| A lookup can wait a long time behind a victim writeback | A lookup that needs a victim's writeback gives that write no priority. A lookup waited about 1,200 cycles behind 52 queued reads of one bank, and about 200 cycles in random traffic. The writeback should force the turn to writes as a waited-on write does. |
-| The check-column cache keeps a region's columns after the region is reassigned, and a reset drops dirty columns | A slot that one region used may be given to a region of another class only after a reset. The cache's flush is not used. |
-| Persistent words are counted and dropped | `lk_ras` finds persistent words and counts them in `PERSIST_COUNT`, but the defect unit holds the erasure list of one region only, so a record is not appended online, and the check against the current mask, the re-solve and online migration are not built. The re-profiling target is not measured. |
-| The boot flow has not run at the top level | The flow (march, selection, pool slot, zero fill, map gate) passes the defect and march testbenches. The defect maps at the three bit-error rates have not been run through it at the top, and the defect unit keeps one erasure list, so each region's list is replaced by the next region's. |
-| Slot pools can lose slots | A free queue holds 8 returned slots, and a ninth is dropped and flagged in `POOL_EVENT.LOST`. A slot given through `ASSIGN` is never returned to a pool, and a region moved off a pool slot through `ASSIGN` leaves that slot unused. |
+| Degraded-region lookups run at half rate | The check-column lookup now reports an accepted lookup one cycle later, so that the tag compare ends in a flop, and masks its source in that cycle. A source therefore gets one lookup every two cycles. `make tb-ecc-bandwidth` measured 47.1% streaming and 49.7% random slot use on a class-1 region, where the state before the change measured 88.1% and 90.7%. The source should present its next request in the cycle after the acceptance. |
+| Slot use on class-2 and class-3 regions is low | `make tb-ecc-bandwidth` measured 32.2% and 22.3% streaming, 33.0% and 26.7% random, because their check columns do not fit in the 64-line cache and every miss costs a fill. No figure is stated for degraded regions. |
+| `migrate_stuck_bit` fails (`make tb-migrate`, outside CI) | The test draws a random 64-row mask for the tolerant region and then finds no data bit whose erasure that mask passes, so it stops before any stuck bit is placed. It also hit an assertion of `lk_ras` (a list load's raw read without the defect unit's merge-buffer index), which is fixed and not yet rerun. |
+| No bound on a queued writeback on an idle PC | A check-column writeback that no lookup waits on is bounded only by the completion bound of the interface chapter, so tests wait a fixed 2,000 cycles for one. |
 | The zero fill bypasses the check-column cache | The fill writes raw columns, so it must run only on regions without traffic, as the register chapter says. |
-| Maintenance slot numbers | The suspect table's requests use maintenance slot 5, which the architecture also gives to migration. This holds only while migration is not built. |
-| The scheduler and PC mutant rows are not yet counted in CI | M29 (the reset value of `col_write_q`) survives and M30 has not finished a run. The PC rows M18 to M20 lost their lines when the host intake was rewritten and must be drawn again. |
-| The row-selection and march engine mutant rows (M35 to M40) are drawn but not yet run | The defect testbench is now slow (about 200 cycles per second under load), which makes each row's run long. |
-| CI takes 33.3 minutes on eight cores, above its 30-minute target | Two attempts: one Verilator block per PC, then one make graph for every check with the defect testbench split into parallel parts. The run is bound by total CPU (14,578 s), of which the unit testbenches that each compile their own scheduler or PC model (`test-sched`, `test-sched-smoke`, `test-pc-smoke`, `test-csr`, about 3,200 s together), the two top-level testbench builds (2,036 s), `test-defect` (1,933 s) and `order_reclaim_at_writeback` (748 s) take the most. The mutants (2,849 CPU s) start after the tests and overlap their end. |
-| `lk_sched` and `lk_xbar` have not been synthesized since their timing fixes | The pick's winner fields are now one-hot AND-OR trees with registered timing flags, and the switch's write-line and accept outputs are registered. Both tests pass, but synthesis of both units was stopped before timing. The last measured slacks (-1,149 ps and -854 ps) predate the fixes. The switch's path from `req_i` through iSLIP to its request register may still fail. The path from the cache's tag compare through the lookup arbiter into the scheduler's host input has not been timed. |
-| `make synth` of the full build has not finished | The nested block flow synthesized the top's glue (3,762 cells) and `lk_pc`'s glue (32,654 cells) with the large blocks as black boxes, and was stopped inside `lk_sched`. |
+| A slot moved with the pools off is not invalidated | The defect unit invalidates a slot's cached columns when a selection, an `ASSIGN` with the pools on or a migration returns it. With the pools off, or with traffic still using the old slot at an `ASSIGN` or `SELECT`, a stale column can stay cached. The register chapter does not yet say that traffic must stop first. |
+| Maintenance requesters exceed the slot numbers | Retry, patrol scrub, targeted scrub and verify, the defect unit and six migration lines are nine requesters for eight maintenance entries and slot numbers. Patrol and targeted scrubs share slot 7, and the PC holds a ninth request at its port until an entry frees. |
+| The defect unit carries its own check-column encoder and decoder | The maintenance path has no check-column mode, so `lk_defect_xfer` encodes and decodes the erasure lists itself. A check-column mode in the PC would save that area. |
+| Mutant rows not yet counted in CI | M29 (reset value of `col_write_q`) is argued equivalent, but the Yosys proof left the register itself unproven. M30 survives `test-sched`. M36, M37, M39 and M40 survive `test-defect` and `test-march` (reset values overwritten before use, an out-of-range loop pass, a register that feeds only an assertion) and need an equivalence proof or a test. M35 and M36 moved lines. M41 to M43, which replace M18 to M20, have not been run. |
+| Files past the split size | `lk_defect.sv` (900 lines, mostly register decode), `lk_defect_core.sv` (890) and `lk_pc.sv` (857, mostly wiring) are past the 600-line guideline. |
+| Closed-bank latency moved from 27 to 26 cycles | `tb-reduced-latency-s1` and `tb-full-latency-s1` measure 26 since the power, refresh and switch changes of this state. The cause has not been traced. |
+| The response switch misses its block budget | `lk_xbar` meets 480 MHz on its request path (+227 ps) but its path from `pc_rsp_avail_i` through both iSLIP iterations to `pc_rsp_pop_port_o` is -245 ps against the 30% input and output budgets of `syn/constraint.sdc`. Both ends are registers in `lk_pc`, so the path needs a top-level timing or an `avail` asserted one cycle early. |
+| `lk_sched` misses 480 MHz by 140 ps after floorplan | All the worst paths start at `aux_i` (the power, refresh and timing-apply mux of `lk_pc`), which the block's input budget assumes late. Register to register the block has +315 ps. |
+| `make synth` of the full build has not finished | The nested block flow synthesized the top's glue (3,762 cells), `lk_pc` with `lk_sched`, `lk_ols_codec` and `lk_timing` as blocks (figures above), and was inside `lk_xbar` when this state was recorded. `lk_sched`'s floorplan repair took 45 minutes and its timing abstract 40. |
+| `lk_pc` misses 480 MHz by 553 ps into the scheduler's auxiliary input | The refresh and power logic (including the highest-debt search over 64 banks that aligns all-bank refresh) feeds the scheduler's `aux_i` and `hold_i` in the same cycle, from `refresh_cfg_i` and from the scheduler's own `empty_o`. The auxiliary request should be registered before the scheduler. |
+| The lookup, invalidate and migration binding paths have not been synthesized | The registered lookup acceptance, the invalidate search of the cache, the pointer compare and slot calculation at the exit of `lk_pc_host_in`, the defect unit's assignment stage and the suspect table's oldest-entry searches are untimed. |
 | The self-refresh wake has little margin | A read that wakes a PC from self-refresh was measured at 182 cycles above the idle latency, against the stated bound of 183. |
-| Outputs are random in simulation before the first clock edge when `rst_ni` starts low | The asynchronous reset of the synchronizer needs an edge in simulation. The interface chapter states when outputs become defined. |
+| Outputs can be random in simulation before the first rising clock edge | The asynchronous reset of the synchronizer needs an edge in simulation, and with random initial values the synchronized reset may start low and give none. The interface chapter says that outputs are defined from the first falling edge of `rst_ni`, so the testbench fails a run whose outputs are high at cycle 0. Part 8 of `make tb-million-parts` (seed 8) fails this way with 4 failures at cycle 0, while its 125,000 reads agree with the codec. |
 | Not run: coverage and formal targets | They join CI once every unit runs at the top level. |
 | A word with three or more errors can be miscorrected at a bit-error rate of 10^-3 | This is a property of profile 0 (t = 1). The reference model treats such a line as unknown until rewritten. |
