@@ -93,6 +93,7 @@ runs `make ci`.
 | Idle row-conflict read, same measure | at most 30 cycles | 29 (both builds) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
 | Switch throughput per PC, uniform random saturation, 8 x 8 | at least 90% | 90.8% requests, 94.3% responses | `make test` (`test-front-xbar`) |
 | One million reads with injected errors against the C++ codec, profiles 0 to 7 | every response and word as the codec gives | 1,000,000 reads, 0 mismatches (600,370 with erasures and at most e random bits, all read back exactly; 138,182 SLVERR) | `make tb-million-parts` |
+| Re-profiling a 1 MiB region under full random traffic on two ports | within 960,000 cycles, at most 10% bandwidth | not finished after 1,160,061 cycles (not met); 3.4% bandwidth | `make tb-reprofile` |
 | Ordering models, states explored | pass within 5 minutes each | 3,067,723 (75 s) and 574,295 (38 s) | `make model` |
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
@@ -159,6 +160,7 @@ noted, slow corner):
 | --- | --- |
 | Degraded-region lookups run at half rate | The check-column lookup now reports an accepted lookup one cycle later, so that the tag compare ends in a flop, and masks its source in that cycle. A source therefore gets one lookup every two cycles. `make tb-ecc-bandwidth` measured 47.1% streaming and 49.7% random slot use on a class-1 region, where the state before the change measured 88.1% and 90.7%. The source should present its next request in the cycle after the acceptance. |
 | Slot use on class-2 and class-3 regions is low | `make tb-ecc-bandwidth` measured 32.2% and 22.3% streaming, 33.0% and 26.7% random, because their check columns do not fit in the 64-line cache and every miss costs a fill. No figure is stated for degraded regions. |
+| The re-profiling target is not met | In its first measurement (`make tb-reprofile`) the migration of a class-2 region under full random traffic had not released after 1,160,061 cycles, against 960,000, while the host lost 3.4% of its bandwidth. Migration lines enter through the maintenance port, which takes a queue entry under full host traffic only through its age cap. That is the likely limit, but it has not been traced. |
 | `migrate_stuck_bit` fails (`make tb-migrate`, outside CI) | The test draws a random 64-row mask for the tolerant region and then finds no data bit whose erasure that mask passes, so it stops before any stuck bit is placed. It also hit an assertion of `lk_ras` (a list load's raw read without the defect unit's merge-buffer index), which is fixed and not yet rerun. |
 | No bound on a queued writeback on an idle PC | A check-column writeback that no lookup waits on is bounded only by the completion bound of the interface chapter, so tests wait a fixed 2,000 cycles for one. |
 | The zero fill bypasses the check-column cache | The fill writes raw columns, so it must run only on regions without traffic, as the register chapter says. |
