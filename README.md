@@ -98,7 +98,7 @@ runs `make ci`.
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
 | March C- and erasure scan of one 1 MiB region, port always ready | none stated | 229,412 cycles (478 us) | `make test` (`test-march`) |
-| CI wall time, clean clone, eight cores | at most 30 minutes | 1,257 s (21.0 minutes), 8,566 CPU seconds, with one other simulation and a synthesis run beside it; 4,298 s estimated on two cores | `.ci/run` |
+| CI wall time, clean clone, eight cores | at most 30 minutes | 1,420 s (23.7 minutes), 9,217 CPU seconds, with a synthesis run beside it; 4,614 s estimated on two cores | `.ci/run` |
 
 The latency figures leave out samples whose SID was refreshing, which the test prints separately.
 
