@@ -375,15 +375,16 @@ void Env::start() {
     apply_map(map_cfg);
 
   if (wait_for_init) {
-    wait(
-        [this] {
-          for (auto& stack : stacks_)
-            if (!stack->checker().running()) return false;
-          return true;
-        },
-        4000, "init sequence of every PC");
+    wait([this] { return init_done(); }, 4000, "init sequence of every PC");
     std::printf("env: every PC finished its init sequence at cycle %lld\n", (long long)cycle_);
   }
+}
+
+// Every PC's checker has seen the end of its init sequence
+bool Env::init_done() const {
+  for (auto& stack : stacks_)
+    if (!stack->checker().running()) return false;
+  return true;
 }
 
 void Env::apply_map(const MapCfg& cfg, int64_t limit) {

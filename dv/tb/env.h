@@ -54,6 +54,7 @@ class Env {
   bool drain(int64_t limit = 200000);
   void apply_reset(int cycles);
   bool logic_in_reset() const { return logic_reset_; }
+  bool init_done() const;
   int64_t release_cycle() const { return release_cycle_; }
 
   // APB4, blocking: the rest of the environment keeps running

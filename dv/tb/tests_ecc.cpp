@@ -513,13 +513,7 @@ TB_TEST(ecc_reset_degraded, kReducedOnly, 2000000,
     detach_all(env);
     env.apply_reset(8);
     env.wait([&env] { return !env.logic_in_reset(); }, 16, "reset release");
-    env.wait(
-        [&env] {
-          for (int pc = 0; pc < kPcs; pc++)
-            if (!env.pc(pc).checker().running()) return false;
-          return true;
-        },
-        4000, "init sequence of every PC");
+    env.wait([&env] { return env.init_done(); }, 4000, "init sequence of every PC");
 
     // Reset clears the region table and the carve-out, so software sets them up again
     env.apply_map(env.map_cfg);

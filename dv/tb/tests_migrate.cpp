@@ -354,13 +354,7 @@ TB_TEST(migrate_reset, kReducedOnly, 3000000,
 
   env.apply_reset(8);
   env.wait([&env] { return !env.logic_in_reset(); }, 16, "reset release");
-  env.wait(
-      [&env] {
-        for (int pc = 0; pc < kPcs; pc++)
-          if (!env.pc(pc).checker().running()) return false;
-        return true;
-      },
-      4000, "init sequence of every PC");
+  env.wait([&env] { return env.init_done(); }, 4000, "init sequence of every PC");
   env.apply_map(env.map_cfg);
   // Reset puts every region back on profile 0
   for (int pc = 0; pc < kPcs; pc++) {

@@ -1072,13 +1072,7 @@ TB_TEST(reset_power_states, kBothBuilds, 900000,
                 writes_out, kStateNames[track.state[0]]);
     env.apply_reset(round == 4 ? 1 : 3 + round % 3);
     after_reset(env, lines, round % 3, round % 2 == 1);
-    env.wait(
-        [&] {
-          for (int pc = 0; pc < kPcs; pc++)
-            if (!env.pc(pc).checker().running()) return false;
-          return true;
-        },
-        4000, "init sequence after reset");
+    env.wait([&env] { return env.init_done(); }, 4000, "init sequence after reset");
     expect_reg(env, LK_CSR_INIT_STATUS, (1u << kPcs) - 1, "INIT_STATUS after the init sequence");
 
     // Traffic after the reset, then read everything back
