@@ -152,7 +152,7 @@ clean:
 # Synthesize each large block once, lk_pc for all eight PCs, and map with ABC's area script, because the speed script
 # did not finish on lk_sched alone in 40 minutes.
 synth:
-	@SYN_WORK=$(abspath $(BUILD))/syn ABC_AREA=1 \
+	@SYN_WORK=$(abspath $(BUILD))/syn ABC_AREA=1 SYN_JOBS=$${SYN_JOBS:-3} \
 	  SYN_BLOCKS="lk_pc lk_sched lk_ols_codec lk_timing lk_xbar lk_axi_port lk_ras lk_defect" syn/synth.sh $(FULL_F)
 
 synth-%:

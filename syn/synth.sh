@@ -223,8 +223,10 @@ else
   "$repo/syn/netlist.py" instances "$top_netlist" "${blocks[@]}" >block_instances.txt
   cat block_instances.txt
 
-  # Run each block used here as its own unit, or reuse a run made from the same RTL
+  # Run each block used here as its own unit, SYN_JOBS at a time, or reuse a run made from the same RTL
   : >block_runs.txt
+  pids=()
+  names=()
   while read -r block count block_params; do
     read -ra block_args <<<"$block_params"
     block_run=$block
@@ -237,18 +239,33 @@ else
       diff -rq "$work/$block_run/rtl" "$run/rtl" >/dev/null; then
       echo "synth: block $block reused from $work/$block_run"
     else
-      echo "synth: block $block ${block_args[*]} for $count instances"
+      while [[ $(jobs -rp | wc -l) -ge ${SYN_JOBS:-1} ]]; do
+        wait -n || true
+      done
+      echo "synth: block $block ${block_args[*]} for $count instances, log in $run/block_$block.log"
       SYN_RTL="$run/rtl" SYN_ABSTRACT=1 SYN_STOP=floorplan "$repo/syn/synth.sh" "$block" \
-        "${block_args[@]}" </dev/null || {
-        echo "synth: block $block FAILED"
-        exit 1
-      }
+        "${block_args[@]}" </dev/null >"$run/block_$block.log" 2>&1 &
+      pids+=($!)
+      names+=("$block")
     fi
     echo "$block $count $work/$block_run" >>block_runs.txt
     block_lefs+=("$block_results/$block.lef")
     block_wc+=("$block_results/${block}_WC.lib")
     block_bc+=("$block_results/${block}_BC.lib")
   done <block_instances.txt
+
+  # Wait for every block
+  failed=0
+  for index in "${!pids[@]}"; do
+    if wait "${pids[$index]}"; then
+      echo "synth: block ${names[$index]} done"
+    else
+      echo "synth: block ${names[$index]} FAILED"
+      tail -20 "$run/block_${names[$index]}.log"
+      failed=1
+    fi
+  done
+  [[ $failed == 0 ]] || exit 1
 
   # Drop the parameters from the block instances, which the timer's netlist reader refuses
   "$repo/syn/netlist.py" strip "$top_netlist" "${blocks[@]}" >top_netlist.v
