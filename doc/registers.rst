@@ -331,6 +331,20 @@ These settings take effect in the cycle after the write, without a safe point.
      - 1
      - Random errors that a profile must correct beside the mapped erasures, used by the row selection.
        A value above 3 returns PSLVERR.
+   * - 0x098
+     - ``MAINT_CFG``
+     - AGE_CAP [9:0]
+     - RW
+     - 32
+     - Age in cycles after which a queued maintenance entry (scrub, migration, march, retry) is served
+       ahead of host requests, as the architecture chapter's pick rules give. Must be at least 1.
+   * - 0x09C
+     - ``CCOL_IDLE``
+     - CYCLES [15:0]
+     - RW
+     - 256
+     - Idle cycles after which a PC writes back its dirty check columns. A PC enters self-refresh only
+       with no dirty check column.
 
 Interrupts
 ~~~~~~~~~~

@@ -157,6 +157,8 @@ std::vector<RwReg> rw_registers() {
       {"PD_IDLE", LK_CSR_PD_IDLE, LK_CSR_PD_IDLE_RESET, LK_CSR_PD_IDLE_CYCLES_MASK},
       {"SR_IDLE", LK_CSR_SR_IDLE, LK_CSR_SR_IDLE_RESET, LK_CSR_SR_IDLE_CYCLES_MASK},
       {"ECC_CFG", LK_CSR_ECC_CFG, LK_CSR_ECC_CFG_RESET, LK_CSR_ECC_CFG_E_MASK},
+      {"MAINT_CFG", LK_CSR_MAINT_CFG, LK_CSR_MAINT_CFG_RESET, LK_CSR_MAINT_CFG_AGE_CAP_MASK},
+      {"CCOL_IDLE", LK_CSR_CCOL_IDLE, LK_CSR_CCOL_IDLE_RESET, LK_CSR_CCOL_IDLE_CYCLES_MASK},
       {"IRQ_ENABLE", LK_CSR_IRQ_ENABLE, LK_CSR_IRQ_ENABLE_RESET, 0xFu},
   };
 }
@@ -180,6 +182,9 @@ bool registers_legal(const std::map<uint32_t, uint32_t>& regs) {
   const uint32_t high = field(sched, LK_CSR_SCHED_CFG_WR_HIGH_MASK, LK_CSR_SCHED_CFG_WR_HIGH_SHIFT);
   const uint32_t low = field(sched, LK_CSR_SCHED_CFG_WR_LOW_MASK, LK_CSR_SCHED_CFG_WR_LOW_SHIFT);
   if (age == 0 || high > LK_SCHED_WR_HIGH_MAX || low >= high) return false;
+  if (field(regs.at(LK_CSR_MAINT_CFG), LK_CSR_MAINT_CFG_AGE_CAP_MASK, LK_CSR_MAINT_CFG_AGE_CAP_SHIFT) == 0) {
+    return false;
+  }
   if (field(regs.at(LK_CSR_ECC_CFG), LK_CSR_ECC_CFG_E_MASK, LK_CSR_ECC_CFG_E_SHIFT) > LK_ECC_E_MAX) {
     return false;
   }
@@ -674,7 +679,7 @@ Fields map_port(Vtb_csr_top& top) {
 }
 
 Fields sched_port(Vtb_csr_top& top) {
-  return unpack(top.sched_cfg_o, {{"age_cap", 10}, {"wr_high", 6}, {"wr_low", 6}});
+  return unpack(top.sched_cfg_o, {{"age_cap", 10}, {"maint_age_cap", 10}, {"wr_high", 6}, {"wr_low", 6}});
 }
 
 Fields refresh_port(Vtb_csr_top& top) {
@@ -683,7 +688,7 @@ Fields refresh_port(Vtb_csr_top& top) {
 
 Fields power_port(Vtb_csr_top& top) {
   return unpack(top.power_cfg_o,
-                {{"pd_enable", 1}, {"sr_enable", 1}, {"pd_idle", 16}, {"sr_idle", 20}});
+                {{"pd_enable", 1}, {"sr_enable", 1}, {"pd_idle", 16}, {"sr_idle", 20}, {"ccol_idle", 16}});
 }
 
 // Compare every configuration output with a set of register values
@@ -710,6 +715,9 @@ void check_outputs(Bench& b, const std::map<uint32_t, uint32_t>& regs, bool map_
   const uint32_t s = regs.at(LK_CSR_SCHED_CFG);
   b.check_eq(sched.value.at("age_cap"),
              field(s, LK_CSR_SCHED_CFG_AGE_CAP_MASK, LK_CSR_SCHED_CFG_AGE_CAP_SHIFT), "age_cap");
+  b.check_eq(sched.value.at("maint_age_cap"),
+             field(regs.at(LK_CSR_MAINT_CFG), LK_CSR_MAINT_CFG_AGE_CAP_MASK, LK_CSR_MAINT_CFG_AGE_CAP_SHIFT),
+             "maint_age_cap");
   b.check_eq(sched.value.at("wr_high"),
              field(s, LK_CSR_SCHED_CFG_WR_HIGH_MASK, LK_CSR_SCHED_CFG_WR_HIGH_SHIFT), "wr_high");
   b.check_eq(sched.value.at("wr_low"),
@@ -730,6 +738,7 @@ void check_outputs(Bench& b, const std::map<uint32_t, uint32_t>& regs, bool map_
              field(p, LK_CSR_POWER_CFG_SR_EN_MASK, LK_CSR_POWER_CFG_SR_EN_SHIFT), "sr_enable");
   b.check_eq(power.value.at("pd_idle"), regs.at(LK_CSR_PD_IDLE), "pd_idle");
   b.check_eq(power.value.at("sr_idle"), regs.at(LK_CSR_SR_IDLE), "sr_idle");
+  b.check_eq(power.value.at("ccol_idle"), regs.at(LK_CSR_CCOL_IDLE), "ccol_idle");
   b.check_eq(top.ecc_e_o, field(regs.at(LK_CSR_ECC_CFG), LK_CSR_ECC_CFG_E_MASK, 0), "ecc_e");
   b.check_eq(top.init_start_o, regs.at(LK_CSR_INIT_CTRL) & 1u, "init_start");
 }
@@ -923,7 +932,7 @@ void test_slverr(Bench& b) {
   set_idle(b, true);
 
   // Unmapped and unaligned
-  const std::vector<uint32_t> unmapped = {0x0008, 0x000C, 0x0024, 0x003C, 0x005C, 0x0068, 0x0098,
+  const std::vector<uint32_t> unmapped = {0x0008, 0x000C, 0x0024, 0x003C, 0x005C, 0x0068, 0x00B0,
                                           0x00AC, 0x00FC, 0x0180, 0x0FFC, 0x100C, 0x1014, 0x10C0,
                                           0x1114, 0x1FFC, 0x2100, 0x20A4, 0x20BC, 0x2FFC, 0x3000,
                                           0x8000, 0xFFFC};

@@ -1577,6 +1577,8 @@ uint32_t legalize(const RegSpec& reg, uint32_t value) {
     if (get(high) > LK_SCHED_WR_HIGH_MAX) put(high, LK_SCHED_WR_HIGH_MAX);
     if (get(high) == 0) put(high, 1);
     if (get(low) >= get(high)) put(low, get(high) - 1);
+  } else if (reg.name == "MAINT_CFG") {
+    if (get(field("AGE_CAP")) == 0) put(field("AGE_CAP"), 1);
   } else if (reg.name == "ECC_CFG") {
     if (get(field("E")) > LK_ECC_E_MAX) put(field("E"), LK_ECC_E_MAX);
   } else if (reg.name == "ASSIGN") {
@@ -1595,6 +1597,7 @@ bool walk_may_write(const std::string& name) {
       "INIT_CTRL",     "MAP_CFG",        "TIMING0",        "TIMING1",    "TIMING2",         "TIMING3",
       "TIMING4",       "TIMING5",        "TIMING6",        "TIMING_APPLY", "SCHED_CFG",     "REFRESH_CFG",
       "POWER_CFG",     "PD_IDLE",        "SR_IDLE",        "ECC_CFG",    "IRQ_STATUS",      "IRQ_ENABLE",
+      "MAINT_CFG",     "CCOL_IDLE",
       "RAS_IRQ_STATUS", "RAS_IRQ_ENABLE", "CE_THRESHOLD",  "SCRUB_INTERVAL", "CE_COUNT",    "UE_COUNT",
       "SCRUB_ADDR",    "SCRUB_COUNT",    "LOG_DROPPED",    "LOG_POP",    "PROFILE_MASK",    "ASSIGN_SLOT",
       "ASSIGN"};

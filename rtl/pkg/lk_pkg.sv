@@ -314,11 +314,17 @@ package lk_pkg;
   // Scheduler settings
   typedef struct packed {
     logic [9:0] age_cap;
+    logic [9:0] maint_age_cap;
     logic [5:0] wr_high;
     logic [5:0] wr_low;
   } sched_cfg_t;
 
-  localparam sched_cfg_t SCHED_CFG_DEFAULT = '{age_cap: 10'd256, wr_high: 6'd24, wr_low: 6'd8};
+  localparam sched_cfg_t SCHED_CFG_DEFAULT = '{
+      age_cap: 10'd256,
+      maint_age_cap: 10'd32,
+      wr_high: 6'd24,
+      wr_low: 6'd8
+  };
 
   typedef enum logic [0:0] {
     REF_PER_BANK = 1'b0,
@@ -337,13 +343,15 @@ package lk_pkg;
     logic        sr_enable;
     logic [15:0] pd_idle;
     logic [19:0] sr_idle;
+    logic [15:0] ccol_idle;
   } power_cfg_t;
 
   localparam power_cfg_t POWER_CFG_DEFAULT = '{
       pd_enable: 1'b1,
       sr_enable: 1'b1,
       pd_idle: 16'd64,
-      sr_idle: 20'd8192
+      sr_idle: 20'd8192,
+      ccol_idle: 16'd256
   };
 
   typedef enum logic [1:0] {

@@ -70,6 +70,8 @@ module lk_csr
   localparam offset_t OFS_PD_IDLE = 12'h08C;
   localparam offset_t OFS_SR_IDLE = 12'h090;
   localparam offset_t OFS_ECC_CFG = 12'h094;
+  localparam offset_t OFS_MAINT_CFG = 12'h098;
+  localparam offset_t OFS_CCOL_IDLE = 12'h09C;
   localparam offset_t OFS_IRQ_RAW = 12'h0A0;
   localparam offset_t OFS_IRQ_STATUS = 12'h0A4;
   localparam offset_t OFS_IRQ_ENABLE = 12'h0A8;
@@ -88,7 +90,9 @@ module lk_csr
   localparam int unsigned RW_SR_IDLE = RW_SCHED_CFG + 4;
   localparam int unsigned RW_ECC_CFG = RW_SCHED_CFG + 5;
   localparam int unsigned RW_IRQ_ENABLE = RW_SCHED_CFG + 6;
-  localparam int unsigned NUM_RW = RW_IRQ_ENABLE + 1;
+  localparam int unsigned RW_MAINT_CFG = RW_SCHED_CFG + 7;
+  localparam int unsigned RW_CCOL_IDLE = RW_SCHED_CFG + 8;
+  localparam int unsigned NUM_RW = RW_CCOL_IDLE + 1;
   localparam int unsigned RW_IDX_W = $clog2(NUM_RW);
 
   // Interrupt sources
@@ -191,11 +195,12 @@ module lk_csr
     return m;
   endfunction
 
-  function automatic sched_cfg_t sched_of(input word_t w);
+  function automatic sched_cfg_t sched_of(input word_t w, input word_t maint);
     sched_cfg_t s;
     s.age_cap = w[9:0];
+    s.maint_age_cap = maint[9:0];
     s.wr_high = w[21:16];
-    s.wr_low  = w[29:24];
+    s.wr_low = w[29:24];
     return s;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -231,6 +236,8 @@ module lk_csr
       RW_PD_IDLE: return {16'd0, POWER_CFG_DEFAULT.pd_idle};
       RW_SR_IDLE: return {12'd0, POWER_CFG_DEFAULT.sr_idle};
       RW_ECC_CFG: return 32'd1;
+      RW_MAINT_CFG: return {22'd0, SCHED_CFG_DEFAULT.maint_age_cap};
+      RW_CCOL_IDLE: return {16'd0, POWER_CFG_DEFAULT.ccol_idle};
       default: return '0;
     endcase
   endfunction
@@ -248,6 +255,8 @@ module lk_csr
       RW_PD_IDLE: return 32'h0000_FFFF;
       RW_SR_IDLE: return 32'h000F_FFFF;
       RW_ECC_CFG: return 32'h0000_0007;
+      RW_MAINT_CFG: return 32'h0000_03FF;
+      RW_CCOL_IDLE: return 32'h0000_FFFF;
       RW_IRQ_ENABLE: return 32'(2 ** NUM_IRQ - 1);
       default: return '0;
     endcase
@@ -404,6 +413,14 @@ module lk_csr
           local_rw  = 1'b1;
           local_idx = RW_IDX_W'(RW_ECC_CFG);
         end
+        OFS_MAINT_CFG: begin
+          local_rw  = 1'b1;
+          local_idx = RW_IDX_W'(RW_MAINT_CFG);
+        end
+        OFS_CCOL_IDLE: begin
+          local_rw  = 1'b1;
+          local_idx = RW_IDX_W'(RW_CCOL_IDLE);
+        end
         OFS_IRQ_RAW: local_rdata = 32'(irq_raw);
         OFS_IRQ_STATUS: begin
           local_rdata = 32'(irq_status);
@@ -429,9 +446,9 @@ module lk_csr
     candidate_timing = candidate[RW_TIMING0+:TIMING_WORDS];
     candidate_granule = map_of(candidate[RW_MAP_CFG]).granule;
     candidate_carve_k = map_of(candidate[RW_MAP_CFG]).carve_k;
-    candidate_sched = sched_of(candidate[RW_SCHED_CFG]);
+    candidate_sched = sched_of(candidate[RW_SCHED_CFG], candidate[RW_MAINT_CFG]);
     map_ok = (32'(candidate_granule) <= GRANULE_MAX) && (32'(candidate_carve_k) <= NUM_REGIONS);
-    sched_ok = (candidate_sched.age_cap != 0) && (32'(candidate_sched.wr_high) <= HOST_WR_SLOTS) &&
+    sched_ok = (candidate_sched.age_cap != 0) && (candidate_sched.maint_age_cap != 0) && (32'(candidate_sched.wr_high) <= HOST_WR_SLOTS) &&
         (candidate_sched.wr_low < candidate_sched.wr_high);
     ecc_ok = (32'(candidate[RW_ECC_CFG][2:0]) <= ECC_E_MAX);
     local_value_ok = timing_legal(unpack_timing(candidate_timing)) && map_ok && sched_ok && ecc_ok;
@@ -612,13 +629,14 @@ module lk_csr
   assign map_hold_o = map_pending_q;
   assign timing_shadow_o = unpack_timing(rw_q[RW_TIMING0+:TIMING_WORDS]);
   assign timing_apply_req_o = apply_pending_q;
-  assign sched_cfg_o = sched_of(rw_q[RW_SCHED_CFG]);
+  assign sched_cfg_o = sched_of(rw_q[RW_SCHED_CFG], rw_q[RW_MAINT_CFG]);
   assign refresh_cfg_o.enable = rw_q[RW_REFRESH_CFG][0];
   assign refresh_cfg_o.mode = ref_mode_e'(rw_q[RW_REFRESH_CFG][1]);
   assign power_cfg_o.pd_enable = rw_q[RW_POWER_CFG][0];
   assign power_cfg_o.sr_enable = rw_q[RW_POWER_CFG][1];
   assign power_cfg_o.pd_idle = rw_q[RW_PD_IDLE][15:0];
   assign power_cfg_o.sr_idle = rw_q[RW_SR_IDLE][19:0];
+  assign power_cfg_o.ccol_idle = rw_q[RW_CCOL_IDLE][15:0];
   assign ecc_e_o = rw_q[RW_ECC_CFG][2:0];
   assign init_start_o = rw_q[RW_INIT_CTRL][0];
   assign ras_reg_req_o = ras_req_q;
