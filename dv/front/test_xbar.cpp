@@ -136,6 +136,16 @@ class Bench {
     return ok;
   }
 
+  // Put one read beat in a pool, as the PC's read path does
+  void add_beat(int pc, int port) {
+    Beat beat;
+    beat.serial = next_beat_serial_++;
+    beat.port = port;
+    beat.tag = int(rng_.below(64));
+    beat.data = rng_.line();
+    pool_[pc][port].push_back(beat);
+  }
+
   int queued_beats(int pc) const {
     int total = 0;
     for (int p = 0; p < kPorts; p++) total += int(pool_[pc][p].size());
@@ -463,9 +473,47 @@ int main(int argc, char** argv) {
   report("request in cycle n reaches the PC in n+1 with its line read, write data in n+2",
          timing_ok && bench.errors == 0);
 
+  // Pops from the one-cycle-old view of the pools
+  std::printf("test: pool pop timing\n");
+  int errors_before = bench.errors;
+  uint64_t pops_before = bench.pop_count[3];
+  bench.add_beat(3, 6);
+  bench.step();
+  bool idle_pop = bench.pop_count[3] == pops_before + 1;
+  for (int i = 0; i < 4; i++) bench.step();
+  std::printf("  beat in an idle pool popped in its first cycle: %s\n", idle_pop ? "yes" : "no");
+  report("a beat that reaches an idle pool is popped in the same cycle", idle_pop && bench.errors == errors_before);
+
+  const int stream = 200;
+  pops_before = bench.pop_count[2];
+  for (int i = 0; i < stream; i++) {
+    bench.add_beat(2, 4);
+    bench.step();
+  }
+  uint64_t streamed = bench.pop_count[2] - pops_before;
+  for (int i = 0; i < 4; i++) bench.step();
+  std::printf("  one beat per cycle into one pool for one port: %llu of %d popped on arrival\n",
+              (unsigned long long)streamed, stream);
+  report("a pool written every cycle is popped every cycle", streamed == uint64_t(stream));
+
+  pops_before = bench.pop_count[5];
+  uint64_t pops_other = bench.pop_count[1];
+  for (int i = 0; i < stream; i++) {
+    if (i % 2 == 0) bench.add_beat(5, 0);
+    if (i % 3 == 0) bench.add_beat(1, 0);
+    bench.step();
+  }
+  for (int i = 0; i < 20; i++) bench.step();
+  uint64_t sparse = bench.pop_count[5] - pops_before + bench.pop_count[1] - pops_other;
+  uint64_t sparse_expected = uint64_t((stream + 1) / 2 + (stream + 2) / 3);
+  std::printf("  two pools that run dry and refill for one port: %llu of %llu popped\n",
+              (unsigned long long)sparse, (unsigned long long)sparse_expected);
+  report("a pool that ran dry since the old view is never popped",
+         sparse == sparse_expected && bench.quiet() && bench.errors == errors_before);
+
   // Saturation with uniform random destinations
   std::printf("test: saturation, 8 ports x 8 PCs\n");
-  int errors_before = bench.errors;
+  errors_before = bench.errors;
   bench.gen_requests = true;
   bench.gen_synthetic = true;
   for (int i = 0; i < 2000; i++) bench.step();

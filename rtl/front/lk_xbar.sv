@@ -85,8 +85,15 @@ module lk_xbar
   logic      [NUM_PORTS-1:0][      TAG_W-1:0] wr_accept_tag_q;
 
   // Response side
-  pc_port_t                                   rsp_req;
+  pc_port_t                                   rsp_seen_q;
   pc_port_t                                   rsp_match;
+  logic      [  NUM_PCS-1:0]                  rsp_matched;
+  logic      [  NUM_PCS-1:0]                  pc_idle;
+  logic      [NUM_PORTS-1:0]                  port_idle;
+  pc_port_t                                   fresh;
+  pc_port_t                                   fresh_pick;
+  pc_port_t                                   fresh_win;
+  pc_port_t                                   pop_sel;
   logic      [NUM_PORTS-1:0]                  rsp_valid_d;
   rd_rsp_t   [NUM_PORTS-1:0]                  rsp_d;
   logic      [NUM_PORTS-1:0]                  rsp_valid_q;
@@ -303,13 +310,19 @@ module lk_xbar
   assign pc_req_o         = pc_req_q;
   assign pc_wdata_valid_o = pc_wdata_valid_q;
 
-  // Match PC return pools to ports
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_PCS; c++) begin
-      rsp_req[c] = pc_rsp_avail_i[c][NUM_PORTS-1:0];
+  // Register the pools' avail flags, so that matching starts from flops. The view is one cycle old,
+  // and the live flags below correct it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_seen_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_PCS; c++) begin
+        rsp_seen_q[c] <= pc_rsp_avail_i[c][NUM_PORTS-1:0];
+      end
     end
   end
 
+  // Match PC return pools to ports
   lk_xbar_islip #(
       .NUM_IN (NUM_PCS),
       .NUM_OUT(NUM_PORTS),
@@ -317,16 +330,47 @@ module lk_xbar
   ) u_rsp_islip (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .req_i       (rsp_req),
+      .req_i       (rsp_seen_q),
       .match_o     (rsp_match),
-      .in_matched_o(pc_rsp_pop_o)
+      .in_matched_o(rsp_matched)
   );
 
+  // Find PCs and ports that the old view shows idle
+  always_comb begin
+    pc_idle   = '1;
+    port_idle = '1;
+    for (int unsigned c = 0; c < NUM_PCS; c++) begin
+      pc_idle[c] = !(|rsp_seen_q[c]);
+      port_idle  = port_idle & ~rsp_seen_q[c];
+    end
+  end
+
+  // Pop data that reached an idle pool for an idle port at once, so that an idle read waits no
+  // longer than before. The PC is unmatched and the port free, because neither took part in the
+  // match. The lowest port wins in each PC and the lowest PC in each port.
   always_comb begin
     for (int unsigned c = 0; c < NUM_PCS; c++) begin
+      fresh[c] = pc_idle[c] ? (pc_rsp_avail_i[c][NUM_PORTS-1:0] & port_idle) : '0;
+      fresh_pick[c] = lowest_port(fresh[c]);
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      logic [NUM_PCS-1:0] column;
+      logic [NUM_PCS-1:0] winner;
+      for (int unsigned c = 0; c < NUM_PCS; c++) column[c] = fresh_pick[c][p];
+      winner = lowest_pc(column);
+      for (int unsigned c = 0; c < NUM_PCS; c++) fresh_win[c][p] = winner[c];
+    end
+  end
+
+  // Drop a match whose pool has run dry since the old view. The live flag only gates the late
+  // match, to keep the input off the matching path.
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_PCS; c++) begin
+      pop_sel[c] = rsp_match[c] | fresh_win[c];
+      pc_rsp_pop_o[c] = |(pop_sel[c] & pc_rsp_avail_i[c][NUM_PORTS-1:0]);
       pc_rsp_pop_port_o[c] = '0;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        if (rsp_match[c][p]) pc_rsp_pop_port_o[c] = pc_rsp_pop_port_o[c] | PORT_W'(p);
+        if (pop_sel[c][p]) pc_rsp_pop_port_o[c] = pc_rsp_pop_port_o[c] | PORT_W'(p);
       end
     end
   end
@@ -382,6 +426,8 @@ module lk_xbar
 
   for (genvar c = 0; c < NUM_PCS; c++) begin : g_check_pc
     `LK_ASSERT(PopOnlyAvailable, pc_rsp_pop_o[c] |-> pc_rsp_avail_i[c][pc_rsp_pop_port_o[c]])
+    `LK_ASSERT(FreshOnlyUnmatched, (|fresh_win[c]) |-> !rsp_matched[c])
+    `LK_ASSERT(OnePopPort, $onehot0(pop_sel[c]))
     `LK_ASSERT(BeatFollowsPop, pc_rsp_valid_i[c] == pop_hist_q[POOL_RD_LAT-1][c])
     `LK_ASSERT(BeatPortMatchesPop,
                pc_rsp_valid_i[c] |-> (pc_rsp_i[c].port == pop_port_hist_q[POOL_RD_LAT-1][c]))
@@ -398,6 +444,21 @@ module lk_xbar
     `LK_ASSERT_KNOWN(RspValidKnown, rsp_valid_o[p])
     `LK_ASSERT_KNOWN(WdbReadKnown, wdb_rd_valid_o[p])
   end
+
+  // Keep the lowest set bit
+  function automatic logic [NUM_PORTS-1:0] lowest_port(input logic [NUM_PORTS-1:0] req);
+    logic [NUM_PORTS-1:0] below;
+    below = req << 1;
+    for (int unsigned shift = 1; shift < NUM_PORTS; shift <<= 1) below = below | (below << shift);
+    return req & ~below;
+  endfunction
+
+  function automatic logic [NUM_PCS-1:0] lowest_pc(input logic [NUM_PCS-1:0] req);
+    logic [NUM_PCS-1:0] below;
+    below = req << 1;
+    for (int unsigned shift = 1; shift < NUM_PCS; shift <<= 1) below = below | (below << shift);
+    return req & ~below;
+  endfunction
 
   // Beats that return to one port in one cycle
   function automatic logic [NUM_PCS-1:0] rsp_match_by_port(input int unsigned port);
