@@ -589,8 +589,16 @@ a read-modify-write entry that decodes under ``profile`` (the old profile) and w
 ``new_profile``. The scheduler repeats an uncorrectable read once from the same entry and writes the line
 poisoned only after the second uncorrectable read, as for a partial write. Every decode raises its ECC
 event, so migration reads are counted and logged like any other read. At most 6 lines are in flight, each
-in one of slots 0 to 5, and ``MIGRATE_PACE`` spaces the requests. The walk, pacing and register rules are
-given in the register chapter (RAS window, Online migration).
+in one of slots 0 to 5. The walk, pacing and register rules are given in the register chapter (RAS window,
+Online migration).
+
+The walk goes in batches of lines that share a DRAM row. Bits 3 to 0 of a line's index in the region are
+its column, so the 16 lines of one row of one bank are consecutive, and each row is cut into batches of 6,
+6 and 4 lines. A batch starts only when every line of the one before has issued its write, and its lines
+are then presented back to back. Its reads are therefore row hits in one bank, and its writes wait together
+for one turn to writes, which the scheduler gives once every migration entry waits on its write.
+``MIGRATE_PACE`` spaces the batches, not the lines. Because the walk stays in index order, the pointer
+compare of the binding below is unchanged.
 
 ``lk_ras`` drives ``migr_i`` of the migrating PC with the region, the number of lines that the PC has
 accepted (``next_line``, 16,384 after the last), the new profile and the new slot. The PC reports back

@@ -565,8 +565,9 @@ the PC index into L at the granule bit.
      - CYCLES [15:0]
      - RW
      - 0x20
-     - Minimum cycles from the cycle in which a PC accepts one migration line to the cycle in which the
-       next line is presented. 0 and 1 both allow one line per cycle.
+     - Minimum cycles from the cycle in which a PC accepts the first line of one migration batch to the
+       cycle in which the first line of the next batch is presented. 0 and 1 both let a batch start as
+       soon as the previous one has drained.
    * - 0x1184
      - ``MIGRATE_STATUS``
      - LINE [14:0], ACTIVE [16], SWITCHED [17], IN_FLIGHT [22:20], PC [26:24]
@@ -696,13 +697,16 @@ other. The walk obeys these rules:
 
 * A line is in flight from the cycle after the PC accepts it through the cycle in which its WR issues.
   At most 6 lines are in flight.
-* The next line is presented at the earliest ``MIGRATE_PACE`` cycles after the cycle in which the
-  previous line was accepted, and never in the same cycle. The first line is presented at the earliest
-  in the cycle after ``ACTIVE`` is set.
-* A line takes the lowest of maintenance slots 0 to 5 that no line in flight holds, in the first cycle
-  in which the pace allows the line and a slot is free. It keeps the slot while it waits for the port.
-  Its tag carries the slot in bits 5 to 3 and bits 2 to 0 of its line number, and ``buf_idx`` is 32
-  plus the slot.
+* The lines go in batches. Each row of the region (16 consecutive lines, one row of one bank) is cut
+  into batches of columns 0 to 5, 6 to 11 and 12 to 15.
+* The first line of a batch is presented at the earliest in the cycle after the WR of the previous
+  batch's last line issues, and at the earliest ``MIGRATE_PACE`` cycles after the cycle in which the
+  previous batch's first line was accepted. The first line of the walk is presented at the earliest in
+  the cycle after ``ACTIVE`` is set.
+* Every other line of a batch is presented in the cycle after the previous line was accepted.
+* A line takes the lowest of maintenance slots 0 to 5 that no line in flight holds, so the lines of a
+  batch take slots 0 upwards. It keeps the slot while it waits for the port. Its tag carries the slot in
+  bits 5 to 3 and bits 2 to 0 of its line number, and ``buf_idx`` is 32 plus the slot.
 * ``MIGRATE_STATUS.LINE`` and the pointer that the PC binds host requests with both step in the cycle
   after each acceptance.
 

@@ -129,6 +129,7 @@ struct Settings {
   double fault_chance = 0.0;
   double defect_chance = 0.0;
   bool scrub = false;
+  int scrub_interval = 2;
   int settle_delay = 5;
   int64_t reset_at_line = -1;
   bool exact_pace = false;
@@ -187,6 +188,8 @@ class Bench {
     release_seen_ = -1;
     settled_ = false;
     last_accept_ = -1;
+    batch_accept_ = -1;
+    drained_at_ = -1;
     presented_line_ = -1;
     active_from_ = -1;
     drained_since_ = -1;
@@ -199,7 +202,7 @@ class Bench {
     write(kMigratePace, static_cast<uint32_t>(set.pace));
     if (set.scrub) {
       write(kScrubAddr + 4 * order.pc, (static_cast<uint32_t>(order.region) << 14) + 40);
-      write(kScrubInterval, 2);
+      write(kScrubInterval, static_cast<uint32_t>(set.scrub_interval));
     }
 
     // Offer the order until it is taken
@@ -246,8 +249,10 @@ class Bench {
     check(ue == ue_expected_ && ce == ce_expected_, "event counts CE %u UE %u, want %u and %u", ce, ue,
           ce_expected_, ue_expected_);
     check_log();
-    std::printf("ras-migrate: released %lld cycles after the order, switch at +%lld, most in flight %d\n",
-                (long long)(release_seen_ - order_cycle_), (long long)(switch_seen_ - order_cycle_), max_in_flight_);
+    std::printf("ras-migrate: released %lld cycles after the order (%.2f cycles per line), switch at +%lld, most "
+                "in flight %d\n",
+                (long long)(release_seen_ - order_cycle_), double(release_seen_ - order_cycle_) / kLines,
+                (long long)(switch_seen_ - order_cycle_), max_in_flight_);
     return true;
   }
 
@@ -470,33 +475,40 @@ class Bench {
     return region == order_.region && line < accepted_ && release_seen_ < 0;
   }
 
+  // Lines go in batches that share a DRAM row: columns 0 to 5, 6 to 11 and 12 to 15 of each row
+  static bool batch_start(int line) {
+    const int column = line & 15;
+    return column == 0 || column == 6 || column == 12;
+  }
+
+  // Earliest presentation of the next line, or -1 while its batch waits for the last one to drain
+  int64_t earliest_next() const {
+    if (accepted_ == 0) return active_from_ + 1;
+    if (!batch_start(accepted_)) return last_accept_ + 1;
+    if (!in_flight_.empty() || drained_at_ < last_accept_) return -1;
+    return std::max(batch_accept_ + std::max(settings_.pace, 1), drained_at_ + 1);
+  }
+
   // The walk rules that apply when a line is first presented
   void check_presentation(int line, int tag, int64_t now) {
     check(line == accepted_, "cycle %lld: line %d presented, %d lines accepted", (long long)now, line, accepted_);
-    if (line == 0) {
-      check(now >= active_from_ + 1, "cycle %lld: first line presented before the cycle after ACTIVE",
-            (long long)now);
-      if (settings_.exact_pace)
-        check(now == active_from_ + 1, "cycle %lld: first line late, active from %lld", (long long)now,
-              (long long)active_from_);
-    } else {
-      const int64_t earliest = last_accept_ + std::max(settings_.pace, 1);
-      check(now >= earliest, "cycle %lld: line %d presented, earliest %lld", (long long)now, line,
+    const int64_t earliest = earliest_next();
+    check(earliest >= 0, "cycle %lld: line %d starts a batch while %zu lines of the last one are in flight",
+          (long long)now, line, in_flight_.size());
+    check(now >= earliest, "cycle %lld: line %d presented, earliest %lld", (long long)now, line, (long long)earliest);
+    if (settings_.exact_pace)
+      check(now == earliest, "cycle %lld: line %d presented late, earliest %lld", (long long)now, line,
             (long long)earliest);
-      if (settings_.exact_pace && held_free_at_earliest_)
-        check(now == earliest, "cycle %lld: line %d presented late, earliest %lld", (long long)now, line,
-              (long long)earliest);
-    }
     check((tag >> 3) == expected_slot_, "cycle %lld: line %d took slot %d, want %d", (long long)now, line, tag >> 3,
           expected_slot_);
   }
 
-  // The next line takes the lowest free slot of the first cycle in which the pace allows it and a slot is
-  // free, and keeps it while the port serves other requests
+  // The next line takes the lowest free slot of the first cycle in which its batch allows it, and keeps it
+  // while the port serves other requests
   void choose_slot(int64_t now) {
     if (expected_slot_ >= 0 || accepted_ >= kLines || active_from_ < 0) return;
-    const int64_t earliest = accepted_ == 0 ? active_from_ + 1 : last_accept_ + std::max(settings_.pace, 1);
-    if (now < earliest) return;
+    const int64_t earliest = earliest_next();
+    if (earliest < 0 || now < earliest) return;
     for (int s = 0; s < kInFlight && expected_slot_ < 0; s++)
       if (!slots_held_.count(s)) expected_slot_ = s;
   }
@@ -528,12 +540,14 @@ class Bench {
     plan_events(line, entry);
     in_flight_.insert(line);
     slots_held_.insert(entry.slot);
+    if (batch_start(line)) {
+      check(in_flight_.size() == 1, "cycle %lld: batch of line %d starts beside %zu lines", (long long)now, line,
+            in_flight_.size() - 1);
+      batch_accept_ = now;
+    }
     accepted_++;
     last_accept_ = now;
     expected_slot_ = -1;
-
-    // Note whether a slot stays free up to the earliest next presentation
-    held_free_at_earliest_ = static_cast<int>(in_flight_.size()) < kInFlight;
   }
 
   // The PC reads an uncorrectable line a second time before it writes the line poisoned
@@ -564,6 +578,7 @@ class Bench {
     in_flight_.erase(line);
     slots_held_.erase(lines_[line].slot);
     done_count_++;
+    if (in_flight_.empty()) drained_at_ = cycle_;
   }
 
   // A reset during the walk leaves every output idle, and a later order starts afresh
@@ -647,7 +662,8 @@ class Bench {
   int presented_line_ = -1;
   int expected_slot_ = -1;
   bool settled_ = false;
-  bool held_free_at_earliest_ = true;
+  int64_t batch_accept_ = -1;
+  int64_t drained_at_ = -1;
   bool held_[kPcs] = {};
   uint64_t held_req_[kPcs] = {};
   int defect_seq_ = 0;
@@ -669,7 +685,7 @@ int main(int argc, char** argv) {
   check(bench.read(kMigrateRegion) == 0, "MIGRATE_REGION reset value");
   check(bench.read(kMigrateCount) == 0 && bench.read(kMigratePoison) == 0, "migration counters reset value");
 
-  // A fast PC: no line waits for a slot, so the pace decides every presentation
+  // Run a fast PC, where each batch waits only for the last one to drain
   Settings fast;
   fast.pace = 0;
   fast.exact_pace = true;
@@ -684,6 +700,8 @@ int main(int argc, char** argv) {
   slow.fault_chance = 0.01;
   slow.defect_chance = 0.002;
   slow.scrub = true;
+  // Scrub slower than the walk, so that the walk overtakes the scrubber and holds it until the release
+  slow.scrub_interval = 20;
   slow.settle_delay = 200;
   slow.second_order = true;
   bench.migrate({0, 0x013, {2, 7}, {5, 0x101}}, slow);
@@ -692,7 +710,7 @@ int main(int argc, char** argv) {
   check(bench.scrubs_taken_ > 0, "no scrub was taken during the slow migration");
   check(bench.defects_taken_ > 0, "no defect request passed during the migration");
 
-  // An exact pace above one cycle, with the settle before the last write
+  // Run a short pace behind slow writes, with the settle before the last write
   Settings paced;
   paced.pace = 7;
   paced.exact_pace = true;
@@ -700,6 +718,14 @@ int main(int argc, char** argv) {
   paced.done_min = 30;
   paced.done_max = 40;
   bench.migrate({1, 0x3FF, {1, 3}, {0, 0}}, paced);
+
+  // Run a pace longer than a batch, so that the pace alone spaces the batches
+  Settings spaced;
+  spaced.pace = 40;
+  spaced.exact_pace = true;
+  spaced.done_min = 2;
+  spaced.done_max = 6;
+  bench.migrate({0, 0x0C4, {4, 0x20}, {6, 0x41}}, spaced);
 
   // Reset in the middle of a walk, then a full migration afterwards
   Settings cut;

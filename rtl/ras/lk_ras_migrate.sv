@@ -54,6 +54,10 @@ module lk_ras_migrate
   migr_line_t                         next_line_q;
   logic          [MIGR_IN_FLIGHT-1:0] busy_d;
   logic          [MIGR_IN_FLIGHT-1:0] busy_q;
+  logic                               batch_open_d;
+  logic                               batch_open_q;
+  logic          [   MIGR_SLOT_W-1:0] batch_count_d;
+  logic          [   MIGR_SLOT_W-1:0] batch_count_q;
   logic          [   MIGR_PACE_W-1:0] since_d;
   logic          [   MIGR_PACE_W-1:0] since_q;
   logic                               valid_q;
@@ -67,6 +71,9 @@ module lk_ras_migrate
   logic                               last_accept;
   logic                               start;
   logic                               due;
+  logic                               row_end;
+  logic                               batch_end;
+  logic                               batch_ready;
   logic                               lines_left;
   logic                               slot_free;
   logic          [   MIGR_SLOT_W-1:0] free_slot;
@@ -104,19 +111,42 @@ module lk_ras_migrate
     end
   end
 
-  // Count cycles since the last acceptance, as seen in the next cycle
+  // Close a batch at the end of a DRAM row or when it fills every slot
+  assign row_end   = (next_line_q[MIGR_COLUMN_W-1:0] == '1);
+  assign batch_end = row_end || (batch_count_q == MIGR_SLOT_W'(MIGR_IN_FLIGHT - 1));
+
+  always_comb begin
+    batch_open_d  = batch_open_q;
+    batch_count_d = batch_count_q;
+    if (take_order) begin
+      batch_open_d  = 1'b0;
+      batch_count_d = '0;
+    end else if (accept && batch_end) begin
+      batch_open_d  = 1'b0;
+      batch_count_d = '0;
+    end else if (accept) begin
+      batch_open_d  = 1'b1;
+      batch_count_d = batch_count_q + 1'b1;
+    end
+  end
+
+  // Count cycles since the first line of the last batch was accepted, as seen in the next cycle
   always_comb begin
     if (take_order) since_d = '1;
-    else if (accept) since_d = MIGR_PACE_W'(1);
+    else if (accept && !batch_open_q) since_d = MIGR_PACE_W'(1);
     else if (since_q != '1) since_d = since_q + 1'b1;
     else since_d = since_q;
   end
 
+  // Start a batch once the last one has written every line and the pace allows it, then present
+  // its lines back to back
   assign line_d = accept ? next_line_q + 1'b1 : next_line_q;
   assign last_accept = accept && (next_line_q == migr_line_t'(MIGR_LINES - 1));
   assign lines_left = (line_d < migr_line_t'(MIGR_LINES));
   assign due = (since_d >= pace_i);
-  assign start = (state_q == MIGR_WALK) && (!valid_q || accept) && lines_left && slot_free && due;
+  assign batch_ready = batch_open_d || ((busy_d == '0) && due);
+  assign start = (state_q == MIGR_WALK) && (!valid_q || accept) && lines_left && slot_free &&
+      batch_ready;
 
   assign drained = (busy_q == '0) && settled_i[pc_idx] && !release_q;
 
@@ -129,6 +159,8 @@ module lk_ras_migrate
       new_q         <= '0;
       next_line_q   <= '0;
       busy_q        <= '0;
+      batch_open_q  <= 1'b0;
+      batch_count_q <= '0;
       since_q       <= '0;
       valid_q       <= 1'b0;
       req_q         <= '0;
@@ -136,12 +168,14 @@ module lk_ras_migrate
       release_q     <= 1'b0;
       poisoned_q    <= 1'b0;
     end else begin
-      busy_q      <= busy_d;
-      since_q     <= since_d;
-      next_line_q <= line_d;
-      switch_q    <= last_accept;
-      release_q   <= (state_q == MIGR_DRAIN) && drained;
-      poisoned_q  <= done && done_poison_i[pc_idx];
+      busy_q        <= busy_d;
+      batch_open_q  <= batch_open_d;
+      batch_count_q <= batch_count_d;
+      since_q       <= since_d;
+      next_line_q   <= line_d;
+      switch_q      <= last_accept;
+      release_q     <= (state_q == MIGR_DRAIN) && drained;
+      poisoned_q    <= done && done_poison_i[pc_idx];
 
       // Take an order
       if (take_order) begin
@@ -222,6 +256,8 @@ module lk_ras_migrate
   `LK_ASSERT(RequestInOrder,
              accept |-> req_q.addr == pc_addr_t'({region_q, next_line_q[MIGR_LINE_W-1:0]}))
   `LK_ASSERT(SlotWasFree, accept |-> !busy_q[req_slot])
+  `LK_ASSERT(BatchStartsDrained, accept && !batch_open_q |-> busy_q == '0)
+  `LK_ASSERT(BatchInOneRow, accept && batch_open_q |-> next_line_q[MIGR_COLUMN_W-1:0] != '0)
   `LK_ASSERT(DoneWasBusy,
              done |-> done_slot < SLOT_W'(MIGR_IN_FLIGHT) && busy_q[MIGR_SLOT_W'(done_slot)])
   `LK_ASSERT(NoDoneElsewhere,

@@ -42,6 +42,7 @@ package lk_ras_pkg;
   localparam int unsigned MIGR_COUNT_W = $clog2(MIGR_IN_FLIGHT + 1);
   localparam int unsigned MIGR_LINE_W = PC_LINE_W - REGION_W;
   localparam int unsigned MIGR_LINES = 1 << MIGR_LINE_W;
+  localparam int unsigned MIGR_COLUMN_W = COL_W;
   localparam int unsigned MIGR_PACE_W = 16;
   localparam logic [MIGR_PACE_W-1:0] MIGR_PACE_DEFAULT = MIGR_PACE_W'(32);
 
