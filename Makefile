@@ -9,6 +9,23 @@ LINT_JOBS   ?= 2
 RESULTS     := $(BUILD)/results
 export TMPDIR ?= /tmp
 
+# Collect line and branch coverage from the unit benches and the reduced testbench. Every run writes its
+# own file into COVERAGE_DIR and `make coverage` merges them. Mutant copies build with COVERAGE=0.
+COVERAGE        ?= 1
+COVERAGE_DIR    := $(abspath $(BUILD))/coverage/runs
+COVERAGE_VFLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line)
+export LK_COVERAGE_DIR := $(if $(filter 1,$(COVERAGE)),$(COVERAGE_DIR))
+
+# Compile the benches through ccache where it is installed. The cache lives in the build folder, so CI
+# works with an empty HOME. Mutant copies pass their common parent as CCACHE_BASEDIR, so that a copy
+# reuses the objects of a bench that its fault leaves unchanged.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE       := ccache
+export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+endif
+
 # Turn off the DFG peephole rule that removes a select from the right side of a concatenation. Verilator
 # applies it about 18 million times in each scheduler, which is more than half of the scheduler's
 # conversion time.
@@ -25,11 +42,13 @@ HEAVY = heavy() { local slot=0 status; while :; do slot=$$((slot % $(HEAVY_JOBS)
 	  flock -n -E 75 $(abspath $(BUILD))/heavy.$$slot "$$@"; status=$$?; [ $$status -ne 75 ] && return $$status; \
 	  [ $$slot -eq $(HEAVY_JOBS) ] && sleep 2; done; }; heavy
 
-.PHONY: all lint test elab model synth pnr mutants clean ci
+.PHONY: all lint test elab model synth pnr mutants clean ci coverage
 all: lint test elab
 
 TEST_TARGETS :=
 include $(wildcard dv/*/rules.mk)
+include dv/mutants/stages.mk
+include dv/coverage/coverage.mk
 
 # The four lint runs are independent and run LINT_JOBS at a time. The full build is converted with one
 # model per pseudo-channel, and the reduced build is linted flat, so paths through the PC ports are
@@ -90,9 +109,14 @@ mutant-%:
 print-stages-%:
 	@echo $(or $(MUTANT_STAGES_$*),$*)
 
+# The sources of a stage, when they are a subset of the test's; a row skips a stage without its file
+print-stage-sources-%:
+	@echo $(MUTANT_SOURCES_$*)
+
 # Every check runs as run-<target>, which keeps the target's log, result and usage in RESULTS and never
 # fails itself, so one failed check does not stop the targets that wait on it.
-step_of = $(if $(filter lint-%,$(1)),lint,$(if $(filter elab-%,$(1)),elab,$(if $(filter mutant-%,$(1)),mutants,test)))
+step_of = $(if $(filter lint-%,$(1)),lint,$(if $(filter elab-%,$(1)),elab,$(if $(filter mutant-%,$(1)),mutants,$(if \
+  $(filter coverage,$(1)),coverage,test))))
 TIMER = $(if $(wildcard /usr/bin/time),/usr/bin/time -q -f '%e %U %S %M' -o $(RESULTS)/$*.usage)
 
 run-%:
@@ -121,8 +145,13 @@ FIRST_STEPS := tb-build-full tb-build-reduced test-sched test-pc-smoke test-defe
 TEST_STEPS = $(filter-out tb-%,$(TEST_TARGETS)) $(filter tb-%,$(TEST_TARGETS))
 order = $(filter $(1),$(FIRST_STEPS)) $(filter-out $(FIRST_STEPS),$(1))
 
+# Merge coverage once every test has run, when the graph holds the tests
+ifeq ($(COVERAGE_AFTER_TESTS),1)
+run-coverage: $(addprefix run-,$(TEST_TARGETS))
+endif
+
 test:
-	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
+	@rm -rf $(RESULTS) $(COVERAGE_DIR) && mkdir -p $(RESULTS)
 	@echo "test: $(words $(TEST_TARGETS)) targets, $(JOBS) jobs"
 	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix run-,$(call order,tb-build-full tb-build-reduced $(TEST_STEPS)))
 	@dv/summarize.sh $(RESULTS) $(TEST_TARGETS)
@@ -133,14 +162,15 @@ mutants:
 	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix run-,$(MUTANT_STEPS))
 	@dv/summarize.sh $(RESULTS) $(MUTANT_STEPS)
 
-# CI runs lint, elaboration, mutants and tests as one graph under one job limit
-CI_STEPS = $(LINT_STEPS) $(ELAB_STEPS) $(MUTANT_STEPS) $(TEST_TARGETS)
+# CI runs lint, elaboration, mutants, tests and the coverage merge as one graph under one job limit
+CI_STEPS = $(LINT_STEPS) $(ELAB_STEPS) $(MUTANT_STEPS) $(TEST_TARGETS) coverage
 
 ci:
-	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
+	@rm -rf $(RESULTS) $(COVERAGE_DIR) && mkdir -p $(RESULTS)
 	@echo "ci: $(words $(CI_STEPS)) targets, $(JOBS) jobs, $(HEAVY_JOBS) memory-heavy jobs"
-	@$(MAKE) --no-print-directory -j$(JOBS) \
-	  $(addprefix run-,$(call order,tb-build-full tb-build-reduced $(TEST_STEPS) $(LINT_STEPS) $(ELAB_STEPS) $(MUTANT_STEPS)))
+	@$(MAKE) --no-print-directory -j$(JOBS) COVERAGE_AFTER_TESTS=1 \
+	  $(addprefix run-,$(call order,tb-build-full tb-build-reduced $(TEST_STEPS) $(LINT_STEPS) $(ELAB_STEPS) \
+	  $(MUTANT_STEPS) coverage))
 	@dv/summarize.sh $(RESULTS) $(CI_STEPS)
 
 model:

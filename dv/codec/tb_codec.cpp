@@ -9,6 +9,7 @@
 #include "Vlk_ols_codec.h"
 #include "ols_codec.h"
 #include "verilated.h"
+#include "../coverage/coverage.h"
 
 using namespace ols;
 
@@ -880,6 +881,7 @@ int main(int argc, char** argv) {
               assertion_errors ? "FAIL" : "pass");
   (assertion_errors ? failed : passed)++;
 
+  lk::write_coverage("codec");
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -16,6 +16,7 @@
 #include "Vtb_csr_top.h"
 #include "sw/lk_hbmc_regs.h"
 #include "verilated.h"
+#include "../coverage/coverage.h"
 
 #ifndef TB_NUM_PCS
 #define TB_NUM_PCS 2
@@ -1726,5 +1727,6 @@ int main(int argc, char** argv) {
   test_maint_arbiter(b);
   test_defect(b);
   test_resets(b);
+  lk::write_coverage("csr");
   return b.summary();
 }

@@ -19,6 +19,7 @@
 #include "ols_select.h"
 #include "sw/lk_hbmc_regs.h"
 #include "verilated.h"
+#include "../coverage/coverage.h"
 
 namespace {
 
@@ -2191,6 +2192,7 @@ int main(int argc, char** argv) {
     std::printf("%d of 24 lists overflow the fold set\n", overflows);
     const int no_overflow = overflows == 0 ? 1 : 0;
     const int failed = checker.failed() + (rule_failures ? 1 : 0) + bench.errors() + no_overflow;
+    lk::write_coverage("defect");
     std::printf("defect: %d passed, %d failed, %llu cycles\n", checker.passed(), failed,
                 static_cast<unsigned long long>(bench.cycles()));
     return failed == 0 ? 0 : 1;
@@ -2507,6 +2509,7 @@ int main(int argc, char** argv) {
   if (!checker.invalidates_match(false)) std::printf("  FAIL invalidates at the end\n");
   const int failed = checker.failed() + (rule_failures ? 1 : 0) + search_failures + march_failures +
                      bench.errors() + bench.inval_errors() + (checker.invalidates_match(false) ? 0 : 1);
+  lk::write_coverage("defect");
   std::printf("defect: %d passed, %d failed, %llu cycles\n", checker.passed(), failed,
               static_cast<unsigned long long>(bench.cycles()));
   return failed == 0 ? 0 : 1;

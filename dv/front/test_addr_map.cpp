@@ -10,6 +10,7 @@
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
+#include "../coverage/coverage.h"
 #endif
 
 namespace {
@@ -160,9 +161,7 @@ int main(int argc, char** argv) {
   }
 
   std::printf("%ld addresses x widths checked\n", bench.checks);
-#if VM_COVERAGE
-  Verilated::threadContextp()->coveragep()->write("coverage.dat");
-#endif
+  lk::write_coverage("front-addr-map");
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

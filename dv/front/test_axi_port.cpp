@@ -14,6 +14,7 @@
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
+#include "../coverage/coverage.h"
 #endif
 
 namespace {
@@ -1014,9 +1015,7 @@ int main(int argc, char** argv) {
 
   std::printf("%ld reads and %ld writes completed, %ld R beats checked\n", bench.reads_done, bench.writes_done,
               bench.beats_checked);
-#if VM_COVERAGE
-  Verilated::threadContextp()->coveragep()->write("coverage.dat");
-#endif
+  lk::write_coverage("front-axi-port");
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

@@ -10,6 +10,7 @@
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
+#include "../coverage/coverage.h"
 #endif
 
 namespace {
@@ -573,9 +574,7 @@ int main(int argc, char** argv) {
               (unsigned long long)bench.accepted, (unsigned long long)bench.delivered, drain);
   report("every request and beat delivered exactly once", bench.quiet() && bench.errors == errors_before);
 
-#if VM_COVERAGE
-  Verilated::threadContextp()->coveragep()->write("coverage.dat");
-#endif
+  lk::write_coverage("front-xbar");
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

@@ -15,6 +15,7 @@
 #include "Vtb_march_top.h"
 #include "defect_map.h"
 #include "verilated.h"
+#include "../coverage/coverage.h"
 
 namespace {
 
@@ -766,6 +767,7 @@ int main(int argc, char** argv) {
   fflush(stdout);
   for (const Test& test : tests) bench.run(test);
   for (const FillTest& fill : fills) bench.run_fill(fill);
+  lk::write_coverage("march");
   printf("march: %d passed, %d failed\n", bench.passed, bench.failed);
   return bench.failed == 0 && bench.passed == int(tests.size() + fills.size()) ? 0 : 1;
 }

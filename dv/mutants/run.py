@@ -62,6 +62,13 @@ def stages(make, test):
     return names or [test]
 
 
+def holds(make, stage, path):
+    # A stage that lists its sources (MUTANT_SOURCES_<stage>) and lacks the row's file cannot see the fault
+    code, output = run(make + ["-s", f"print-stage-sources-{stage}"])
+    sources = output.split() if code == 0 else []
+    return not sources or path in sources
+
+
 def run_one(row, work, timeout, keep):
     start = time.monotonic()
     folder = os.path.join(work, row["id"])
@@ -70,11 +77,15 @@ def run_one(row, work, timeout, keep):
     copy_tree(tree)
     if not apply(row, tree):
         return row["id"], "line-gone", "", "", time.monotonic() - start
-    make = ["make", "--no-print-directory", "-C", tree, f"BUILD={build}"]
+    make = ["make", "--no-print-directory", "-C", tree, f"BUILD={build}", "COVERAGE=0"]
 
     # Stop at the first stage whose test fails, because the row is then killed whatever the rest would show
-    status, tail, stage = "survived", "", ""
+    status, tail, stage, ran = "survived", "", "", 0
     for stage in stages(make, row["test"]):
+        if not holds(make, stage, row["file"]):
+            print(f"mutants: {row['id']} skips {stage}, which does not build {row['file']}", flush=True)
+            continue
+        ran += 1
         code, output = run(make + [stage + "-build"])
         if code != 0:
             status, tail = "build-error", output[-3000:]
@@ -87,6 +98,8 @@ def run_one(row, work, timeout, keep):
         if code != 0:
             status = "killed"
             break
+    if ran == 0:
+        status, tail = "survived", f"no stage of {row['test']} builds {row['file']}"
 
     # Remove the copy of a killed row to save disk, and keep the others for a look
     if status == "killed" and not keep:
@@ -119,9 +132,16 @@ def main():
         return
     print(f"mutants: {len(rows)} rows for units {' '.join(sorted(units))}", flush=True)
 
+    # Share one compiler cache between the copies, with paths hashed relative to the work folder
+    work = os.path.abspath(args.work)
+    if shutil.which("ccache"):
+        os.environ["OBJCACHE"] = "ccache"
+        os.environ.setdefault("CCACHE_DIR", os.path.join(os.path.dirname(work), "ccache"))
+        os.environ["CCACHE_BASEDIR"] = work
+
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, row, os.path.abspath(args.work), args.timeout, args.keep) for row in rows]
+        jobs = [pool.submit(run_one, row, work, args.timeout, args.keep) for row in rows]
         for job in concurrent.futures.as_completed(jobs):
             ident, status, tail, stage, seconds = job.result()
             note = ""

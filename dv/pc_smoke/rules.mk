@@ -27,7 +27,7 @@ define pc_smoke_bench
 $(PC_SMOKE_BUILD)/$(1)/tb_$(1): $(PC_SMOKE_SRC_$(1)) dv/pc_smoke/tb_dram.svh rtl/common/lk_assert.svh
 	@mkdir -p $$(@D)
 	@echo "pc_smoke: building tb_$(1) in $$(@D)"
-	@$(VERILATOR) $(PC_SMOKE_VFLAGS) --top-module tb_$(1) -Mdir $$(@D) -o tb_$(1) $(PC_SMOKE_SRC_$(1)) \
+	@$$(VERILATOR) $(PC_SMOKE_VFLAGS) --top-module tb_$(1) -Mdir $$(@D) -o tb_$(1) $(PC_SMOKE_SRC_$(1)) \
 	  > $$(@D)/build.log 2>&1 || { tail -n 30 $$(@D)/build.log; echo "pc_smoke: tb_$(1) failed to build"; exit 1; }
 endef
 $(foreach b,$(PC_SMOKE_BENCHES),$(eval $(call pc_smoke_bench,$(b))))

@@ -4,6 +4,7 @@
 #include <cstring>
 #include <string>
 
+#include "../coverage/coverage.h"
 #include "tests.h"
 
 using namespace tb;
@@ -62,5 +63,7 @@ int main(int argc, char** argv) {
   } catch (const StopTest& stop) {
     std::printf("test %s stopped at cycle %lld: %s\n", test->name, (long long)env.cycle(), stop.reason.c_str());
   }
-  return env.finish(test->name);
+  const int status = env.finish(test->name);
+  lk::write_coverage("tb-" + std::string(test->name) + "-s" + std::to_string(seed));
+  return status;
 }

@@ -1,0 +1,32 @@
+# Mutant stages of the multi-bench tests
+
+# Run the PC benches one at a time, smallest first. A row skips a bench whose sources lack its file.
+PC_SMOKE_STAGES := $(addprefix test-pc-smoke-,$(PC_SMOKE_BENCHES))
+MUTANT_STAGES_test-pc-smoke := $(PC_SMOKE_STAGES)
+$(foreach b,$(PC_SMOKE_BENCHES),$(eval MUTANT_SOURCES_test-pc-smoke-$(b) := $(PC_SMOKE_SRC_$(b))))
+.PHONY: $(PC_SMOKE_STAGES) $(addsuffix -build,$(PC_SMOKE_STAGES))
+
+$(foreach b,$(PC_SMOKE_BENCHES),$(eval test-pc-smoke-$(b)-build: $(PC_SMOKE_BUILD)/$(b)/tb_$(b)))
+$(foreach b,$(PC_SMOKE_BENCHES),$(eval test-pc-smoke-$(b): $(PC_SMOKE_BUILD)/$(b)/tb_$(b)))
+
+$(PC_SMOKE_STAGES): test-pc-smoke-%:
+	@echo "pc_smoke: running tb_$*"
+	@set -o pipefail; b=$*; $< $(PC_SMOKE_RUN_ARGS) 2>&1 | tee $(PC_SMOKE_BUILD)/$*/run.log
+	@grep -qE '^[0-9]+ passed, 0 failed$$' $(PC_SMOKE_BUILD)/$*/run.log
+
+# Run the defect bench's short fold limit first, then the three parts of the spec's limit, longest last
+DEFECT_STAGES := test-defect-fold2-all test-defect-fold16-select test-defect-fold16-boot \
+  test-defect-fold16-duration
+MUTANT_STAGES_test-defect := $(DEFECT_STAGES)
+.PHONY: $(DEFECT_STAGES) $(addsuffix -build,$(DEFECT_STAGES))
+
+defect_stage_build = $(DEFECT_DIR)/$(word 3,$(subst -, ,$(1)))/Vtb_defect_top
+defect_stage_part = $(word 4,$(subst -, ,$(1)))
+$(foreach s,$(DEFECT_STAGES),$(eval $(s)-build: $(call defect_stage_build,$(s))))
+$(foreach s,$(DEFECT_STAGES),$(eval $(s): $(call defect_stage_build,$(s))))
+
+$(DEFECT_STAGES):
+	@echo "defect: running $(word 3,$(subst -, ,$@)), part $(call defect_stage_part,$@)"
+	@set -o pipefail; $< $(if $(filter all,$(call defect_stage_part,$@)),,--part $(call defect_stage_part,$@)) \
+	  +verilator+rand+reset+2 2>&1 | tee $(DEFECT_DIR)/$@.log
+	@grep -qE '^defect: [0-9]+ passed, 0 failed' $(DEFECT_DIR)/$@.log
