@@ -513,7 +513,16 @@ then can it present the next one. The data of the scrub response is not used yet
 Persistent errors are found by ``lk_ras_suspect``, which keeps a suspect table per PC and watches the
 same ECC events and maintenance responses. Its targeted scrubs and verify reads take the scrub side of the
 maintenance port in turn with the patrol scrubber, so the defect unit keeps its priority and a waiting
-patrol scrub lets at most one targeted request pass. The failing positions of a persistent word are found
+patrol scrub lets at most one targeted request pass. The scrub side has one request outstanding at a time
+(see Maintenance slots).
+
+The suspect table picks the oldest eligible entry in one cycle and starts it in the next, so the search
+ends in a flop and the replacement search of the same cycle sees only flops. The entry that is about to
+start is spared by the replacement like the one in service, and a pick whose entry was replaced in the
+pick cycle does not start. A verify read's profile comes from its ECC event, which the PC raises one cycle
+after the decode and the table registers once more. The table waits at most ``EVENT_WAIT`` = 16 cycles
+after the verify response for that event, and then drops the suspect, which its next corrected error
+brings back. The failing positions of a persistent word are found
 by walking its 256 data bits and 32 sideband rows one per cycle against the verify syndrome and the
 profile mask. The walk takes about 290 cycles and avoids a second copy of the decoder's vote logic. The
 table, rate and outcome rules are given in the register chapter (RAS window, Persistent errors).
@@ -551,34 +560,41 @@ Maintenance slots
 ~~~~~~~~~~~~~~~~~
 
 Bits 5 to 3 of a maintenance tag name the requester, so that every response and every migration
-completion finds its owner. The PC ignores the requested ``buf_idx`` and binds the lowest free merge-buffer
-index itself, so the slot number only names the request.
+completion finds its owner. Each of the eight slot numbers belongs to exactly one requester. The PC
+ignores the requested ``buf_idx`` and binds the lowest free merge-buffer index itself, so the slot number
+only names the request.
 
 .. list-table::
    :header-rows: 1
 
    * - Slot
      - Requester
+     - Requests outstanding
      - Tag bits 2 to 0
    * - 0 to 5
      - One migration line each
+     - 1 per slot, up to its WR
      - Line number, bits 2 to 0
    * - 6
-     - Defect unit (march, fill, raw accesses)
+     - Defect unit (march, fill, list transfers)
+     - Any number
      - Sequence
    * - 7
-     - Patrol scrub
-     - 0, then a 2-bit sequence
-   * - 7
-     - Targeted scrub and verify read of the suspect table
-     - 1, then a 2-bit sequence
+     - Scrub side: patrol scrub, targeted scrub and verify read
+     - 1, up to its response
+     - 0 for a patrol scrub, 1 for the suspect table, then a 2-bit sequence
 
-A retried read takes no slot, because the scheduler repeats it from its own entry. The eight slot numbers
-cannot give each of the nine requesters that can be outstanding at once a number of its own, so the
-patrol scrubber and the suspect table share slot 7 and are told apart by tag bit 2. Their responses are
-matched on kind and the whole tag. The same count exceeds the 8 maintenance entries of ``lk_sched`` by
-one, and the PC then holds the ninth request at its port until an entry completes. No maintenance entry
-needs the port to complete, so the wait is bounded.
+The scrub side of each PC presents a request only when its previous one, patrol or targeted, has had its
+response, so slot 7 names exactly one request at any time and its response is matched on kind and the
+whole tag. A retried read takes no slot, because the scheduler repeats it from its own entry.
+
+The defect unit never runs its maintenance traffic beside a migration, because the register chapter
+refuses the commands that start it while a migration runs and the unit takes no record until the
+release. During a migration the eight requesters therefore hold at most one entry each of the 8
+maintenance entries of ``lk_sched``, except that a scrub that corrected its line keeps its entry until
+its write-back issues, after its response. A following scrub can then find every entry taken, and the PC
+holds it at its port until an entry completes. No maintenance entry needs the port to complete, so the
+wait is bounded.
 
 Online migration
 ~~~~~~~~~~~~~~~~

@@ -641,8 +641,9 @@ A scrub has returned when the PC reports a maintenance response of kind ``REQ_SC
 tag, and ``SCRUB_COUNT`` then counts it.
 
 Scrub requests use maintenance slot 7 (``buf_idx`` 39). Their tag carries the slot in bits 5 to 3, 0 in
-bit 2 and a sequence number in bits 1 and 0. The arbitration of the maintenance port is given under
-Online migration.
+bit 2 and a sequence number in bits 1 and 0. Slot 7 has one request outstanding at a time, so a patrol
+scrub also waits while a targeted scrub or verify read of its PC awaits its response. The arbitration of
+the maintenance port is given under Maintenance slots.
 
 Persistent errors
 ~~~~~~~~~~~~~~~~~
@@ -653,7 +654,8 @@ unless the word is already in the table or among the 8 most recent persistent wo
 other request kinds, UE and poison events do not enter. A new word takes a free entry, and in a full table
 it replaces the oldest entry that is not in service.
 
-Each PC serves one suspect at a time, the oldest waiting entry whose region may be scrubbed. A region may
+Each PC serves one suspect at a time, the oldest waiting entry whose region may be scrubbed, chosen in
+the cycle before its service starts. A region may
 be scrubbed when no targeted scrub of it was accepted in the last ``SUSPECT_RATE`` cycles. The unit tracks
 up to 4 regions per PC inside their interval, so with a nonzero rate at most 4 regions of a PC are
 scrubbed per interval. Service runs in
@@ -665,7 +667,8 @@ these steps:
    syndrome is kept and a verify read (``REQ_MAINT_RD``) of the line is sent.
 3. If the verify read corrects the word with the same syndrome as the scrub, the word is persistent. Any
    other result drops the suspect: a clean word was a transient error, and an uncorrectable one is counted
-   and logged as a UE event of the verify read.
+   and logged as a UE event of the verify read. The suspect is also dropped when the verify read's ECC
+   event, which names the profile, has not arrived 16 cycles after its response.
 4. The failing positions of a persistent word are found from its syndrome under the profile that the verify
    read's event names. A data bit has failed when more than half of its enabled rows fail, as in the
    decoder. Sideband bit r has failed when row r is left in the residual syndrome once the failed data bits
@@ -676,8 +679,9 @@ these steps:
    when full. Later errors of a listed word are ignored.
 
 Targeted scrubs and verify reads carry slot 7 in tag bits 5 to 3, like patrol scrubs, and 1 in bit 2.
-They share the scrub side of the maintenance port with the patrol scrubber. When both are waiting they
-take turns, so patrol scrubs keep at least every other request.
+They share the scrub side of the maintenance port with the patrol scrubber, with one request of either
+kind outstanding at a time. When both are waiting they take turns, so patrol scrubs keep at least every
+other request.
 
 Online migration
 ~~~~~~~~~~~~~~~~
@@ -740,19 +744,17 @@ response:
      - Migration lines, one slot per line in flight
      - 6
    * - 6
-     - Defect unit (march, fill and raw accesses)
-     - 1
-   * - 7, bit 2 clear
-     - Patrol scrub
-     - 1
-   * - 7, bit 2 set
-     - Targeted scrub or verify read
+     - Defect unit (march, fill and list transfers)
+     - any
+   * - 7
+     - Scrub side: patrol scrub (bit 2 clear), targeted scrub or verify read (bit 2 set)
      - 1
 
-A retried read takes no slot, because it is repeated from its own queue entry with its own tag. The PC
-has 8 maintenance entries, one fewer than the 9 requests that can be outstanding at once. When all 8 are
-taken the PC holds the next maintenance request at its port until one completes, and no maintenance entry
-waits for the port to complete.
+A retried read takes no slot, because it is repeated from its own queue entry with its own tag. The
+defect unit's requests never overlap a migration. The PC has 8 maintenance entries, and a scrub that
+corrected its line keeps its entry until its write-back issues. When all 8 are taken the PC holds the
+next maintenance request at its port until one completes, and no maintenance entry waits for the port to
+complete.
 
 Each PC's maintenance port takes one request at a time. A defect-unit request for the PC goes first. The
 migrator and the scrub side then take turns when both are waiting. A request that has been presented to a

@@ -33,23 +33,28 @@ module lk_ras_suspect
 
   localparam int unsigned PC_IDX_W = (NUM_PCS > 1) ? $clog2(NUM_PCS) : 1;
 
-  logic         [ NUM_PCS-1:0] suspect_valid;
-  sched_req_t   [ NUM_PCS-1:0] suspect_req;
-  logic         [ NUM_PCS-1:0] suspect_ready;
-  logic         [ NUM_PCS-1:0] grant_suspect;
-  logic         [ NUM_PCS-1:0] lock_q;
-  logic         [ NUM_PCS-1:0] lock_suspect_q;
-  logic         [ NUM_PCS-1:0] suspect_turn_q;
+  logic         [ NUM_PCS-1:0]            suspect_valid;
+  sched_req_t   [ NUM_PCS-1:0]            suspect_req;
+  logic         [ NUM_PCS-1:0]            suspect_ready;
+  logic         [ NUM_PCS-1:0]            grant_suspect;
+  logic         [ NUM_PCS-1:0]            lock_q;
+  logic         [ NUM_PCS-1:0]            lock_suspect_q;
+  logic         [ NUM_PCS-1:0]            suspect_turn_q;
+  logic         [ NUM_PCS-1:0]            scrub_fire;
+  logic         [ NUM_PCS-1:0]            scrub_returned;
+  logic         [ NUM_PCS-1:0]            outstanding_q;
+  req_kind_e    [ NUM_PCS-1:0]            outstanding_kind_q;
+  logic         [ NUM_PCS-1:0][TAG_W-1:0] outstanding_tag_q;
 
-  logic         [ NUM_PCS-1:0] record_valid;
-  region_t      [ NUM_PCS-1:0] record_region;
-  erasure_rec_t [ NUM_PCS-1:0] record;
-  logic         [ NUM_PCS-1:0] record_ready;
-  logic                        record_lock_q;
-  logic         [PC_IDX_W-1:0] record_pc_q;
-  logic         [PC_IDX_W-1:0] record_last_q;
-  logic         [PC_IDX_W-1:0] record_pc;
-  logic                        record_any;
+  logic         [ NUM_PCS-1:0]            record_valid;
+  region_t      [ NUM_PCS-1:0]            record_region;
+  erasure_rec_t [ NUM_PCS-1:0]            record;
+  logic         [ NUM_PCS-1:0]            record_ready;
+  logic                                   record_lock_q;
+  logic         [PC_IDX_W-1:0]            record_pc_q;
+  logic         [PC_IDX_W-1:0]            record_last_q;
+  logic         [PC_IDX_W-1:0]            record_pc;
+  logic                                   record_any;
 
   for (genvar c = 0; c < NUM_PCS; c++) begin : g_pc
     lk_ras_suspect_pc u_pc (
@@ -73,13 +78,18 @@ module lk_ras_suspect
         .persist_found_o (persist_found_o[c])
     );
 
-    // Alternate patrol and targeted requests, and keep a presented request until it is taken
+    // Alternate patrol and targeted requests, and keep a presented request until it is taken. The scrub
+    // side keeps one request outstanding until its response, so slot 7 names exactly one request.
     assign grant_suspect[c] = lock_q[c] ? lock_suspect_q[c] :
         (suspect_valid[c] && (!patrol_valid_i[c] || suspect_turn_q[c]));
-    assign scrub_valid_o[c] = grant_suspect[c] ? suspect_valid[c] : patrol_valid_i[c];
+    assign scrub_valid_o[c] = !outstanding_q[c] &&
+        (grant_suspect[c] ? suspect_valid[c] : patrol_valid_i[c]);
     assign scrub_req_o[c] = grant_suspect[c] ? suspect_req[c] : patrol_req_i[c];
-    assign suspect_ready[c] = grant_suspect[c] && scrub_ready_i[c];
-    assign patrol_ready_o[c] = !grant_suspect[c] && scrub_ready_i[c];
+    assign scrub_fire[c] = scrub_valid_o[c] && scrub_ready_i[c];
+    assign suspect_ready[c] = grant_suspect[c] && scrub_fire[c];
+    assign patrol_ready_o[c] = !grant_suspect[c] && scrub_fire[c];
+    assign scrub_returned[c] = outstanding_q[c] && maint_rsp_valid_i[c] &&
+        (maint_rsp_i[c].kind == outstanding_kind_q[c]) && (maint_rsp_i[c].tag == outstanding_tag_q[c]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -95,10 +105,29 @@ module lk_ras_suspect
       end
     end
 
+    // Track the request in flight by its kind and tag
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        outstanding_q[c] <= 1'b0;
+        outstanding_kind_q[c] <= REQ_SCRUB;
+        outstanding_tag_q[c] <= '0;
+      end else if (scrub_fire[c]) begin
+        outstanding_q[c] <= 1'b1;
+        outstanding_kind_q[c] <= scrub_req_o[c].kind;
+        outstanding_tag_q[c] <= scrub_req_o[c].tag;
+      end else if (scrub_returned[c]) begin
+        outstanding_q[c] <= 1'b0;
+      end
+    end
+
     `LK_ASSERT(
         ScrubHeld,
         scrub_valid_o[c] && !scrub_ready_i[c] |=> scrub_valid_o[c] && $stable(scrub_req_o[c]))
     `LK_ASSERT(PatrolHeld, patrol_valid_i[c] && !patrol_ready_o[c] |=> patrol_valid_i[c])
+    `LK_ASSERT(OneScrubSideRequest, scrub_valid_o[c] |-> !outstanding_q[c])
+    `LK_ASSERT(ScrubSideKinds,
+               scrub_valid_o[c] |-> scrub_req_o[c].kind inside {REQ_SCRUB, REQ_MAINT_RD} &&
+                   scrub_req_o[c].tag[TAG_W-1-:lk_ras_pkg::SLOT_W] == lk_ras_pkg::SLOT_W'(SUSPECT_SLOT))
   end
 
   // Pass records round-robin from the PC after the last one served

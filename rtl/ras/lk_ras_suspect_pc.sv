@@ -58,7 +58,14 @@ module lk_ras_suspect_pc
   logic [NUM_ROWS-1:0] scrub_syndrome_q;
   profile_id_t profile_q;
   logic profile_seen_q;
+  logic [EVENT_WAIT_W-1:0] event_wait_q;
   erasure_rec_t record_q;
+
+  // Registered pick
+  logic pick_valid_q;
+  logic [SUSPECT_IDX_W-1:0] pick_q;
+  logic insert_q;
+  logic [SUSPECT_IDX_W-1:0] victim_q;
 
   logic insert;
   logic hit;
@@ -79,6 +86,7 @@ module lk_ras_suspect_pc
   logic scrub_match;
   logic verify_match;
   logic profile_event;
+  logic event_lost;
   logic drop;
   dec_status_t word_status;
   logic extract_start;
@@ -158,20 +166,37 @@ module lk_ras_suspect_pc
     end
   end
 
-  // Start the oldest waiting suspect whose region is free to scrub
+  // Pick the oldest waiting suspect whose region is free to scrub, and start it in the next cycle if it
+  // is still eligible and was not replaced in the meantime. The pick ends in a flop, so the replacement
+  // search below sees only flops.
   always_comb begin
     eligible = valid_q & ~blocked;
     if (rate_i != '0 && !history_free_any) eligible = '0;
     pick_any = (eligible != '0);
     pick = oldest_of(eligible, older_q);
-    start = (state_q == SUSPECT_IDLE) && enable_i && pick_any;
+    start = (state_q == SUSPECT_IDLE) && enable_i && pick_valid_q && eligible[pick_q] &&
+        !(insert_q && (victim_q == pick_q));
   end
 
-  // Choose the entry a new suspect takes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_q <= '0;
+      insert_q <= 1'b0;
+      victim_q <= '0;
+    end else begin
+      pick_valid_q <= pick_any && (state_q == SUSPECT_IDLE) && !start;
+      pick_q <= pick;
+      insert_q <= insert;
+      victim_q <= victim;
+    end
+  end
+
+  // Choose the entry a new suspect takes, sparing the one in service and the one about to start
   always_comb begin
     in_service = '0;
     if (state_q != SUSPECT_IDLE) in_service[service_q] = 1'b1;
-    if (start) in_service[pick] = 1'b1;
+    else if (pick_valid_q) in_service[pick_q] = 1'b1;
     waiting = valid_q & ~in_service;
     if (valid_q != '1) victim = lowest_of(~valid_q);
     else victim = oldest_of(waiting, older_q);
@@ -188,6 +213,10 @@ module lk_ras_suspect_pc
   assign extract_start = (state_q == SUSPECT_PROFILE) && (profile_seen_q || profile_event) &&
       !extract_busy;
 
+  // Give up on a verify read whose event has not come, because its profile is unknown without it
+  assign event_lost = (state_q == SUSPECT_PROFILE) && !profile_seen_q && !profile_event &&
+      (event_wait_q == EVENT_WAIT_W'(EVENT_WAIT));
+
   always_comb begin
     drop = 1'b0;
     if (scrub_match) drop = word_status.ue || !word_status.ce;
@@ -195,6 +224,7 @@ module lk_ras_suspect_pc
       drop = word_status.ue || !word_status.ce || (word_status.syndrome != scrub_syndrome_q);
     end
     if (state_q == SUSPECT_EXTRACT && extract_done) drop = (extract_count == '0);
+    if (event_lost) drop = 1'b1;
   end
 
   lk_ras_suspect_extract u_extract (
@@ -270,6 +300,7 @@ module lk_ras_suspect_pc
       scrub_syndrome_q <= '0;
       profile_q <= '0;
       profile_seen_q <= 1'b0;
+      event_wait_q <= '0;
       record_q <= '0;
     end else begin
       unique case (state_q)
@@ -311,10 +342,15 @@ module lk_ras_suspect_pc
         end
 
         SUSPECT_VERIFY_WAIT: begin
+          event_wait_q <= '0;
           if (verify_match) state_q <= drop ? SUSPECT_IDLE : SUSPECT_PROFILE;
         end
 
-        SUSPECT_PROFILE: if (extract_start) state_q <= SUSPECT_EXTRACT;
+        SUSPECT_PROFILE: begin
+          event_wait_q <= event_wait_q + 1'b1;
+          if (event_lost) state_q <= SUSPECT_IDLE;
+          else if (extract_start) state_q <= SUSPECT_EXTRACT;
+        end
 
         SUSPECT_EXTRACT: begin
           // Drop a word whose only failures sit in inline rows, because it has no position to record
@@ -364,6 +400,9 @@ module lk_ras_suspect_pc
   `LK_ASSERT(ServiceEntryKept, state_q != SUSPECT_IDLE |-> valid_q[service_q])
   `LK_ASSERT(RecordWellFormed, persist_valid_o |-> record_well_formed(record_q.count, record_q.pos))
   `LK_ASSERT(FullTableHasVictim, insert && (valid_q == '1) |-> (waiting != '0))
+  `LK_ASSERT(StartedEntryKept, start |-> valid_q[pick_q] && !(insert && victim == pick_q))
+  `LK_ASSERT(EventWaitBounded,
+             state_q == SUSPECT_PROFILE |-> event_wait_q <= EVENT_WAIT_W'(EVENT_WAIT))
   `LK_ASSERT_KNOWN(RequestValidKnown, req_valid_o)
   `LK_ASSERT_KNOWN(PersistValidKnown, persist_valid_o)
 endmodule

@@ -11,6 +11,10 @@ package lk_ras_suspect_pkg;
   localparam int unsigned RATE_W = 24;
   localparam logic [RATE_W-1:0] RATE_DEFAULT = RATE_W'(65536);
 
+  // Cycles that a verify read waits for its ECC event after its response
+  localparam int unsigned EVENT_WAIT = 16;
+  localparam int unsigned EVENT_WAIT_W = $clog2(EVENT_WAIT + 1);
+
   // Targeted scrubs and verify reads share the scrub side's slot and set tag bit 2
   localparam int unsigned SUSPECT_SLOT = lk_ras_pkg::SCRUB_SLOT;
 
