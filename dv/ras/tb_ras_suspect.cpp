@@ -13,6 +13,7 @@
 #include "common.h"
 #include "ols_codec.h"
 #include "verilated.h"
+#include "../coverage/coverage.h"
 
 namespace {
 
@@ -24,6 +25,8 @@ constexpr int kSuspectSource = (7 << 1) | 1;
 constexpr int kPatrolSource = 7 << 1;
 constexpr int kMaxCount = 7;
 constexpr int kRecordPositions = 4;
+// Cycles that a verify read's response waits for its event before the suspect is dropped
+constexpr int kEventWait = 16;
 
 // Request kinds and event kinds as the package numbers them
 constexpr int kReqHostRd = 0;
@@ -357,6 +360,7 @@ class Bench {
     }
     expected_.clear();
     last_scrub_.clear();
+    for (int pc = 0; pc < kPcs; pc++) lost_at_[pc] = -1;
     model_.clear();
     for (int pc = 0; pc < kPcs; pc++) service_[pc] = false;
     if (clear_model) {
@@ -393,6 +397,9 @@ class Bench {
   double ready_chance_ = 0.6;
   double record_ready_chance_ = 0.5;
   bool stall_targeted_ = false;
+  int lose_verify_events_ = 0;
+  int64_t lost_at_[kPcs] = {-1, -1};
+  std::vector<int64_t> lost_gaps_;
   int64_t cycle_ = 0;
   int targeted_scrubs_[kPcs] = {};
   int issued_pulses_[kPcs] = {};
@@ -484,7 +491,12 @@ class Bench {
       put(rsp, lsb + 146, 1, words[w].status.ue);
     }
     const int worse = words[0].status.ue ? 0 : words[1].status.ue ? 1 : words[0].status.ce ? 0 : 1;
-    if (words[worse].status.ue || words[worse].status.ce) {
+    const bool lose = verify && lose_verify_events_ > 0;
+    if (lose) {
+      lose_verify_events_--;
+      lost_at_[pc] = cycle_;
+    }
+    if ((words[worse].status.ue || words[worse].status.ce) && !lose) {
       EventIn e{words[worse].status.ue ? kEvtUe : kEvtCe, p.kind, p.line, worse, profile,
                 words[worse].status.syndrome};
       events_[pc].push_front(e);
@@ -508,8 +520,8 @@ class Bench {
       outstanding_[pc] = false;
       auto it = faults_.find(key);
       if (it != faults_.end()) it->second.verify_extra.clear();
-      const bool persistent = mine.status.ce && !mine.status.ue &&
-                              mine.status.syndrome == scrub_syndrome_[pc] && !mine.positions.empty();
+      const bool persistent = mine.status.ce && !mine.status.ue && mine.status.syndrome == scrub_syndrome_[pc] &&
+                              !mine.positions.empty() && !lose;
       if (persistent) {
         Record r{key, pc, region_of(key.line), word_offset(key.line, key.word),
                  std::min<int>(kMaxCount, static_cast<int>(mine.positions.size())), {0, 0, 0, 0}};
@@ -569,6 +581,25 @@ class Bench {
         served_.push_back(entry->key);
       }
       service_[pc] = true;
+    }
+
+    // The scrub side presents nothing while a patrol or targeted request awaits its response
+    if (valid) {
+      checks++;
+      if (patrol_outstanding_[pc] || outstanding_[pc])
+        fail("pc %d: scrub-side request presented at cycle %lld while %s request is outstanding", pc,
+             (long long)cycle_, outstanding_[pc] ? "a targeted" : "a patrol");
+    }
+
+    // A suspect whose verify event was lost holds the service for the bound and no longer
+    if (valid && (tag >> 2) == kSuspectSource && kind == kReqScrub && lost_at_[pc] >= 0) {
+      const int64_t gap = cycle_ - lost_at_[pc];
+      checks++;
+      if (gap < kEventWait || gap > kEventWait + 6)
+        fail("pc %d: next targeted scrub %lld cycles after a verify response without event, want %d to %d", pc,
+             (long long)gap, kEventWait, kEventWait + 6);
+      lost_gaps_.push_back(gap);
+      lost_at_[pc] = -1;
     }
 
     if (!(valid && ready)) return;
@@ -824,6 +855,37 @@ void scenario_verify_outcomes(Bench& b) {
   check_pulses(b, "verify");
 }
 
+// A verify read whose event never comes drops its suspect after the bound, and the next suspect follows
+void scenario_lost_event(Bench& b) {
+  std::printf("ras-suspect: verify read without its event\n");
+  b.reset(true);
+  b.configure(true, 0);
+  b.patrol_enable_ = false;
+  b.region_profile_ = {};
+  const Key first{0, line_in(30, 0x040), 0};
+  const Key second{0, line_in(31, 0x080), 1};
+  add_fault(b, 0, first.line, first.word, {17});
+  add_fault(b, 0, second.line, second.word, {200});
+  b.lose_verify_events_ = 1;
+  b.host_read(0, first.line, first.word);
+  b.host_read(0, second.line, second.word);
+  b.settle();
+  check_expected_drained(b, "lost event");
+  expect(b.lose_verify_events_ == 0, "lost event: the first verify read lost its event");
+  expect(records_for(b, 0, first.line, first.word) == 0, "lost event: no record without the verify event");
+  expect(records_for(b, 0, second.line, second.word) == 1, "lost event: the next suspect is recorded");
+  expect(b.lost_gaps_.size() == 1, "lost event: the next targeted scrub was seen after the bound");
+  for (int64_t gap : b.lost_gaps_) std::printf("ras-suspect: next targeted scrub %lld cycles after the lost event\n", (long long)gap);
+
+  // The dropped word is a new suspect on its next error and is recorded then
+  b.host_read(0, first.line, first.word);
+  b.settle();
+  check_expected_drained(b, "lost event");
+  expect(records_for(b, 0, first.line, first.word) == 1, "lost event: the word is recorded on its next error");
+  check_pulses(b, "lost event");
+  b.patrol_enable_ = true;
+}
+
 // Targeted scrubs of one region keep the programmed spacing
 void scenario_rate(Bench& b) {
   std::printf("ras-suspect: rate limit per region\n");
@@ -1037,6 +1099,7 @@ int main(int argc, char** argv) {
   scenario_persistent(bench);
   scenario_transient(bench);
   scenario_verify_outcomes(bench);
+  scenario_lost_event(bench);
   scenario_rate(bench);
   scenario_replacement(bench);
   scenario_reset(bench);
@@ -1048,6 +1111,7 @@ int main(int argc, char** argv) {
     std::snprintf(what, sizeof(what), "patrol scrubs of pc %d kept flowing (%d taken)", pc, bench.patrol_served_[pc]);
     expect(bench.patrol_served_[pc] > 20, what);
   }
+  lk::write_coverage("ras-suspect");
   std::printf("ras-suspect: %d checks, %d failures, %lld cycles\n", checks, failures, (long long)bench.cycle_);
   std::printf("ras-suspect: %s\n", failures == 0 ? "PASS" : "FAIL");
   return failures == 0 ? 0 : 1;
