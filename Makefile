@@ -103,8 +103,10 @@ elab-reduced:
 MUTANT_IDS = $(shell python3 dv/mutants/run.py --list)
 MUTANT_STEPS = $(addprefix mutant-,$(MUTANT_IDS))
 
+# MUTANT_REVISION names a commit to copy instead of the working tree
 mutant-%:
-	@python3 dv/mutants/run.py --work $(abspath $(BUILD))/mutants --only $*
+	@python3 dv/mutants/run.py --work $(abspath $(BUILD))/mutants --only $* \
+	  $(if $(MUTANT_REVISION),--revision $(MUTANT_REVISION))
 
 print-stages-%:
 	@echo $(or $(MUTANT_STAGES_$*),$*)

@@ -18,9 +18,15 @@ def load(path):
         return list(csv.DictReader(handle))
 
 
-def copy_tree(destination):
+def copy_tree(destination, revision=None):
     if os.path.exists(destination):
         shutil.rmtree(destination)
+    if revision:
+        # Take a committed state, so that edits in progress in the working tree do not reach the copy
+        os.makedirs(destination)
+        archive = subprocess.run(["git", "-C", ROOT, "archive", revision], stdout=subprocess.PIPE, check=True)
+        subprocess.run(["tar", "-x", "-C", destination], input=archive.stdout, check=True)
+        return
     shutil.copytree(ROOT, destination, ignore=shutil.ignore_patterns(".git", "build", "build-*", "__pycache__"))
 
 
@@ -69,12 +75,12 @@ def holds(make, stage, path):
     return not sources or path in sources
 
 
-def run_one(row, work, timeout, keep):
+def run_one(row, work, timeout, keep, revision):
     start = time.monotonic()
     folder = os.path.join(work, row["id"])
     tree = os.path.join(folder, "src")
     build = os.path.join(folder, "build")
-    copy_tree(tree)
+    copy_tree(tree, revision)
     if not apply(row, tree):
         return row["id"], "line-gone", "", "", time.monotonic() - start
     make = ["make", "--no-print-directory", "-C", tree, f"BUILD={build}", "COVERAGE=0"]
@@ -119,6 +125,7 @@ def main():
     parser.add_argument("--only", nargs="*")
     parser.add_argument("--list", action="store_true", help="print the ids of the rows that would run")
     parser.add_argument("--keep", action="store_true", help="keep the copies of killed rows")
+    parser.add_argument("--revision", help="copy this commit instead of the working tree")
     args = parser.parse_args()
 
     units = {line.split("#")[0].strip() for line in open(args.units)} - {""}
@@ -141,7 +148,7 @@ def main():
 
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, row, work, args.timeout, args.keep) for row in rows]
+        jobs = [pool.submit(run_one, row, work, args.timeout, args.keep, args.revision) for row in rows]
         for job in concurrent.futures.as_completed(jobs):
             ident, status, tail, stage, seconds = job.result()
             note = ""
