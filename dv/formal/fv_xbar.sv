@@ -1,0 +1,291 @@
+// Formal harness of lk_xbar
+module fv_xbar
+  import lk_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 2,
+    parameter int unsigned NUM_PCS   = 2,
+    parameter int unsigned VOQ_DEPTH = 2
+) (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic [63:0] stim_i,
+    output logic [31:0] reach_o
+);
+  localparam int unsigned HostCredits = HOST_IN_DEPTH + HOST_SLOTS;
+  localparam int unsigned HostW = $clog2(HostCredits + 1);
+  localparam int unsigned WrW = $clog2(HOST_WR_SLOTS + 1);
+  localparam int unsigned QueueDepth = VOQ_DEPTH;
+  localparam int unsigned QueueW = $clog2(QueueDepth + 1);
+  localparam int unsigned SerialW = 3;
+  localparam int unsigned PoolMax = 3;
+  localparam int unsigned PoolW = 2;
+  localparam int unsigned StarveLimit = 6;
+  localparam int unsigned StarveW = 3;
+
+  typedef logic [SerialW-1:0] serial_t;
+
+  logic      [NUM_PORTS-1:0]                                req_valid;
+  host_req_t [NUM_PORTS-1:0]                                req;
+  logic      [NUM_PORTS-1:0]                                req_ready;
+  logic      [NUM_PORTS-1:0]                                taken;
+  logic      [  NUM_PCS-1:0]                                pc_req_valid;
+  host_req_t [  NUM_PCS-1:0]                                pc_req;
+  logic      [  NUM_PCS-1:0]                                pc_wdata_valid;
+  logic      [  NUM_PCS-1:0]                                host_credit;
+  logic      [  NUM_PCS-1:0]                                wr_credit;
+  logic      [  NUM_PCS-1:0][MAX_PORTS-1:0]                 avail;
+  logic      [  NUM_PCS-1:0]                                pop;
+  logic      [  NUM_PCS-1:0][   PORT_W-1:0]                 pop_port;
+  logic      [  NUM_PCS-1:0]                                rsp_valid_q;
+  logic      [  NUM_PCS-1:0][   PORT_W-1:0]                 pop_port_q;
+  rd_rsp_t   [  NUM_PCS-1:0]                                rsp;
+
+  // Shadow state
+  serial_t   [NUM_PORTS-1:0]                                serial_q;
+  logic      [NUM_PORTS-1:0][  NUM_PCS-1:0][    QueueW-1:0] queued_q;
+  serial_t   [NUM_PORTS-1:0][  NUM_PCS-1:0][QueueDepth-1:0] order_q;
+  logic      [  NUM_PCS-1:0][    HostW-1:0]                 host_out_q;
+  logic      [  NUM_PCS-1:0][      WrW-1:0]                 wr_out_q;
+  logic      [  NUM_PCS-1:0]                                wdata_due_q;
+  logic      [  NUM_PCS-1:0][NUM_PORTS-1:0][     PoolW-1:0] pool_q;
+  logic      [  NUM_PCS-1:0][NUM_PORTS-1:0][   StarveW-1:0] starve_q;
+
+  // Requests name an existing PC and their own port, as the address map and the AXI port give them.
+  // The tag carries a serial number per port, so that the order per port and PC can be checked.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
+    assign req_valid[p] = stim_i[4*p];
+    assign req[p] = '{
+            pc: PC_W'(stim_i[4*p+1] % NUM_PCS),
+            port: PORT_W'(p),
+            write: stim_i[4*p+2],
+            tag: TAG_W'(serial_q[p]),
+            default: '0
+        };
+    assign taken[p] = req_valid[p] && req_ready[p];
+  end
+
+  // Return a credit only for a descriptor that the PC holds, at most one of each kind per cycle
+  for (genvar c = 0; c < NUM_PCS; c++) begin : g_credit
+    assign host_credit[c] = stim_i[16+2*c] && host_out_q[c] != '0;
+    assign wr_credit[c]   = stim_i[17+2*c] && wr_out_q[c] != '0;
+  end
+
+  // Return pools flag every port with a beat queued, one cycle after the write, as lk_pc_pool does
+  always_comb begin
+    avail = '0;
+    for (int unsigned c = 0; c < NUM_PCS; c++) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) avail[c][p] = pool_q[c][p] != '0;
+    end
+  end
+
+  // The popped beat comes back one cycle later with its port
+  always_comb begin
+    rsp = '0;
+    for (int unsigned c = 0; c < NUM_PCS; c++) rsp[c].port = pop_port_q[c];
+  end
+
+  lk_xbar #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_PCS  (NUM_PCS),
+      .VOQ_DEPTH(VOQ_DEPTH),
+      .ITERS    (2)
+  ) u_dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .req_valid_i      (req_valid),
+      .req_i            (req),
+      .req_ready_o      (req_ready),
+      .wdb_rd_valid_o   (),
+      .wdb_rd_idx_o     (),
+      .wdb_rd_data_i    ('0),
+      .wr_accept_valid_o(),
+      .wr_accept_tag_o  (),
+      .rsp_valid_o      (),
+      .rsp_o            (),
+      .pc_req_valid_o   (pc_req_valid),
+      .pc_req_o         (pc_req),
+      .pc_wdata_valid_o (pc_wdata_valid),
+      .pc_wdata_o       (),
+      .pc_host_credit_i (host_credit),
+      .pc_wr_credit_i   (wr_credit),
+      .pc_rsp_avail_i   (avail),
+      .pc_rsp_pop_o     (pop),
+      .pc_rsp_pop_port_o(pop_port),
+      .pc_rsp_valid_i   (rsp_valid_q),
+      .pc_rsp_i         (rsp)
+  );
+
+  // Track each port's requests per PC in the order taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      serial_q <= '0;
+      queued_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (taken[p]) serial_q[p] <= serial_q[p] + 1'b1;
+        for (int unsigned c = 0; c < NUM_PCS; c++) begin
+          queued_q[p][c] <= queued_q[p][c] + QueueW'(taken[p] && req[p].pc == PC_W'(c))
+              - QueueW'(pc_req_valid[c] && pc_req[c].port == PORT_W'(p));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned c = 0; c < NUM_PCS; c++) begin
+        logic delivered;
+        delivered = pc_req_valid[c] && pc_req[c].port == PORT_W'(p);
+        if (delivered) begin
+          for (int unsigned entry = 0; entry + 1 < QueueDepth; entry++) begin
+            order_q[p][c][entry] <= order_q[p][c][entry+1];
+          end
+        end
+        if (taken[p] && req[p].pc == PC_W'(c)) begin
+          order_q[p][c][queued_q[p][c]-QueueW'(delivered)] <= serial_q[p];
+        end
+      end
+    end
+  end
+
+  // Count descriptors that each PC holds against its credits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_out_q  <= '0;
+      wr_out_q    <= '0;
+      wdata_due_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_PCS; c++) begin
+        host_out_q[c] <= host_out_q[c] + HostW'(pc_req_valid[c]) - HostW'(host_credit[c]);
+        wr_out_q[c] <= wr_out_q[c] + WrW'(pc_req_valid[c] && pc_req[c].write) - WrW'(wr_credit[c]);
+        wdata_due_q[c] <= pc_req_valid[c] && pc_req[c].write;
+      end
+    end
+  end
+
+  // Write beats to the pools, at most one per PC and cycle, and take the pops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_q      <= '0;
+      starve_q    <= '0;
+      rsp_valid_q <= '0;
+      pop_port_q  <= '0;
+    end else begin
+      rsp_valid_q <= pop;
+      pop_port_q  <= pop_port;
+      for (int unsigned c = 0; c < NUM_PCS; c++) begin
+        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+          logic written;
+          logic popped;
+          written = stim_i[32+4*c] && (stim_i[33+4*c] % NUM_PORTS) == p && pool_q[c][p] != PoolW'(PoolMax);
+          popped = pop[c] && pop_port[c] == PORT_W'(p);
+          pool_q[c][p]   <= pool_q[c][p] + PoolW'(written) - PoolW'(popped);
+          starve_q[c][p] <= (pool_q[c][p] != '0 && !popped) ? starve_q[c][p] + 1'b1 : '0;
+        end
+      end
+    end
+  end
+
+  assign reach_o = {
+    25'h1ffffff,
+    pop[0] && pop[1],
+    |(wdata_due_q & ~pc_req_valid),
+    !req_ready[0],
+    queued_q[0][0] == QueueW'(QueueDepth),
+    host_out_q[0] == HostW'(HostCredits),
+    wr_out_q[1] == WrW'(HOST_WR_SLOTS),
+    pc_req_valid[0] && pc_req_valid[1]
+  };
+
+`ifdef FORMAL
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb begin
+    assume (rst_ni == started_q);
+    if (rst_ni) begin
+      for (int unsigned c = 0; c < NUM_PCS; c++) begin
+        logic [PORT_W-1:0] port;
+        port = pc_req[c].port;
+        assert (!pc_req_valid[c] || port < PORT_W'(NUM_PORTS));
+        assert (!pc_req_valid[c] || queued_q[port][c] != '0);
+        assert (!pc_req_valid[c] || pc_req[c].tag == TAG_W'(order_q[port][c][0]));
+        assert (!pc_req_valid[c] || pc_req[c].pc == PC_W'(c));
+        assert (32'(host_out_q[c]) + 32'(pc_req_valid[c]) <= HostCredits);
+        assert (32'(wr_out_q[c]) + 32'(pc_req_valid[c] && pc_req[c].write) <= HOST_WR_SLOTS);
+        assert (32'(u_dut.host_credit_q[c]) + 32'(host_out_q[c]) + 32'(pc_req_valid[c]) == HostCredits);
+        assert (32'(u_dut.wr_credit_q[c]) + 32'(wr_out_q[c]) + 32'(pc_req_valid[c] && pc_req[c].write)
+                == HOST_WR_SLOTS);
+        assert (u_dut.host_ok_q[c] == (u_dut.host_credit_q[c] != '0));
+        assert (u_dut.wr_ok_q[c] == (u_dut.wr_credit_q[c] != '0));
+        assert (pc_wdata_valid[c] == wdata_due_q[c]);
+        assert (!pop[c] || pop_port[c] < PORT_W'(NUM_PORTS));
+        assert (!pop[c] || pool_q[c][pop_port[c]] != '0);
+        for (int unsigned other = c + 1; other < NUM_PCS; other++) begin
+          assert (!(pop[c] && pop[other] && pop_port[c] == pop_port[other]));
+        end
+        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+          assert (starve_q[c][p] < StarveW'(StarveLimit));
+        end
+      end
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        for (int unsigned c = 0; c < NUM_PCS; c++) begin
+          assert (queued_q[p][c] <= QueueW'(QueueDepth));
+        end
+      end
+    end
+  end
+`else
+  for (genvar c = 0; c < NUM_PCS; c++) begin : g_check_pc
+    logic [PORT_W-1:0] port;
+    assign port = pc_req[c].port;
+
+    DescriptorFromPort :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pc_req_valid[c] |-> port < PORT_W'(NUM_PORTS));
+    DescriptorQueued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pc_req_valid[c] |-> queued_q[port][c] != '0);
+    DescriptorInOrder :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pc_req_valid[c] |-> pc_req[c].tag == TAG_W'(order_q[port][c][0]));
+    DescriptorToOwnPc :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pc_req_valid[c] |-> pc_req[c].pc == PC_W'(c));
+    HostCreditsHeld :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(host_out_q[c]) + 32'(pc_req_valid[c]) <= HostCredits);
+    WriteCreditsHeld :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(wr_out_q[c]) + 32'(pc_req_valid[c] && pc_req[c].write) <= HOST_WR_SLOTS);
+    HostCreditKept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(u_dut.host_credit_q[c]) + 32'(host_out_q[c]) + 32'(pc_req_valid[c]) == HostCredits);
+    WriteCreditKept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(u_dut.wr_credit_q[c]) + 32'(wr_out_q[c]) + 32'(pc_req_valid[c] && pc_req[c].write)
+        == HOST_WR_SLOTS);
+    HostFlagExact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_dut.host_ok_q[c] == (u_dut.host_credit_q[c] != '0));
+    WriteFlagExact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_dut.wr_ok_q[c] == (u_dut.wr_credit_q[c] != '0));
+    WriteDataFollows :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pc_wdata_valid[c] == wdata_due_q[c]);
+    PopInRange :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pop[c] |-> pop_port[c] < PORT_W'(NUM_PORTS));
+    PopHasBeat :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pop[c] |-> pool_q[c][pop_port[c]] != '0);
+    for (genvar other = c + 1; other < NUM_PCS; other++) begin : g_other
+      PopPortsDiffer :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          pop[c] && pop[other] |-> pop_port[c] != pop_port[other]);
+    end
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+      NoStarvation :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) starve_q[c][p] < StarveW'(StarveLimit));
+      QueueBound :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) queued_q[p][c] <= QueueW'(QueueDepth));
+    end
+  end
+`endif
+endmodule
