@@ -4,8 +4,10 @@ import argparse
 import csv
 import os
 import re
+import shutil
 import subprocess
 import sys
+import tempfile
 
 # Fixed operator list: (name, pattern, replacement), tried in this order on each drawn line
 OPERATORS = [
@@ -60,6 +62,29 @@ def mutate(text, seed_index):
     return name, new
 
 
+def builds(row):
+    # Elaborate the reduced build with slang, the lint and synthesis front end, with the row applied
+    with open(row["file"]) as handle:
+        lines = handle.readlines()
+    matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+    index = int(row["line"]) - 1 if lines[int(row["line"]) - 1].strip() == row["old"] else matches[0]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    folder = tempfile.mkdtemp(prefix="lk_mutant_")
+    mutated = os.path.join(folder, os.path.basename(row["file"]))
+    with open(mutated, "w") as handle:
+        handle.writelines(lines)
+    with open("rtl/lk_hbmc_src.f") as handle:
+        sources = [mutated if text.strip() == row["file"] else text.strip() for text in handle if text.strip()]
+    with open(os.path.join(folder, "files.f"), "w") as handle:
+        handle.write("\n".join(sources) + "\n")
+    result = subprocess.run(["slang", "-q", "--top", "lk_hbmc", "-GNUM_PORTS=2", "-GNUM_PCS=2",
+                             "-f", os.path.join(folder, "files.f")], capture_output=True, text=True)
+    shutil.rmtree(folder)
+    errors = [text for text in (result.stdout + result.stderr).splitlines() if "error:" in text]
+    return result.returncode == 0, errors
+
+
 def shuffled(items, seed):
     # Draw with shuf so the order is reproducible from the seed alone
     data = "\n".join(f"{i}" for i in range(len(items))) + "\n"
@@ -93,15 +118,22 @@ def main():
     if not args.replace and any(row["unit"] == args.unit for row in existing):
         sys.exit(f"draw: unit {args.unit} already drawn; later draws only add rows for new units")
 
-    # Drop only rows of this unit whose old text no longer occurs in their file
+    # Drop only rows of this unit whose old text no longer occurs in their file, or whose fault does not build
     gone = []
+    why = {}
     for ident in args.replace:
         row = next((r for r in existing if r["id"] == ident), None)
         if row is None or row["unit"] != args.unit:
             sys.exit(f"draw: {ident} is not a row of unit {args.unit}")
         with open(row["file"]) as handle:
-            if any(text.strip() == row["old"] for text in handle):
-                sys.exit(f"draw: the line of {ident} is still in {row['file']}; only a gone line is redrawn")
+            present = any(text.strip() == row["old"] for text in handle)
+        why[ident] = f"its line is gone from {row['file']}"
+        if present:
+            ok, errors = builds(row)
+            if ok:
+                sys.exit(f"draw: the line of {ident} is still in {row['file']} and its fault builds; "
+                         "only a gone line or a fault that does not build is redrawn")
+            why[ident] = f"its fault does not elaborate ({errors[0].strip() if errors else 'slang failed'})"
         gone.append(row)
     existing = [row for row in existing if row not in gone]
 
@@ -129,7 +161,7 @@ def main():
         if len(picks) < args.count:
             picks += [("control", c) for c in control[wanted_control:wanted_control + args.count - len(picks)]]
     for row in gone:
-        print(f"draw: {row['id']} left the table, its line is gone from {row['file']}")
+        print(f"draw: {row['id']} left the table, {why[row['id']]}")
 
     # Number new rows after the highest id, so that an id is never reused
     next_id = max([int(row["id"][1:]) for row in existing + gone] + [0]) + 1
