@@ -108,6 +108,14 @@ mutant-%:
 	@python3 dv/mutants/run.py --work $(abspath $(BUILD))/mutants --only $* \
 	  $(if $(MUTANT_REVISION),--revision $(MUTANT_REVISION))
 
+# Equivalence proofs of the rows in equivalent.csv, which a mutant run also uses in place of the test
+EQUIV_IDS = $(shell tail -n +2 dv/mutants/equivalent.csv | cut -d, -f1)
+.PHONY: equiv
+equiv: $(addprefix equiv-,$(EQUIV_IDS))
+
+equiv-%:
+	@dv/mutants/prove_equiv.sh $* $(abspath $(BUILD))/equiv
+
 print-stages-%:
 	@echo $(or $(MUTANT_STAGES_$*),$*)
 

@@ -56,6 +56,7 @@ if compgen -G "$results/*.time" >/dev/null; then
       lint-*) step=lint ;;
       elab-*) step=elab ;;
       mutant-*) step=mutants ;;
+      coverage) step=coverage ;;
       *) step=test ;;
     esac
     echo "$step $name $(cat "$file")"
@@ -89,6 +90,10 @@ for name in targets:
     for build in ("reduced", "full"):
         if name.startswith(f"tb-{build}-") and f"tb-build-{build}" in targets:
             needs[name].add(f"tb-build-{build}")
+# The coverage merge waits for every test
+if "coverage" in targets:
+    needs["coverage"] = {name for name in targets
+                         if not name.startswith(("lint-", "elab-", "mutant-")) and name != "coverage"}
 if {"tb-build-full", "tb-build-reduced"} <= targets.keys():
     if targets["tb-build-full"][0] >= targets["tb-build-reduced"][1]:
         needs["tb-build-full"].add("tb-build-reduced")

@@ -75,12 +75,25 @@ def holds(make, stage, path):
     return not sources or path in sources
 
 
-def run_one(row, work, timeout, keep, revision):
+def prove(row, folder, tree, start):
+    # A row of equivalent.csv runs its proof instead of its test, and counts only when the proof passes
+    code, output = run(["bash", os.path.join(tree, "dv/mutants/prove_equiv.sh"), row["id"],
+                        os.path.join(folder, "equiv")])
+    status = "proved" if code == 0 else "not-proved"
+    return row["id"], status, output[-1500:], "proof", time.monotonic() - start
+
+
+def run_one(row, work, timeout, keep, revision, proved):
     start = time.monotonic()
     folder = os.path.join(work, row["id"])
     tree = os.path.join(folder, "src")
     build = os.path.join(folder, "build")
     copy_tree(tree, revision)
+    if row["id"] in proved:
+        result = prove(row, folder, tree, start)
+        if result[1] == "proved" and not keep:
+            shutil.rmtree(folder, ignore_errors=True)
+        return result
     if not apply(row, tree):
         return row["id"], "line-gone", "", "", time.monotonic() - start
     make = ["make", "--no-print-directory", "-C", tree, f"BUILD={build}", "COVERAGE=0"]
@@ -131,6 +144,8 @@ def main():
     units = {line.split("#")[0].strip() for line in open(args.units)} - {""}
     waived = {row["id"] for row in load(args.waivers)} if os.path.exists(args.waivers) else set()
     proved = {row["id"] for row in load(args.equivalent)} if os.path.exists(args.equivalent) else set()
+    if len(waived) > 2:
+        sys.exit(f"mutants: {len(waived)} rows waived, at most two may be")
     rows = [row for row in load(args.table) if row["unit"] in units]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
@@ -148,14 +163,14 @@ def main():
 
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, row, work, args.timeout, args.keep, args.revision) for row in rows]
+        jobs = [pool.submit(run_one, row, work, args.timeout, args.keep, args.revision, proved) for row in rows]
         for job in concurrent.futures.as_completed(jobs):
             ident, status, tail, stage, seconds = job.result()
             note = ""
-            if status != "killed" and ident in proved:
-                note = " (proved equivalent, see equivalent.csv)"
+            if status == "proved":
+                note = " (equivalent, see equivalent.csv)"
             elif status != "killed" and ident in waived:
-                note = " (waived)"
+                note = " (waived, see waivers.csv)"
             print(f"mutants: {ident} {status}{note} at {stage or 'copy'} in {seconds:.0f} s", flush=True)
             if status != "killed" and not note:
                 failures += 1
