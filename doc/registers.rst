@@ -810,8 +810,9 @@ assign a region of a PC to a profile and a carve-out slot through ``ASSIGN``.
      - A write sets the table entry of region REGION in PC PC to profile PROFILE and slot
        ``ASSIGN_SLOT``, and moves the region's reference from its old profile to the new one. A write
        while ``ASSIGN_STATUS.BUSY`` is set, or with a PC that the build does not have, returns PSLVERR.
-       ``ASSIGN`` takes no pool slot. With the pools enabled it returns the region's old slot to its
-       pool when the old profile has inline rows and the class or the slot changes.
+       ``ASSIGN`` takes no pool slot. When the old profile has inline rows and the class or the slot
+       changes, the old slot's cached check columns are invalidated, and with the pools enabled the
+       slot then returns to its pool.
    * - 0x20B8
      - ``ASSIGN_STATUS``
      - BUSY [0], INVALIDATE [1]
@@ -819,19 +820,28 @@ assign a region of a PC to a profile and a carve-out slot through ``ASSIGN``.
      - 0x1
      - BUSY is set while an assignment or a selection is in progress, and for 1,024 cycles after reset
        while the unit clears its copy of the region table. INVALIDATE is set while the invalidate of a
-       returned slot waits for its PC (see the ECC chapter, Invalidate). The slot enters its pool's free
-       queue when INVALIDATE clears.
+       slot that left its region, or that the zero fill is about to write, waits for its PC (see the
+       ECC chapter, Invalidate). A returned slot enters its pool's free queue when INVALIDATE clears.
 
 After reset every region of every PC is on profile 0, so ``PROFILE_REFCOUNT(0)`` is 1024 x NUM_PCS and
 the other counts are zero. Profiles 1 to 6 reset to the mask of profile 0 (word 0 all ones, words 1 to 3
 zero), and profile 7 is all ones. An assignment takes two cycles. It takes longer only when it finishes
 while the invalidate of a slot returned earlier still waits, so poll ``ASSIGN_STATUS.BUSY`` before the
-next write if you return slots with the pools enabled. The unit never writes the mask of a profile that a region uses,
+next write if you move regions off their slots. The unit never writes the mask of a profile that a region uses,
 which is how the codecs can take a new mask without a safe point.
 
 ``ASSIGN`` and ``SELECT`` rewrite the table entry without touching the data, so use them only on a
 region that holds no data you need. To move a region that holds data, order a migration through
 ``MIGRATE`` (see Online re-profiling).
+
+Every change of a region's slot invalidates the old slot's cached check columns in the region's PC,
+whether it comes from ``ASSIGN``, a selection or the release of a migration, and whether the pools are
+enabled or not. The rule is the same in every case: the old profile has inline rows, and the new entry
+has another class or another slot. Until the PC has taken the invalidate, the next assignment or
+selection waits in its second cycle, and ``MIGRATE`` and the record intake wait as well, so no region can
+be given the slot while its old columns may still be cached. You can therefore give the slot to another
+region at once. The PC takes the invalidate only when no cached column of the slot is in use, so traffic
+that still reaches the region through the old slot delays it.
 
 Carve-out slot pools
 ~~~~~~~~~~~~~~~~~~~~
@@ -1178,15 +1188,23 @@ set in PC_MASK, in ascending order, and for every region from FIRST to LAST, it 
 2. Selection from profile 0 on that list, with the profile choice, the install of a new mask and a slot
    from the pools, exactly as a write to ``SELECT`` does. Without the march step, the region's list is
    first loaded from the carve-out.
-3. Zero fill. The unit writes all-zero columns, data and sideband, to every column of the region and to
-   every column of the region's slot. All zeros is the codeword of all-zero data under every profile, and
-   also the check-column codeword of an all-zero payload, so the first partial write of a line and the
-   first fill of a check column decode cleanly whatever the stack held before.
+3. Zero fill. When the region's profile has inline rows, the unit first invalidates the cached check
+   columns of the region's slot and waits until the PC has taken the invalidate, so that no cached
+   column can later be written back over the zeros. It then writes all-zero columns, data and sideband,
+   to every column of the region and to every column of the region's slot. All zeros is the codeword of
+   all-zero data under every profile, and also the check-column codeword of an all-zero payload, so the
+   first partial write of a line and the first fill of a check column decode cleanly whatever the stack
+   held before.
 
 A step that BOOT_CTRL leaves out is skipped. With only FILL set, the flow fills the regions and the slots
 that they already hold, which is how you zero a subset of regions. The march and the fill use raw writes
-of the defect unit's maintenance slot at up to one column per cycle, so you should run the flow only
-before the PCs carry traffic.
+of the defect unit's maintenance slot at up to one column per cycle.
+
+A region must be closed to traffic while it is filled. The fill runs only as a step of the boot flow,
+and the flow closes the AXI map from the write to ``BOOT_START`` until it ends, so every region is closed
+during every fill and no other fill command exists for the unit to refuse. Requests that the ports
+accepted before that write can still be in the PCs, so let every outstanding AXI transaction complete
+before you write ``BOOT_START``.
 
 While ``BOOT_STATUS.BUSY`` is set the AXI map is closed. Every AXI access then gets DECERR like an access
 beyond the capacity (zero read data, writes dropped). After reset the map is open, so software that

@@ -394,6 +394,8 @@ class Checker {
         if (new_class != 0) want_no_slot = !pools_[new_class - 1].take(want_slot);
         if (!want_no_slot && old_class != 0) returned(pc, current_slot_[pc][region], old_class);
       }
+    } else if (old_class != 0 && (new_class != old_class || want_slot != current_slot_[pc][region])) {
+      returned(pc, current_slot_[pc][region], old_class);
     }
 
     // Start and wait
@@ -515,6 +517,27 @@ class Checker {
     return ok;
   }
 
+  // Move a region to an installed profile through ASSIGN, with the slot in ASSIGN_SLOT
+  bool assign_to(uint32_t region, int profile) {
+    const uint32_t pc = region % kPcs;
+    const int old_class = mask_class(read_mask(bench_, current_profile_[pc][region]));
+    const int new_class = mask_class(read_mask(bench_, profile));
+    const bool ok = bench_.write(LK_DEFECT_ASSIGN, region | (pc << LK_DEFECT_ASSIGN_PC_SHIFT) |
+                                                       (static_cast<uint32_t>(profile) << LK_DEFECT_ASSIGN_PROFILE_SHIFT));
+    if (ok) {
+      assign_returns(pc, region, old_class, new_class);
+      current_profile_[pc][region] = profile;
+      current_slot_[pc][region] = assign_slot_;
+    }
+    return ok;
+  }
+
+  bool set_assign_slot(uint32_t slot) {
+    const bool ok = bench_.write(LK_DEFECT_ASSIGN_SLOT, slot);
+    if (ok) assign_slot_ = slot;
+    return ok;
+  }
+
   // Move a region back to profile 0 through ASSIGN, as software does to test a profile-7 region again
   bool release(uint32_t region) {
     const uint32_t pc = region % kPcs;
@@ -528,17 +551,22 @@ class Checker {
     return ok;
   }
 
-  // With the pools on, ASSIGN returns the old slot when the class or the slot changes
+  // ASSIGN returns the old slot when the class or the slot changes, with the pools on or off
   void assign_returns(uint32_t pc, uint32_t region, int old_class, int new_class) {
-    if (pools_on_ && old_class != 0 && (new_class != old_class || current_slot_[pc][region] != assign_slot_)) {
+    if (old_class != 0 && (new_class != old_class || current_slot_[pc][region] != assign_slot_)) {
       returned(pc, current_slot_[pc][region], old_class);
     }
   }
 
   // A slot leaves its region: the PC must invalidate it before the pool queues it
   void returned(uint32_t pc, uint32_t slot, int cls) {
-    pools_[cls - 1].give(slot);
+    if (pools_on_) pools_[cls - 1].give(slot);
     expected_inval_.push_back({pc, slot, static_cast<uint32_t>(cls), 0, 0});
+  }
+
+  // The zero fill invalidates the slot that it is about to write, which stays with its region
+  void filled(uint32_t pc, uint32_t slot, int cls) {
+    if (cls != 0) expected_inval_.push_back({pc, slot, static_cast<uint32_t>(cls), 0, 0});
   }
 
   // Every invalidate taken so far matches a returned slot in order; the last one may still wait
@@ -1232,6 +1260,7 @@ class BootMemory {
         zero = zero && written.lane[8] == 0;
         lines_[key(pc, line)] = written;
         if (zero) zero_writes[key(pc, line)]++;
+        if (zero && invalidating && invalidating()) zeros_while_invalidating++;
         write_log.push_back(key(pc, line));
         writes++;
       }
@@ -1275,6 +1304,9 @@ class BootMemory {
   uint64_t writes = 0;
   uint64_t bad_requests = 0;
   std::unordered_map<uint64_t, uint32_t> zero_writes;
+  // Whether a check-column invalidate waits for its PC, and the zero writes taken meanwhile
+  std::function<bool()> invalidating;
+  uint64_t zeros_while_invalidating = 0;
   std::vector<uint64_t> write_log;
 
  private:
@@ -1414,6 +1446,7 @@ bool run_boot(Bench& bench, Checker& checker, const BootCase& test) {
                     no_slot ? "no slot" : ("slot " + std::to_string(slot)).c_str());
       }
       want.cls = mask_class(masks[want.profile]);
+      checker.filled(pc, want.slot, want.cls);
       expected.push_back(want);
     }
   }
@@ -1422,6 +1455,11 @@ bool run_boot(Bench& bench, Checker& checker, const BootCase& test) {
   const uint64_t closed_before = bench.closed_cycles();
   const size_t writes_before = bench.region_writes().size();
   if (bench.top()->map_closed_o) fail("map closed before the boot flow");
+  // Take every invalidate late, so that a fill that wrote before its invalidate was taken is seen
+  constexpr uint64_t kBootInvalStall = 150;
+  memory.invalidating = [&bench]() { return bench.inval_pending(); };
+  bench.set_stall(kBootInvalStall);
+  const size_t invalidates_before = bench.invalidates().size();
   bench.attach([&memory]() { memory.cycle(); });
   if (!bench.write(LK_DEFECT_BOOT_START, 1)) fail("BOOT_START refused");
   if (!bench.top()->map_closed_o) fail("map open while the boot flow runs");
@@ -1450,6 +1488,7 @@ bool run_boot(Bench& bench, Checker& checker, const BootCase& test) {
   }
   for (int i = 0; i < 64; i++) bench.tick();
   bench.attach(nullptr);
+  bench.set_stall(0);
   bench.top()->rsp_valid_i = 0;
   bench.top()->req_ready_i = 0;
   if (status & LK_DEFECT_BOOT_STATUS_BUSY_MASK) {
@@ -1539,6 +1578,15 @@ bool run_boot(Bench& bench, Checker& checker, const BootCase& test) {
          std::to_string(march_requests + want_zero_writes + list_writes));
   }
   if (memory.bad_requests) fail(std::to_string(memory.bad_requests) + " requests with a wrong PC, kind or tag");
+  if (memory.zeros_while_invalidating) {
+    fail(std::to_string(memory.zeros_while_invalidating) + " zero writes while an invalidate waited");
+  }
+  size_t fill_invalidates = 0;
+  for (const Expected& want : expected) fill_invalidates += want.cls != 0;
+  if (bench.invalidates().size() - invalidates_before < fill_invalidates) {
+    fail(std::to_string(bench.invalidates().size() - invalidates_before) + " invalidates for " +
+         std::to_string(fill_invalidates) + " filled slots");
+  }
   if (!memory.idle()) fail("responses left undelivered");
 
   std::printf("  %u regions in %u cycles, %u per region; %llu march requests, %llu zero writes\n", count, cycles,
@@ -1672,6 +1720,7 @@ bool run_list_cases(Bench& bench, Checker& checker) {
 
   for (int i = 0; i < 64; i++) bench.tick();
   bench.attach(nullptr);
+  bench.set_stall(0);
   bench.top()->rsp_valid_i = 0;
   bench.top()->req_ready_i = 0;
   expect(memory.idle(), "responses left undelivered");
@@ -1976,6 +2025,7 @@ bool run_online_cases(Bench& bench, Checker& checker, uint32_t& next_region) {
 
   for (int i = 0; i < 64; i++) bench.tick();
   bench.attach(nullptr);
+  bench.set_stall(0);
   bench.top()->rsp_valid_i = 0;
   bench.top()->req_ready_i = 0;
   checker.count("online intake and migration", ok);
@@ -2140,6 +2190,72 @@ bool run_invalidate_cases(Bench& bench, Checker& checker, uint32_t& next_region)
   expect(!(bench.read(LK_DEFECT_MIGRATE_STATUS) & LK_DEFECT_MIGRATE_STATUS_BUSY_MASK), "migration released");
   check_waiting("release", pc_d, slot_d);
   bench.set_stall(0);
+
+  // With the pools off every slot change still invalidates the old slot, which then goes to no pool
+  expect(bench.write(LK_DEFECT_POOL_CTRL, 0), "POOL_CTRL off refused");
+  checker.set_pools(false);
+  const size_t before_off = bench.invalidates().size();
+  const uint32_t e = next_region++, f = next_region++;
+  const uint32_t pc_e = e % kPcs, pc_f = f % kPcs;
+  expect(checker.set_assign_slot(9), "ASSIGN_SLOT 9 refused");
+  checker.run("invalidate, pools off: region onto slot 9", class1, limit, 0, e, false);
+  const int profile_e = checker.profile_of(pc_e, e);
+  expect(checker.slot_of(pc_e, e) == 9 && profile_e != 0 && !bench.inval_pending(),
+         "pools off: region e on a class 1 profile and slot 9 without an invalidate");
+
+  // A selection that moves the region to slot 11 invalidates slot 9
+  expect(checker.set_assign_slot(11), "ASSIGN_SLOT 11 refused");
+  bench.set_stall(kStall);
+  checker.run("invalidate, pools off: selection moves the slot", class1, limit, 0, e, false);
+  expect(checker.slot_of(pc_e, e) == 11, "pools off: region e on slot 11");
+  auto check_held_off = [&](const char* point, uint32_t pc, uint32_t slot) {
+    expect(bench.inval_pending(), std::string(point) + ": no invalidate raised");
+    const Invalidate& waiting = bench.pending_invalidate();
+    std::printf("  %s: PC %u, slot %u, class %u raised at cycle %llu\n", point, waiting.pc, waiting.slot,
+                waiting.cls, static_cast<unsigned long long>(waiting.raised));
+    expect(waiting.pc == pc && waiting.slot == slot && waiting.cls == 1, std::string(point) + ": invalidate fields");
+    expect((bench.read(LK_DEFECT_ASSIGN_STATUS) & inval_status) != 0, std::string(point) + ": ASSIGN_STATUS.INVALIDATE");
+    expect(!bench.write(LK_DEFECT_MIGRATE, 0), std::string(point) + ": MIGRATE accepted while waiting");
+  };
+  check_held_off("pools-off selection", pc_e, 9);
+
+  // Slot 9 given to another region waits for the invalidate, and no pool queues it
+  expect(checker.set_assign_slot(9), "ASSIGN_SLOT 9 refused");
+  const size_t writes_off = bench.region_writes().size();
+  const size_t before_e = bench.invalidates().size();
+  expect(checker.assign_to(f, profile_e), "pools off: ASSIGN of slot 9 to region f refused");
+  for (int i = 0; i < 8; i++) bench.tick();
+  expect(bench.region_writes().size() == writes_off, "pools off: slot 9 written to region f before its invalidate");
+  const uint64_t taken_e = check_taken("pools-off selection", before_e);
+  expect(bench.region_writes().size() == writes_off + 1 && bench.region_writes().back().cycle > taken_e &&
+             bench.region_writes().back().slot == 9,
+         "pools off: region f written with slot 9 after the invalidate");
+
+  // An ASSIGN that changes the class invalidates the slot
+  const size_t before_f = bench.invalidates().size();
+  expect(checker.release(f), "pools off: ASSIGN of region f to profile 0 refused");
+  for (int i = 0; i < 4; i++) bench.tick();
+  check_held_off("pools-off ASSIGN", pc_f, 9);
+  check_taken("pools-off ASSIGN", before_f);
+
+  // The release of a migration to profile 0 invalidates the old slot
+  bench.set_stall(0);
+  expect(bench.write(LK_DEFECT_MIGRATE, e | (pc_e << LK_DEFECT_MIGRATE_PC_SHIFT)),
+         "pools off: MIGRATE to profile 0 refused");
+  const Order order_e = take_order(bench, 1000);
+  expect(order_e.seen && order_e.old_slot == 11 && order_e.new_profile == 0, "pools off: migration order");
+  pulse_switch(bench, pc_e, e);
+  for (int i = 0; i < 8; i++) bench.tick();
+  bench.set_stall(kStall);
+  pulse_release(bench, pc_e, e);
+  checker.returned(pc_e, 11, 1);
+  checker.set_region(pc_e, e, 0, 0);
+  for (int i = 0; i < 4; i++) bench.tick();
+  check_held_off("pools-off release", pc_e, 11);
+  check_taken("pools-off release", bench.invalidates().size());
+  bench.set_stall(0);
+  expect(bench.invalidates().size() == before_off + 3, "pools off: three invalidates");
+  expect(pools_match(bench, checker), "pools off: no returned slot queued");
 
   expect(checker.invalidates_match(false), "invalidates against the returned slots");
   expect(bench.invalidates().size() >= 3, "three invalidates");
@@ -2445,7 +2561,10 @@ int main(int argc, char** argv) {
       checker.run("profile 7 region selected again", {record(40, {100})}, limit, 1, target, false);
       checker.run("profile 7 region selected from its current profile", {record(40, {100})}, limit, 1, target,
                   true);
-      checker.count("profile 7 region released through ASSIGN", checker.release(target));
+      // The release raises the invalidate of the profile-7 slot two cycles after the write
+      const bool released = checker.release(target);
+      for (int i = 0; i < 4; i++) bench.tick();
+      checker.count("profile 7 region released through ASSIGN", released);
       checker.run("released region selected again", {record(40, {100})}, limit, 1, target, false,
                   LK_SELECT_SOLVED);
     }

@@ -113,6 +113,9 @@ struct FillTest {
   uint32_t slot = 0;
   double ready = 1.0;
   uint64_t seed = 1;
+  // Cycles before the invalidate is taken, and cycles that the PC then takes to drop the columns
+  uint32_t inval_wait = 0;
+  uint32_t inval_hold = 1;
 };
 
 class Bench {
@@ -148,6 +151,8 @@ class Bench {
     top_->rsp_valid_i = 0;
     top_->fill_start_i = 0;
     top_->fill_req_ready_i = 0;
+    top_->fill_inval_ready_i = 0;
+    top_->fill_inval_busy_i = 0;
     for (int i = 0; i < 4; i++) tick();
     top_->rst_ni = 1;
     tick();
@@ -188,13 +193,41 @@ bool Bench::run_fill(const FillTest& test) {
   tick();
   top_->fill_start_i = 0;
 
-  // Take requests until the unit goes idle
+  // Take the slot's invalidate and the requests until the unit goes idle. No write may come before the
+  // invalidate has been taken and its columns dropped.
   std::vector<uint32_t> got;
   uint64_t cycles = 0;
-  const uint64_t limit = 8 * want.size() + 1000;
+  const uint64_t limit = 8 * want.size() + 1000 + test.inval_wait + test.inval_hold;
+  int invalidates = 0;
+  uint32_t inval_waited = 0;
+  uint32_t hold_left = 0;
   while ((top_->fill_busy_o || top_->fill_req_valid_o) && cycles < limit) {
     top_->fill_req_ready_i = unit(rng) < test.ready;
+    top_->fill_inval_busy_i = hold_left > 0 || (top_->fill_inval_valid_o != 0);
+    top_->fill_inval_ready_i = top_->fill_inval_valid_o && inval_waited >= test.inval_wait;
     top_->eval();
+    if (top_->fill_inval_valid_o) {
+      if (top_->fill_inval_pc_o != test.pc || top_->fill_inval_slot_o != test.slot ||
+          top_->fill_inval_class_o != static_cast<uint32_t>(test.slot_class)) {
+        fail("invalidate names PC " + std::to_string(top_->fill_inval_pc_o) + ", slot " +
+             std::to_string(top_->fill_inval_slot_o) + ", class " + std::to_string(top_->fill_inval_class_o));
+      }
+      if (top_->fill_inval_ready_i) {
+        invalidates++;
+        hold_left = test.inval_hold;
+        inval_waited = 0;
+      } else {
+        inval_waited++;
+      }
+    } else if (hold_left > 0) {
+      hold_left--;
+    }
+    if (top_->fill_req_valid_o && (invalidates == 0) != (test.slot_class == 0)) {
+      fail("write presented before the slot's invalidate was taken");
+    }
+    if (top_->fill_req_valid_o && (top_->fill_inval_valid_o || top_->fill_inval_busy_i)) {
+      fail("write presented while the slot's invalidate waits");
+    }
     if (top_->fill_req_valid_o && top_->fill_req_ready_i) {
       got.push_back(top_->fill_req_addr_o);
       if (top_->fill_req_kind_o != kRawWrite) fail("request kind " + std::to_string(top_->fill_req_kind_o));
@@ -207,6 +240,9 @@ bool Bench::run_fill(const FillTest& test) {
     cycles++;
   }
   if (top_->fill_busy_o) fail("still busy after " + std::to_string(cycles) + " cycles");
+  if (invalidates != (test.slot_class != 0 ? 1 : 0)) {
+    fail(std::to_string(invalidates) + " invalidates for a class " + std::to_string(test.slot_class) + " slot");
+  }
 
   // Each line exactly once, in the order above
   if (got != want) {
@@ -217,7 +253,8 @@ bool Bench::run_fill(const FillTest& test) {
     fail(sorted_got == sorted_want ? "lines out of order" :
          "lines " + std::to_string(got.size()) + ", expected " + std::to_string(want.size()));
   }
-  if (test.ready == 1.0 && cycles > want.size() + 2) {
+  const uint64_t inval_cycles = test.slot_class != 0 ? test.inval_wait + test.inval_hold + 3 : 0;
+  if (test.ready == 1.0 && cycles > want.size() + 2 + inval_cycles) {
     fail("took " + std::to_string(cycles) + " cycles for " + std::to_string(want.size()) + " lines");
   }
   if (context_->errorCount() != assertions_before) fail("assertion failed");
@@ -745,7 +782,9 @@ int main(int argc, char** argv) {
     fill.slot_class = 1;
     fill.slot = 5;
     fills.push_back(fill);
-    fill.name = "zero fill, class 2 slot 6, K = 100, ready 0.5";
+    fill.name = "zero fill, class 2 slot 6, K = 100, ready 0.5, invalidate taken late";
+    fill.inval_wait = 500;
+    fill.inval_hold = 40;
     fill.region = 900;
     fill.carve_k = 100;
     fill.slot_class = 2;
@@ -760,6 +799,8 @@ int main(int argc, char** argv) {
     fill.slot_class = 3;
     fill.slot = 0;
     fill.ready = 1.0;
+    fill.inval_wait = 0;
+    fill.inval_hold = 1;
     fills.push_back(fill);
   }
 

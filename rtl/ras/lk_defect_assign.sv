@@ -39,6 +39,11 @@ module lk_defect_assign
     input  quarter_t      [   NUM_POOLS-1:0]                 take_slot_i,
     output logic          [   NUM_POOLS-1:0]                 give_o,
     output quarter_t                                         give_slot_o,
+    input  logic                                             flush_valid_i,
+    output logic                                             flush_ready_o,
+    input  logic          [        PC_W-1:0]                 flush_pc_i,
+    input  logic          [   SLOT_ID_W-1:0]                 flush_slot_i,
+    input  slot_class_t                                      flush_class_i,
     output logic          [     NUM_PCS-1:0]                 inval_valid_o,
     output logic          [   SLOT_ID_W-1:0]                 inval_slot_o,
     output slot_class_t                                      inval_class_o,
@@ -85,11 +90,13 @@ module lk_defect_assign
   logic          [     NUM_PCS-1:0]                 inval_valid_q;
   logic          [   SLOT_ID_W-1:0]                 inval_slot_q;
   slot_class_t                                      inval_class_q;
+  logic                                             inval_give_q;
 
   logic                                             start;
   logic                                             finish;
   logic                                             inval_fire;
   logic                                             returned;
+  logic                                             flush;
   logic          [        PC_W-1:0]                 returned_pc;
   logic          [   SLOT_ID_W-1:0]                 returned_slot;
   slot_class_t                                      returned_class;
@@ -103,6 +110,7 @@ module lk_defect_assign
   entry_t                                           new_entry;
   slot_class_t                                      old_class;
   slot_class_t                                      new_class;
+  slot_class_t                                      entry_class;
   slot_class_t                                      move_class;
   logic                                             use_pool;
   logic                                             same_profile;
@@ -143,6 +151,7 @@ module lk_defect_assign
   assign old_entry = entry_of(table_rdata, pending_pc_q);
   assign old_class = profile_class_i[old_entry.profile];
   assign new_class = profile_class_i[pending_profile_q];
+  assign entry_class = pending_select_q ? pending_class_q : new_class;
   assign move_class = profile_class_i[move_from_i];
 
   // Take a slot of the new class and return the old one, for selections with the pools on
@@ -160,12 +169,6 @@ module lk_defect_assign
     move = pending_q;
     new_entry = '{profile: pending_profile_q, slot: pending_slot_q};
 
-    // Return the slot that an ASSIGN replaces
-    if (pending_q && !pending_select_q && !pending_set_q && pools_enable_i && old_class != '0 &&
-        (new_class != old_class || old_entry.slot != pending_slot_q)) begin
-      returned = 1'b1;
-    end
-
     if (pending_q && use_pool) begin
       if (same_profile) begin
         new_entry.slot = old_entry.slot;
@@ -176,13 +179,17 @@ module lk_defect_assign
           move = take_ok_i[pending_class_q-1];
           new_entry.slot = SLOT_ID_W'(take_slot_i[pending_class_q-1]);
         end
-        if (move && old_class != '0) returned = 1'b1;
       end
     end
-    returned = returned && finish;
+
+    // Return the old slot whenever the entry leaves it, with the pools on or off
+    if (pending_q && !pending_set_q && move && old_class != '0 &&
+        (entry_class != old_class || new_entry.slot != old_entry.slot)) begin
+      returned = finish;
+    end
 
     // Return the slot of a migrated region at its release
-    if (move_valid_i && pools_enable_i && move_class != '0) begin
+    if (move_valid_i && move_class != '0) begin
       returned = 1'b1;
       returned_pc = move_pc_i;
       returned_slot = move_slot_i;
@@ -190,11 +197,15 @@ module lk_defect_assign
     end
   end
 
+  // Invalidate the slot that the zero fill is about to write, with nothing returned to a pool
+  assign flush_ready_o = (inval_valid_q == '0) && !returned;
+  assign flush = flush_valid_i && flush_ready_o;
+
   // Give the slot to its pool only once its PC has dropped the slot's cached check columns
   assign inval_fire = (inval_valid_q & inval_ready_i) != '0;
   always_comb begin
     give_o = '0;
-    if (inval_fire) give_o[inval_class_q-1] = 1'b1;
+    if (inval_fire && inval_give_q) give_o[inval_class_q-1] = 1'b1;
   end
   assign give_slot_o   = quarter_t'(inval_slot_q);
   assign inval_valid_o = inval_valid_q;
@@ -265,6 +276,7 @@ module lk_defect_assign
       inval_valid_q <= '0;
       inval_slot_q <= '0;
       inval_class_q <= '0;
+      inval_give_q <= 1'b0;
     end else begin
       refcount_q <= refcount_d;
 
@@ -297,11 +309,18 @@ module lk_defect_assign
       end
       if (lookup_i) lookup_pc_q <= lookup_pc_i;
 
-      // Hold the invalidate of a returned slot until its PC takes it
+      // Hold the invalidate of a returned or filled slot until its PC takes it. Only a slot returned
+      // with the pools on goes to a pool, because software owns the slots otherwise.
       if (returned) begin
         for (int unsigned c = 0; c < NUM_PCS; c++) inval_valid_q[c] <= (returned_pc == PC_W'(c));
         inval_slot_q  <= returned_slot;
         inval_class_q <= returned_class;
+        inval_give_q  <= pools_enable_i;
+      end else if (flush) begin
+        for (int unsigned c = 0; c < NUM_PCS; c++) inval_valid_q[c] <= (flush_pc_i == PC_W'(c));
+        inval_slot_q  <= flush_slot_i;
+        inval_class_q <= flush_class_i;
+        inval_give_q  <= 1'b0;
       end else if (inval_fire) begin
         inval_valid_q <= '0;
       end
@@ -340,5 +359,7 @@ module lk_defect_assign
   `LK_ASSERT(InvalidateHasClass, inval_valid_q != '0 |-> inval_class_q != '0)
   `LK_ASSERT(OneTake, $onehot0(take_o))
   `LK_ASSERT(OneGive, $onehot0(give_o))
+  `LK_ASSERT(FlushHasClass, flush_valid_i |-> flush_class_i != '0)
+  `LK_ASSERT(FlushAlone, flush_valid_i |-> !pending_q && !start && !move_valid_i)
   `LK_ASSERT(RegionWritePcInRange, region_wr_valid_o |-> (32'(region_wr_pc_o) < NUM_PCS))
 endmodule

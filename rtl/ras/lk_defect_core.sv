@@ -233,6 +233,11 @@ module lk_defect_core
   slot_class_t                         fill_class;
   logic            [    SLOT_ID_W-1:0] fill_slot;
   logic                                fill_busy;
+  logic                                fill_inval_valid;
+  logic                                fill_inval_ready;
+  logic            [         PC_W-1:0] fill_inval_pc;
+  logic            [    SLOT_ID_W-1:0] fill_inval_slot;
+  slot_class_t                         fill_inval_class;
   logic                                fill_req_valid;
   logic            [         PC_W-1:0] fill_req_pc;
   sched_req_t                          fill_req;
@@ -381,6 +386,11 @@ module lk_defect_core
       .lookup_region_i(select_start ? select_region : online_lookup ? online_region : boot_region),
       .lookup_profile_o(current_profile),
       .lookup_slot_o(current_slot),
+      .flush_valid_i(fill_inval_valid),
+      .flush_ready_o(fill_inval_ready),
+      .flush_pc_i(fill_inval_pc),
+      .flush_slot_i(fill_inval_slot),
+      .flush_class_i(fill_inval_class),
       .take_o(assign_take),
       .take_ok_i(pool_ok),
       .take_slot_i(pool_slot),
@@ -719,6 +729,12 @@ module lk_defect_core
       .slot_i           (fill_slot),
       .carve_k_i        (carve_k_i),
       .busy_o           (fill_busy),
+      .inval_valid_o    (fill_inval_valid),
+      .inval_ready_i    (fill_inval_ready),
+      .inval_pc_o       (fill_inval_pc),
+      .inval_slot_o     (fill_inval_slot),
+      .inval_class_o    (fill_inval_class),
+      .inval_busy_i     (inval_busy_o),
       .maint_req_valid_o(fill_req_valid),
       .maint_req_pc_o   (fill_req_pc),
       .maint_req_o      (fill_req),
