@@ -126,7 +126,7 @@ print-stage-sources-%:
 # Every check runs as run-<target>, which keeps the target's log, result and usage in RESULTS and never
 # fails itself, so one failed check does not stop the targets that wait on it.
 step_of = $(if $(filter lint-%,$(1)),lint,$(if $(filter elab-%,$(1)),elab,$(if $(filter mutant-%,$(1)),mutants,$(if \
-  $(filter coverage,$(1)),coverage,test))))
+  $(filter coverage,$(1)),coverage,$(if $(filter formal-%,$(1)),formal,test)))))
 TIMER = $(if $(wildcard /usr/bin/time),/usr/bin/time -q -f '%e %U %S %M' -o $(RESULTS)/$*.usage)
 
 run-%:
@@ -157,7 +157,7 @@ order = $(filter $(1),$(FIRST_STEPS)) $(filter-out $(FIRST_STEPS),$(1))
 
 # Merge coverage once every test has run, when the graph holds the tests
 ifeq ($(COVERAGE_AFTER_TESTS),1)
-run-coverage: $(addprefix run-,$(TEST_TARGETS))
+run-coverage: $(addprefix run-,$(filter-out formal-%,$(TEST_TARGETS)))
 endif
 
 test:

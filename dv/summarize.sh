@@ -57,6 +57,7 @@ if compgen -G "$results/*.time" >/dev/null; then
       elab-*) step=elab ;;
       mutant-*) step=mutants ;;
       coverage) step=coverage ;;
+      formal-*) step=formal ;;
       *) step=test ;;
     esac
     echo "$step $name $(cat "$file")"
@@ -93,7 +94,7 @@ for name in targets:
 # The coverage merge waits for every test
 if "coverage" in targets:
     needs["coverage"] = {name for name in targets
-                         if not name.startswith(("lint-", "elab-", "mutant-")) and name != "coverage"}
+                         if not name.startswith(("lint-", "elab-", "mutant-", "formal-")) and name != "coverage"}
 if {"tb-build-full", "tb-build-reduced"} <= targets.keys():
     if targets["tb-build-full"][0] >= targets["tb-build-reduced"][1]:
         needs["tb-build-full"].add("tb-build-reduced")
