@@ -223,7 +223,16 @@ else
   "$repo/syn/netlist.py" instances "$top_netlist" "${blocks[@]}" >block_instances.txt
   cat block_instances.txt
 
-  # Run each block used here as its own unit, SYN_JOBS at a time, or reuse a run made from the same RTL
+  # Check that every source file of an earlier block run is unchanged here
+  same_sources() {
+    local file
+    [[ -s $1/sources.txt ]] || return 1
+    while read -r file; do
+      cmp -s "$file" "$run/${file#"$1"/}" || return 1
+    done <"$1/sources.txt"
+  }
+
+  # Run each block used here as its own unit, SYN_JOBS at a time, or reuse a run made from the same sources
   : >block_runs.txt
   pids=()
   names=()
@@ -236,7 +245,7 @@ else
     block_run+=$suffix
     block_results=$work/$block_run/results/asap7/$block_run/base
     if [[ -s $block_results/${block}_WC.lib && -s $block_results/$block.lef ]] &&
-      diff -rq "$work/$block_run/rtl" "$run/rtl" >/dev/null; then
+      same_sources "$work/$block_run"; then
       echo "synth: block $block reused from $work/$block_run"
     else
       while [[ $(jobs -rp | wc -l) -ge ${SYN_JOBS:-1} ]]; do
