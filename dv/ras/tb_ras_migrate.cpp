@@ -10,6 +10,7 @@
 
 #include "Vlk_ras.h"
 #include "verilated.h"
+#include "../coverage/coverage.h"
 
 namespace {
 
@@ -741,6 +742,7 @@ int main(int argc, char** argv) {
   after.done_max = 12;
   bench.migrate({0, 0x100, {0, 0}, {2, 9}}, after);
 
+  lk::write_coverage("ras-migrate");
   std::printf("ras-migrate: %d checks, %d failures, %lld cycles\n", checks, failures, (long long)bench.cycle_);
   std::printf("ras-migrate: %s\n", failures == 0 ? "PASS" : "FAIL");
   return failures == 0 ? 0 : 1;
