@@ -14,8 +14,8 @@ $(PC_SMOKE_STAGES): test-pc-smoke-%:
 	@set -o pipefail; b=$*; $< $(PC_SMOKE_RUN_ARGS) 2>&1 | tee $(PC_SMOKE_BUILD)/$*/run.log
 	@grep -qE '^[0-9]+ passed, 0 failed$$' $(PC_SMOKE_BUILD)/$*/run.log
 
-# Run the defect bench's short fold limit first, then the three parts of the spec's limit, longest last
-DEFECT_STAGES := test-defect-fold2-all test-defect-fold16-select test-defect-fold16-boot \
+# Run the defect bench's boot part first, because it kills most rows, and the long whole-region part last
+DEFECT_STAGES := test-defect-fold16-boot test-defect-fold16-select test-defect-fold2-all \
   test-defect-fold16-duration
 MUTANT_STAGES_test-defect := $(DEFECT_STAGES)
 .PHONY: $(DEFECT_STAGES) $(addsuffix -build,$(DEFECT_STAGES))
