@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdio>
 #include <functional>
+#include <map>
 #include <memory>
 #include <set>
 #include <vector>
@@ -413,7 +414,23 @@ TB_TEST(migrate_stuck_bit, kReducedOnly, 3000000,
   setup(env);
   Migrations migrations(env);
   Rng& rng = env.rng();
-  const ols::Rows128 strong = random_mask(rng, 64);
+
+  // Draw the tolerated position and solve a mask for it, so that the installed profile passes it
+  int pass_pos = -1;
+  lk::SelectResult tolerant_solve{};
+  for (int tries = 0; tries < 64 && pass_pos < 0; tries++) {
+    const int pos = int(rng.range(0, 255));
+    const std::vector<lk::ErasureRecord> list = {lk::ErasureRecord{0, 1, {uint16_t(pos), 0, 0, 0}}};
+    tolerant_solve = lk::select_rows(list, false, to_select(ols::profile0_mask()), kMargin);
+    if (tolerant_solve.outcome == lk::SelectOutcome::Solved && lk::word_passes(list[0], tolerant_solve.mask, kMargin))
+      pass_pos = pos;
+  }
+  check(pass_pos >= 0, "the C++ selector solved no single data-bit erasure in 64 draws");
+  if (pass_pos < 0) return;
+  ols::Rows128 strong;
+  strong.w[0] = tolerant_solve.mask[0];
+  strong.w[1] = tolerant_solve.mask[1];
+  std::printf("selector: tolerant mask for position %d, %d rows\n", pass_pos, lk::mask_rows(tolerant_solve.mask));
   migrations.install(2, strong);
   const int tolerant = 500 + int(rng.range(0, 50));
   const int weak = tolerant + 1;
@@ -426,8 +443,6 @@ TB_TEST(migrate_stuck_bit, kReducedOnly, 3000000,
   migrations.write(LK_DEFECT_INTAKE_COUNT, 0, "INTAKE_COUNT");
 
   // A word that the current profile passes
-  const int pass_pos = pick_position(rng, strong, true);
-  check(pass_pos >= 0, "no data bit found whose erasure the installed profile passes");
   const uint64_t pass_line = walk_line(env, 0, tolerant, int(rng.range(0, kRegionLines - 1)));
   std::printf("progress: stuck bit at position %d of a line in region %d (profile 2)\n", pass_pos, tolerant);
   check(make_persistent(env, pass_line, pass_pos), "the stuck bit in the tolerant region was never found persistent");
@@ -481,81 +496,552 @@ TB_TEST(migrate_stuck_bit, kReducedOnly, 3000000,
   env.drain();
 }
 
-// Full random traffic over a window of regions
-struct Random {
+// Random single-line reads and full writes over a set of regions of every PC, at the load of the random-read
+// target, with the bytes completed per PC and the worst wait inside a window
+struct Load {
   std::vector<int> regions;
+  uint64_t seed = 0;
+  std::vector<TxnPtr> open;
+  int64_t window_start = 0;
+  std::array<int64_t, kPcs> bytes{};
+  int64_t worst_wait = 0;
+  int64_t waits = 0;
 };
 
-void attach_random(Env& env, const std::shared_ptr<Random>& traffic) {
+void attach_load(Env& env, const std::shared_ptr<Load>& load) {
   for (int p = 0; p < kPorts; p++) {
-    auto rng = std::make_shared<Rng>(env.rng().next() + uint64_t(p));
-    env.port(p).generator = [&env, traffic, rng](AxiMaster& m) {
-      while (m.queued() < 8 && m.reads_outstanding() + int(m.queued()) < 48) {
-        const int region = traffic->regions[size_t(rng->range(0, int64_t(traffic->regions.size()) - 1))];
+    auto rng = std::make_shared<Rng>(load->seed + uint64_t(p));
+    env.port(p).generator = [&env, load, rng](AxiMaster& m) {
+      while (m.queued() < 8 && m.reads_outstanding() + int(m.queued_reads()) < 64) {
+        const int region = load->regions[size_t(rng->range(0, int64_t(load->regions.size()) - 1))];
         const int pc = int(rng->range(0, kPcs - 1));
         const uint64_t line = walk_line(env, pc, region, int(rng->range(0, kRegionLines - 1)));
         TxnPtr t = rng->chance(0.5) ? make_read(env.map(), m.port(), int(rng->range(0, 7)), line, 0, 6, kIncr)
                                     : make_write(env.map(), *rng, m.port(), int(rng->range(0, 7)), line, 0, 6, kIncr,
                                                  Strobe::kFull);
         m.submit(t);
+        load->open.push_back(t);
       }
     };
   }
 }
 
-// Host bytes completed in a span of cycles
-int64_t host_bytes(Env& env, int64_t cycles, const std::function<bool()>& stop = nullptr) {
-  int64_t bytes = 0;
-  std::vector<int64_t> done(kPorts, 0);
-  for (int p = 0; p < kPorts; p++) done[size_t(p)] = env.port(p).reads_done() + env.port(p).writes_done();
-  const int64_t start = env.cycle();
-  while (env.cycle() - start < cycles) {
-    if (stop && stop()) break;
-    env.run(256);
+// Count the transactions that completed since the last sweep
+void sweep(Load& load) {
+  size_t kept = 0;
+  for (size_t k = 0; k < load.open.size(); k++) {
+    const TxnPtr& t = load.open[k];
+    if (t->done_cycle == kNever) {
+      load.open[kept++] = t;
+      continue;
+    }
+    if (t->done_cycle < load.window_start) continue;
+    load.bytes[size_t(t->beats[0].pc)] += 64;
+    const int64_t start = t->write ? std::max(t->addr_cycle, t->last_w_cycle) : t->addr_cycle;
+    load.worst_wait = std::max(load.worst_wait, t->done_cycle - start);
+    load.waits++;
   }
-  for (int p = 0; p < kPorts; p++)
-    bytes += 64 * (env.port(p).reads_done() + env.port(p).writes_done() - done[size_t(p)]);
-  return bytes;
+  load.open.resize(kept);
 }
 
-// Re-profiling target, outside CI
-TB_TEST(migrate_reprofile, kReducedOnly, 0,
-        "full random traffic over 64 regions of every PC, first alone and then while one 1 MiB region migrates from "
-        "profile 0 to a class-2 profile at the reset pace; the migration must end within 960,000 cycles and cost at "
-        "most 10% of the host bandwidth") {
-  constexpr int64_t kBaseline = 200000;
-  constexpr int64_t kLimit = 960000;
+void open_window(Env& env, Load& load) {
+  sweep(load);
+  load.window_start = env.cycle();
+  load.bytes.fill(0);
+  load.worst_wait = 0;
+  load.waits = 0;
+}
+
+// Reads of one column after a cycle, and how many of them were uncorrectable
+struct ReadCount {
+  int reads = 0;
+  int ue = 0;
+  bool first_ue = false;
+};
+
+ReadCount reads_since(Env& env, uint32_t key, int64_t since) {
+  ReadCount count;
+  if (const auto* log = env.pc(0).read_log(key))
+    for (const ReadRecord& r : *log) {
+      if (r.cycle <= since) continue;
+      if (count.reads == 0) count.first_ue = r.ue;
+      count.reads++;
+      count.ue += r.ue;
+    }
+  return count;
+}
+
+// WR cycles of watched columns of PC 0, with the poisoned flag of each
+struct WriteLog {
+  std::map<uint32_t, std::vector<std::pair<int64_t, bool>>> writes;
+};
+
+std::shared_ptr<WriteLog> watch_writes(Env& env) {
+  auto log = std::make_shared<WriteLog>();
+  StackModel& stack = env.pc(0);
+  auto earlier = stack.on_write;
+  stack.on_write = [earlier, log](int pc, uint32_t key, int64_t cycle, bool poisoned) {
+    if (earlier) earlier(pc, key, cycle, poisoned);
+    auto it = log->writes.find(key);
+    if (pc == 0 && it != log->writes.end()) it->second.emplace_back(cycle, poisoned);
+  };
+  return log;
+}
+
+// Retry of uncorrectable migration reads
+TB_TEST(migrate_read_retry, kReducedOnly, 2000000,
+        "a migration read that is uncorrectable once is read again and the line is migrated clean with its data; a "
+        "line that stays uncorrectable is read twice, written poisoned and later host reads of it return SLVERR") {
   setup(env);
   Migrations migrations(env);
   Rng& rng = env.rng();
-  migrations.install(1, random_mask(rng, 48));
-  auto traffic = std::make_shared<Random>();
-  for (int r = 0; r < 64; r++) traffic->regions.push_back(16 * r + 3);
-  const int region = traffic->regions[size_t(rng.range(0, 63))];
-  attach_random(env, traffic);
-  env.run(20000);
+  migrations.install(1, random_mask(rng, int(rng.range(8, 64))));
+  migrations.write(LK_RAS_MIGRATE_PACE, 1, "MIGRATE_PACE");
+  const int region = 600 + int(rng.range(0, 100));
+  auto writes = watch_writes(env);
 
-  progress(env, "baseline without migration");
-  const int64_t base_bytes = host_bytes(env, kBaseline);
-  const double base_rate = double(base_bytes) / double(kBaseline);
-  std::printf("reprofile: baseline %.2f bytes per cycle over %lld cycles\n", base_rate, (long long)kBaseline);
-  std::fflush(stdout);
+  // Write both lines, then plant the errors
+  const uint64_t transient_line = walk_line(env, 0, region, int(rng.range(2000, 6000)));
+  const uint64_t stuck_line = walk_line(env, 0, region, int(rng.range(9000, 14000)));
+  const DramAddr transient = dram_of(env, transient_line);
+  const DramAddr stuck = dram_of(env, stuck_line);
+  write_line(env, 0, 1, transient_line, Strobe::kFull);
+  write_line(env, 1 % kPorts, 1, stuck_line, Strobe::kFull);
+  env.drain();
+  env.run(2000);
+  const int64_t planted = env.cycle();
+  const int word = int(rng.range(0, 1));
+  const int bit_a = 256 * word + int(rng.range(0, 127));
+  const int bit_b = 256 * word + 128 + int(rng.range(0, 127));
+  env.pc(0).add_transient(transient.key(), {bit_a, bit_b}, 1);
+  const Column stored = env.pc(0).peek(stuck.key());
+  env.pc(0).add_stuck(stuck.key(), bit_a, !stored.data.bit(bit_a));
+  env.pc(0).add_stuck(stuck.key(), bit_b, !stored.data.bit(bit_b));
+  writes->writes[transient.key()];
+  writes->writes[stuck.key()];
+  std::printf("progress: bits %d and %d flipped once in line 0x%06x and stuck in line 0x%06x of region %d\n", bit_a,
+              bit_b, unsigned(transient.key()), unsigned(stuck.key()), region);
+  const uint32_t ue_before = env.apb_read(LK_RAS_UE_COUNT(0));
 
   migrations.order(0, region, 1);
-  const int64_t start = env.cycle();
-  const int64_t bytes = host_bytes(env, kLimit + 200000, [&migrations] { return !migrations.busy(); });
-  const int64_t cycles = env.cycle() - start;
-  const double rate = double(bytes) / double(cycles);
-  const double cost = 1.0 - rate / base_rate;
-  std::printf("reprofile: migration of a 1 MiB region took %lld cycles (limit %lld)\n", (long long)cycles,
-              (long long)kLimit);
-  std::printf("reprofile: %.2f bytes per cycle during the migration, %.1f%% below the baseline (limit 10%%)\n", rate,
-              100 * cost);
+  migrations.finish(1500000);
+  env.run(kPhyWl + 2);
+
+  // Judge both lines at the stack
+  const ReadCount t = reads_since(env, transient.key(), planted);
+  const ReadCount p = reads_since(env, stuck.key(), planted);
+  const auto& tw = writes->writes[transient.key()];
+  const auto& pw = writes->writes[stuck.key()];
+  std::printf("migrate_read_retry: transient line read %d times (%d uncorrectable), written %zu times%s\n", t.reads,
+              t.ue, tw.size(), !tw.empty() && tw.back().second ? " poisoned" : "");
+  std::printf("migrate_read_retry: stuck line read %d times (%d uncorrectable), written %zu times%s\n", p.reads, p.ue,
+              pw.size(), !pw.empty() && pw.back().second ? " poisoned" : "");
+  check(t.reads == 2 && t.first_ue && t.ue == 1, "the transient line was not read exactly twice, failing only first");
+  check(tw.size() == 1 && !tw[0].second, "the migration did not write the transient line once and clean");
+  check(p.reads == 2 && p.ue == 2, "the stuck line was not read exactly twice by the migration");
+  check(pw.size() == 1 && pw[0].second, "the migration did not write the stuck line once and poisoned");
+  expect_register(env, LK_RAS_MIGRATE_POISON, ~0u, 1, "MIGRATE_POISON");
+  const uint32_t ue_after = env.apb_read(LK_RAS_UE_COUNT(0));
+  std::printf("UE_COUNT(0): %u events during the migration\n", ue_after - ue_before);
+  check(ue_after - ue_before == 3, "UE_COUNT(0) did not count the three uncorrectable migration reads");
+
+  // Host reads after the release
+  progress(env, "host reads of both lines after the release");
+  for (int n = 0; n < 3; n++) {
+    read_okay(env, n % kPorts, 4, transient_line);
+    TxnPtr bad = make_read(env.map(), n % kPorts, 5, stuck_line, 0, 6, kIncr);
+    bad->expect_resp = {kSlvErr};
+    env.port(n % kPorts).submit(bad);
+  }
+  env.drain();
+}
+
+// Line index of the register chapter for a walk position
+uint32_t line_index(int region, int index) { return uint32_t(region) << 14 | uint32_t(index); }
+
+// Read-only traffic around the walk and over other regions of every PC
+struct Reads {
+  int region = 0;
+  int at = 0;
+  bool on = true;
+};
+
+void attach_reads(Env& env, const std::shared_ptr<Reads>& reads, int depth) {
+  for (int p = 0; p < kPorts; p++) {
+    auto rng = std::make_shared<Rng>(env.rng().next() + uint64_t(p));
+    env.port(p).generator = [&env, reads, rng, depth](AxiMaster& m) {
+      while (reads->on && m.queued() < 4 && m.reads_outstanding() + int(m.queued_reads()) < depth) {
+        uint64_t line;
+        if (rng->chance(0.5)) {
+          const int index = std::clamp(reads->at + int(rng->range(-64, 256)), 0, kRegionLines - 1);
+          line = walk_line(env, 0, reads->region, index);
+        } else {
+          line = walk_line(env, int(rng->range(0, kPcs - 1)), 16 * int(rng->range(0, 40)) + 5,
+                           int(rng->range(0, kRegionLines - 1)));
+        }
+        TxnPtr r = make_read(env.map(), m.port(), int(rng->range(0, 7)), line, 0, 6, kIncr);
+        r->expect_resp = {kOkay};
+        m.submit(r);
+      }
+    };
+  }
+}
+
+// Patrol scrubs of lines just ahead of the migrator
+TB_TEST(dr14_scrub_ahead_of_migration, kReducedOnly, 2000000,
+        "patrol scrubs correct lines of a migrating region a few lines ahead of the migrator under read-only host "
+        "traffic; each line ends corrected, the migration entry of a scrubbed line reads it after the scrub's "
+        "write, and every host read completes within the completion bound") {
+  setup(env);
+  Migrations migrations(env);
+  Rng& rng = env.rng();
+  migrations.install(1, random_mask(rng, int(rng.range(8, 64))));
+  migrations.write(LK_RAS_MIGRATE_PACE, 1, "MIGRATE_PACE");
+  auto reads = std::make_shared<Reads>();
+  reads->region = 700 + int(rng.range(0, 100));
+  auto writes = watch_writes(env);
+  attach_reads(env, reads, 32);
+  env.run(2000);
+
+  struct Case {
+    uint32_t key;
+    int index;
+    int ahead;
+    Column clean;
+    int64_t scrubbed = kNever;
+    bool held = false;
+  };
+  std::vector<Case> cases;
+  migrations.order(0, reads->region, 1);
+  int next = 0;
+  const uint32_t scrubs_before = env.apb_read(LK_RAS_SCRUB_COUNT(0));
+  const uint32_t ce_before = env.apb_read(LK_RAS_CE_COUNT(0));
+  bool pending = false;
+  auto place = [&](int at) {
+    reads->at = at;
+    if (pending) {
+      // A scrub of a line that the PC already took for migration waits for the release
+      if (env.apb_read(LK_RAS_SCRUB_COUNT(0)) == scrubs_before + cases.size()) {
+        cases.back().scrubbed = env.cycle();
+        pending = false;
+      }
+      return;
+    }
+    if (next >= 14 || at < 1000 + 1000 * next) return;
+
+    // Flip one stored bit a few lines ahead and scrub that line
+    Case c;
+    c.ahead = 7 + 3 * next;
+    c.index = at + c.ahead;
+    c.key = dram_of(env, walk_line(env, 0, reads->region, c.index)).key();
+    c.clean = env.pc(0).peek(c.key);
+    Column flipped = c.clean;
+    flipped.data.flip(int(rng.range(0, 511)));
+    env.pc(0).poke(c.key, flipped);
+    writes->writes[c.key];
+    env.apb_write(LK_RAS_SCRUB_ADDR(0), line_index(reads->region, c.index));
+    env.apb_write(LK_RAS_SCRUB_INTERVAL, 100);
+    const int64_t start = env.cycle();
+    while (env.cycle() - start < 3000 && env.apb_read(LK_RAS_SCRUB_COUNT(0)) == scrubs_before + cases.size())
+      env.run(4);
+    env.apb_write(LK_RAS_SCRUB_INTERVAL, 0);
+    pending = env.apb_read(LK_RAS_SCRUB_COUNT(0)) == scrubs_before + cases.size();
+    c.held = pending;
+    if (!pending) c.scrubbed = env.cycle();
+    std::printf("progress: cycle %lld: scrub of line %d, %d ahead of the walk, %s\n", (long long)env.cycle(), c.index,
+                c.ahead, pending ? "held" : "returned");
+    std::fflush(stdout);
+    cases.push_back(c);
+    next++;
+  };
+  migrations.finish(1500000, place);
+  if (pending) {
+    env.wait([&] { return env.apb_read(LK_RAS_SCRUB_COUNT(0)) != scrubs_before + cases.size() - 1; }, 20000,
+             "the held scrub after the release");
+    cases.back().scrubbed = env.cycle();
+  }
+  reads->on = false;
+  env.drain();
+  env.run(kPhyWl + 2);
+
+  // A scrub that the PC took first is written first, and the migration reads the line after that write
+  int waited = 0;
+  for (const Case& c : cases) {
+    const auto& w = writes->writes[c.key];
+    const auto* log = env.pc(0).read_log(c.key);
+    int reads_between = 0;
+    if (log && w.size() >= 2)
+      for (const ReadRecord& r : *log) reads_between += r.cycle > w[0].first && r.cycle < w[1].first;
+    const bool after_scrub = w.size() == 2 && reads_between >= 1;
+    waited += after_scrub;
+    std::printf("dr14: line %d (%d ahead): scrub %s, %zu writes, %d reads between them\n", c.index, c.ahead,
+                c.held ? "held" : "returned", w.size(), reads_between);
+    check(c.scrubbed != kNever, "a scrub ahead of the walk did not return");
+    if (!c.held) check(after_scrub, "the migration did not read a scrubbed line after the scrub's write");
+    else check(w.size() == 1, "a line whose scrub waited for the release was not written once");
+    for (const auto& [cycle, poisoned] : w) check(!poisoned, "a scrubbed line was written poisoned");
+    check(env.pc(0).peek(c.key) == c.clean, "a scrubbed line does not hold its corrected data");
+  }
+  const uint32_t scrubs = env.apb_read(LK_RAS_SCRUB_COUNT(0)) - scrubs_before;
+  const uint32_t ces = env.apb_read(LK_RAS_CE_COUNT(0)) - ce_before;
+  std::printf("dr14: %zu lines, %d migrated after their scrub's write, %u scrubs, %u CE events\n", cases.size(),
+              waited, scrubs, ces);
+  check(cases.size() == 14, "not every scrub was placed during the walk");
+  check(waited >= 1, "no scrub was taken ahead of the migration of its line");
+  check(ces >= cases.size(), "CE_COUNT(0) counted fewer CE events than corrected lines");
+  double worst = 0;
+  for (int p = 0; p < kPorts; p++) worst = std::max(worst, env.port(p).worst_bound_use());
+  std::printf("dr14: worst host wait %.1f%% of its completion bound\n", 100 * worst);
+}
+
+// Retries of uncorrectable demand reads while every maintenance entry is taken
+TB_TEST(dr14_retry_during_march, kReducedOnly, 2000000,
+        "demand reads whose first PHY read is uncorrectable, each read again from its entry and returning its data "
+        "within the completion bound, while a march of another region, a migration and the patrol scrubber hold "
+        "the maintenance entries of the PC") {
+  constexpr int kRounds = 16;
+  constexpr int kMarchBlocks = 256;
+  setup(env);
+  Migrations migrations(env);
+  Rng& rng = env.rng();
+  migrations.install(1, random_mask(rng, int(rng.range(8, 64))));
+  migrations.write(LK_RAS_MIGRATE_PACE, 1, "MIGRATE_PACE");
+  const int migrating = 100 + 16 * int(rng.range(0, 10)) + 7;
+  const int marched = migrating + 1;
+  const int scrubbed = migrating + 2;
+  const int demand = migrating + 3;
+
+  // Host load over other regions of every PC
+  auto load = std::make_shared<Load>();
+  for (int r = 0; r < 32; r++) load->regions.push_back(16 * r + 3);
+  load->seed = rng.next();
+  attach_load(env, load);
+  env.run(5000);
+
+  // March C- over the first blocks of one region, raw in the stack models
+  static const uint32_t elements[6][3] = {{0, 1, LK_MARCH_W0},
+                                          {0, 2, LK_MARCH_R0 | LK_MARCH_W1 << 2},
+                                          {0, 2, LK_MARCH_R1 | LK_MARCH_W0 << 2},
+                                          {1, 2, LK_MARCH_R0 | LK_MARCH_W1 << 2},
+                                          {1, 2, LK_MARCH_R1 | LK_MARCH_W0 << 2},
+                                          {0, 1, LK_MARCH_R0}};
+  for (uint32_t e = 0; e < 6; e++)
+    migrations.write(LK_DEFECT_MARCH_ELEMENT(e),
+                     (elements[e][0] ? LK_DEFECT_MARCH_ELEMENT_DOWN_MASK : 0u) |
+                         elements[e][1] << LK_DEFECT_MARCH_ELEMENT_NUM_OPS_SHIFT |
+                         elements[e][2] << LK_DEFECT_MARCH_ELEMENT_OP_SHIFT(0),
+                     "MARCH_ELEMENT");
+  migrations.write(LK_DEFECT_MARCH_CTRL,
+                   6u << LK_DEFECT_MARCH_CTRL_NUM_ELEMENTS_SHIFT | uint32_t(kMarchBlocks - 1)
+                                                                        << LK_DEFECT_MARCH_CTRL_LAST_BLOCK_SHIFT,
+                   "MARCH_CTRL");
+  migrations.write(LK_DEFECT_MARCH_REGION, uint32_t(marched) << LK_DEFECT_MARCH_REGION_REGION_SHIFT, "MARCH_REGION");
+  for (int pc = 0; pc < kPcs; pc++) env.pc(pc).set_raw(true);
+  migrations.write(LK_DEFECT_MARCH_START, 1, "MARCH_START");
+  progress(env, "march started");
+
+  // Migration and patrol scrubs of other regions of the same PC
+  migrations.order(0, migrating, 1);
+  migrations.write(LK_RAS_SCRUB_ADDR(0), line_index(scrubbed, 0), "SCRUB_ADDR");
+  migrations.write(LK_RAS_SCRUB_INTERVAL, 1, "SCRUB_INTERVAL");
+  env.run(2000);
+
+  // Demand reads with one uncorrectable PHY read each
+  int reached = 0;
+  for (int round = 0; round < kRounds; round++) {
+    const uint64_t line = walk_line(env, 0, demand, int(rng.range(0, kRegionLines - 1)));
+    const DramAddr d = dram_of(env, line);
+    const int64_t writes = env.pc(0).writes_to(d.key());
+    write_line(env, 0, 9, line, Strobe::kFull);
+    env.wait([&] { return env.pc(0).writes_to(d.key()) > writes; }, 20000, "the write of the line to reach DRAM");
+    env.run(kPhyWl + 1);
+    const int word = int(rng.range(0, 1));
+    env.pc(0).add_transient(d.key(), {256 * word + int(rng.range(0, 127)), 256 * word + 128 + int(rng.range(0, 127))}, 1);
+    const bool march_busy = env.apb_read(LK_DEFECT_MARCH_STATUS) & LK_DEFECT_MARCH_STATUS_BUSY_MASK;
+    const bool migration_busy = migrations.busy();
+    const int64_t sent = env.cycle();
+    TxnPtr r = read_okay(env, round % kPorts, 10, line);
+    wait_done(env, r, 20000);
+    const ReadCount count = reads_since(env, d.key(), sent);
+    std::printf("progress: cycle %lld: demand read %d done after %lld cycles, %d PHY reads, march %s, migration "
+                "at line %d\n",
+                (long long)env.cycle(), round, (long long)(r->done_cycle - r->addr_cycle), count.reads,
+                march_busy ? "running" : "done", migrations.line());
+    std::fflush(stdout);
+    check(count.reads == 2, "a demand read with one failing PHY read was not read exactly twice");
+    reached += march_busy && migration_busy;
+    env.run(int(rng.range(200, 2000)));
+  }
+  std::printf("dr14: %d of %d demand reads retried while the march and the migration ran\n", reached, kRounds);
+  check(reached >= kRounds / 2, "fewer than half the retries met the march and the migration running together");
+
+  // End of the march, the scrubs and the migration
+  env.wait([&] { return (env.apb_read(LK_DEFECT_MARCH_STATUS) & LK_DEFECT_MARCH_STATUS_BUSY_MASK) == 0; }, 1500000,
+           "MARCH_STATUS.BUSY to clear");
+  for (int pc = 0; pc < kPcs; pc++) env.pc(pc).set_raw(false);
+  std::printf("dr14: march of %d blocks took %u cycles\n", kMarchBlocks, env.apb_read(LK_DEFECT_MARCH_CYCLES));
+  expect_register(env, LK_DEFECT_MARCH_FAIL_WORDS, ~0u, 0, "MARCH_FAIL_WORDS");
+  migrations.write(LK_RAS_SCRUB_INTERVAL, 0, "SCRUB_INTERVAL");
+  migrations.finish(1500000);
   detach_all(env);
   env.drain();
-  migrations.finish(100000);
+  expect_register(env, LK_RAS_MIGRATE_POISON, ~0u, 0, "MIGRATE_POISON");
+  double worst = 0;
+  for (int p = 0; p < kPorts; p++) worst = std::max(worst, env.port(p).worst_bound_use());
+  std::printf("dr14: worst host wait %.1f%% of its completion bound\n", 100 * worst);
+}
+
+// Read-to-write turns of the column bus per PC, counted at each WR that follows a RD
+struct Turns {
+  std::array<int64_t, kPcs> count{};
+  std::array<int64_t, kPcs> reads{};
+};
+
+std::shared_ptr<Turns> count_turns(Env& env) {
+  auto turns = std::make_shared<Turns>();
+  for (int pc = 0; pc < kPcs; pc++) {
+    StackModel& stack = env.pc(pc);
+    auto earlier = stack.on_write;
+    stack.on_write = [earlier, turns, &stack](int at, uint32_t key, int64_t cycle, bool poisoned) {
+      if (earlier) earlier(at, key, cycle, poisoned);
+      if (stack.reads() != turns->reads[size_t(at)]) turns->count[size_t(at)]++;
+      turns->reads[size_t(at)] = stack.reads();
+    };
+  }
+  return turns;
+}
+
+int64_t total(const std::array<int64_t, kPcs>& values) {
+  int64_t sum = 0;
+  for (int64_t v : values) sum += v;
+  return sum;
+}
+
+// Reset in mid-run and bring the map back, with every region on profile 0 again
+void restart(Env& env, const std::vector<int>& regions) {
+  env.apply_reset(8);
+  env.wait([&env] { return !env.logic_in_reset(); }, 16, "reset release");
+  env.wait([&env] { return env.init_done(); }, 4000, "init sequence of every PC");
+  env.apply_map(env.map_cfg);
+  for (int pc = 0; pc < kPcs; pc++)
+    for (int region : regions) {
+      env.pc(pc).set_region(region, ols::profile0_mask(), 0);
+      env.pc(pc).set_migrating(region, false);
+    }
+}
+
+// Re-profiling of one region under the random-read load, against the same traffic without a migration
+void reprofile(Env& env, int inline_rows) {
+  constexpr int64_t kWarmUp = 20000;
+  constexpr int64_t kLimit = 960000;
+  constexpr int64_t kGiveUp = kLimit + 200000;
+  constexpr double kMaxCost = 0.10;
+  constexpr int64_t kBound = 8192 + 256;
+  setup(env);
+  Rng& rng = env.rng();
+  const ols::Rows128 mask = random_mask(rng, inline_rows);
+  auto load = std::make_shared<Load>();
+  for (int r = 0; r < 64; r++) load->regions.push_back(16 * r + 3);
+  load->seed = rng.next();
+  const int region = load->regions[size_t(rng.range(0, 63))];
+  auto turns = count_turns(env);
+  const int64_t started = env.cycle();
+
+  // Run with the migration
+  std::array<int64_t, kPcs> with_bytes{}, with_turns{};
+  int64_t cycles = 0;
+  int64_t worst = 0;
+  {
+    Migrations migrations(env);
+    migrations.install(1, mask);
+    attach_load(env, load);
+    env.run(kWarmUp);
+    progress(env, "random-read load with a migration");
+    open_window(env, *load);
+    const std::array<int64_t, kPcs> turns_before = turns->count;
+    migrations.order(0, region, 1);
+    int64_t next_report = env.cycle() + 50000;
+    while (migrations.busy() && env.cycle() - load->window_start < kGiveUp) {
+      env.run(256);
+      sweep(*load);
+      if (env.cycle() >= next_report) {
+        std::printf("progress: cycle %lld: migration at line %d\n", (long long)env.cycle(), migrations.line());
+        std::fflush(stdout);
+        next_report += 50000;
+      }
+    }
+    cycles = env.cycle() - load->window_start;
+    sweep(*load);
+    with_bytes = load->bytes;
+    worst = load->worst_wait;
+    for (int pc = 0; pc < kPcs; pc++) with_turns[size_t(pc)] = turns->count[size_t(pc)] - turns_before[size_t(pc)];
+    detach_all(env);
+    env.drain();
+    migrations.finish(100000);
+    load->open.clear();
+  }
+
+  // Run the same traffic without it
+  progress(env, "reset, then the same load without a migration");
+  restart(env, {region, kAnchorRegion});
+  std::array<int64_t, kPcs> without_bytes{}, without_turns{};
+  {
+    Migrations migrations(env);
+    migrations.install(1, mask);
+    attach_load(env, load);
+    env.run(kWarmUp);
+    open_window(env, *load);
+    const std::array<int64_t, kPcs> turns_before = turns->count;
+    while (env.cycle() - load->window_start < cycles) {
+      env.run(std::min<int64_t>(256, cycles - (env.cycle() - load->window_start)));
+      sweep(*load);
+    }
+    sweep(*load);
+    without_bytes = load->bytes;
+    for (int pc = 0; pc < kPcs; pc++)
+      without_turns[size_t(pc)] = turns->count[size_t(pc)] - turns_before[size_t(pc)];
+    detach_all(env);
+    env.drain();
+    load->open.clear();
+  }
+
+  // Report and judge
+  const double rate = double(total(with_bytes)) / double(cycles);
+  const double base = double(total(without_bytes)) / double(cycles);
+  const double cost = 1.0 - rate / base;
+  const double pc_rate = double(with_bytes[0]) / double(cycles);
+  const double pc_base = double(without_bytes[0]) / double(cycles);
+  std::printf("reprofile: class-%d destination with %d inline rows, region %d of PC 0\n", ols::slot_class(mask),
+              ols::inline_count(mask), region);
+  std::printf("reprofile: %lld cycles to release (limit %lld), %.1f cycles per line\n", (long long)cycles,
+              (long long)kLimit, double(cycles) / kRegionLines);
+  std::printf("reprofile: host bytes per cycle %.2f with migration, %.2f without (same traffic seed)\n", rate, base);
+  std::printf("reprofile: loss %.2f%% on the whole build (limit 10%%), %.2f%% on PC 0 (%.2f against %.2f)\n",
+              100 * cost, 100 * (1.0 - pc_rate / pc_base), pc_rate, pc_base);
+  for (int pc = 0; pc < kPcs; pc++)
+    std::printf("reprofile: PC %d read-to-write turns %lld with migration, %lld without\n", pc,
+                (long long)with_turns[size_t(pc)], (long long)without_turns[size_t(pc)]);
+  std::printf("reprofile: worst host wait %lld cycles during the migration, bound %lld\n", (long long)worst,
+              (long long)kBound);
+  std::printf("reprofile: %lld cycles simulated in all\n", (long long)(env.cycle() - started));
   check(cycles <= kLimit, "the migration took longer than 960,000 cycles");
-  check(cost <= 0.10, "the migration cost more than 10% of the host bandwidth");
+  check(cost <= kMaxCost, "the migration cost more than 10% of the host bandwidth");
+  check(worst <= kBound, "a host request waited longer than the completion bound during the migration");
+}
+
+// Re-profiling targets
+TB_TEST(migrate_reprofile_class1, kBothBuilds, 3000000,
+        "random-read load over 64 regions of every PC while one 1 MiB region migrates from profile 0 to a class-1 "
+        "profile, then the same traffic without the migration; release within 960,000 cycles and at most 10% "
+        "host bandwidth lost") {
+  reprofile(env, 24);
+}
+
+TB_TEST(migrate_reprofile_class3, kBothBuilds, 3000000,
+        "random-read load over 64 regions of every PC while one 1 MiB region migrates from profile 0 to a class-3 "
+        "profile, then the same traffic without the migration; release within 960,000 cycles and at most 10% "
+        "host bandwidth lost") {
+  reprofile(env, 80);
 }
 
 }  // namespace
