@@ -50,6 +50,42 @@ module lk_ras_suspect_extract
   position_t [REC_POS-1:0] positions_q;
   logic done_q;
 
+  // Multipliers of the Latin-square groups 2 to 7 in GF(16) under x^4 + x + 1
+  localparam logic [3:0] SQUARE_FACTOR[OLS_GROUPS-2] = '{4'h1, 4'h2, 4'h4, 4'h8, 4'h3, 4'h6};
+
+  // Compute a data bit's row in one group, the arithmetic that the H-matrix table holds. A table read with
+  // a variable index would be synthesized as a 14,336-bit ROM, which the flow refuses.
+  function automatic logic [OLS_GROUP_ROW_W-1:0] group_row(input logic [7:0] position,
+                                                           input int unsigned group);
+    logic [3:0] i;
+    logic [3:0] j;
+    logic [3:0] power;
+    logic [3:0] product;
+    i = position[7:4];
+    j = position[3:0];
+    if (group == 0) return i;
+    if (group == 1) return j;
+    power = i;
+    product = '0;
+    for (int unsigned k = 0; k < 4; k++) begin
+      if (SQUARE_FACTOR[group-2][k]) product ^= power;
+      power = {power[2:0], 1'b0} ^ (power[3] ? 4'h3 : 4'h0);
+    end
+    return product ^ j;
+  endfunction
+
+`ifndef SYNTHESIS
+  // Check the arithmetic against the table once at the start of simulation
+  initial begin
+    for (int unsigned position = 0; position < WORD_W; position++) begin
+      for (int unsigned group = 0; group < OLS_GROUPS; group++) begin
+        assert (group_row(8'(position), group) == BIT_ROW[position][group][OLS_GROUP_ROW_W-1:0])
+        else $error("group_row differs from BIT_ROW at bit %0d, group %0d", position, group);
+      end
+    end
+  end
+`endif
+
   // Read the rows of the data bit under the walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -70,7 +106,7 @@ module lk_ras_suspect_extract
       lookup_valid_q <= feeding_q && !start_i;
       lookup_position_q <= walk_q;
       for (int unsigned g = 0; g < OLS_GROUPS; g++) begin
-        lookup_rows_q[g] <= BIT_ROW[walk_q[7:0]][g][OLS_GROUP_ROW_W-1:0];
+        lookup_rows_q[g] <= group_row(walk_q[7:0], g);
       end
     end
   end
