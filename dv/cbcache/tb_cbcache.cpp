@@ -14,6 +14,7 @@
 #include "Vlk_cbcache.h"
 #include "common.h"
 #include "verilated.h"
+#include "../coverage/coverage.h"
 
 namespace cbcache {
 namespace {
@@ -282,6 +283,8 @@ class Bench {
     const bool held = top_->access_held_o;
     const bool out_poison = top_->access_poison_o;
     const Slot out_slot = read_slot(top_->access_rdata_o);
+    const bool clean = top_->flush_done_o;
+    if (clean) check_clean();
     if (top_->idle_o) {
       int pinned = 0;
       for (int count : pins_) pinned += count;
@@ -358,6 +361,7 @@ class Bench {
       place(class_[user.col], user.slot, write_access->expect_data, state.data);
       state.poison[user.slot] = write_access->expect_poison;
       state.dirty = true;
+      if (clean) cover_["clean report dropped by a slot write"]++;
       top_->access_write_i = 1;
       write_slot(top_->access_wdata_i, write_access->expect_data);
       top_->access_poison_i = write_access->expect_poison;
@@ -373,9 +377,9 @@ class Bench {
     const bool take = int(entries_.size()) < kReservedEntries && rng_.chance(0.7);
     top_->cb_req_ready_i = take;
 
-    // Present the oldest waiting lookup, and keep it back while its column is being invalidated
+    // Present the oldest waiting lookup, also while its column is being invalidated
     User* head = nullptr;
-    if (!lookups_.empty() && !(inval_pending_ && in_range(users_[lookups_.front()].col))) {
+    if (!lookups_.empty()) {
       head = &users_[lookups_.front()];
       top_->lookup_valid_i = 1;
       top_->lookup_addr_i = head->col;
@@ -384,6 +388,7 @@ class Bench {
 
     // Start an invalidate of a held column's slot now and then, and hold it until it is accepted
     if (!inval_pending_ && !flushing_ && rng_.chance(0.002)) start_invalidate();
+    const bool head_in_range = head && inval_pending_ && in_range(head->col);
     if (inval_pending_) {
       top_->inval_valid_i = 1;
       top_->inval_row_i = inval_row_;
@@ -409,6 +414,11 @@ class Bench {
            inval_row_ + inval_rows() - 1, (long long)kInvalidateLimit);
       inval_pending_ = false;
     }
+    if (head_in_range) {
+      if (top_->lookup_ready_o) fail(kInvalidate, "lookup of column %06x accepted while its slot is being invalidated", head->col);
+      else cover_["lookup held by a pending invalidate"]++;
+    }
+    if (head && flushing_ && top_->lookup_ready_o) cover_["lookup accepted during a flush"]++;
     if (head) {
       if (top_->lookup_ready_o) {
         lookup_done(*head, top_->lookup_line_o, top_->lookup_hit_o);
@@ -494,6 +504,15 @@ class Bench {
     for (const auto& write : recent_writes_)
       if (write.second == line && write.first >= now_ - kFillLag) return true;
     return false;
+  }
+
+  // Expect a clean report only with no dirty column and no writeback outstanding
+  void check_clean() {
+    for (const auto& item : model_)
+      if (item.second.dirty) fail(kWritebacks, "flush_done_o high while column %06x is dirty", item.first);
+    for (const CbEntry& entry : entries_)
+      if (!entry.fill) fail(kWritebacks, "flush_done_o high with the writeback of line %d outstanding", entry.line);
+    if (active_ > 0) cover_["clean report during traffic"]++;
   }
 
   // Pick one column command per cycle among the users and reserved entries that may issue
@@ -672,6 +691,15 @@ class Bench {
   void lookup_done(User& user, int line, bool hit) {
     progress_ = now_;
     user.line = line;
+    if (last_lookup_at_ == now_ - 1) {
+      if (line == last_lookup_line_) cover_["lookups of one line in consecutive cycles"]++;
+      else if (line / kWays == last_lookup_line_ / kWays) cover_["lookups of one set in consecutive cycles"]++;
+      if (hit && line == last_lookup_line_ && !last_lookup_hit_) cover_["hit on the line that the last lookup allocated"]++;
+    }
+    if (hit && !model_[user.col].landed) cover_["hit on a line whose fill has not landed"]++;
+    last_lookup_at_ = now_;
+    last_lookup_line_ = line;
+    last_lookup_hit_ = hit;
     if (line < 0 || line >= kLines || line / kWays != fold_set(user.col)) {
       fail(kLookups, "column %06x got line %d outside its set %d", user.col, line, fold_set(user.col));
     }
@@ -735,6 +763,7 @@ class Bench {
       for (const CbEntry& other : entries_)
         if (!other.fill && other.line == line) fail(kLookups, "second writeback queued for line %d", line);
       if (!flushing_) cover_["writeback of a dirty victim"]++;
+      else cover_["writeback requested during a flush"]++;
     } else {
       fail(kLookups, "request kind %d", kind);
       return;
@@ -758,6 +787,20 @@ class Bench {
     User user;
     user.id = int(users_.size());
     user.col = columns_[rng_.range(0, int64_t(columns_.size()) - 1)];
+    // Follow the last user's column or set now and then, so that lookups of one line and of one set meet
+    // in consecutive cycles
+    if (!users_.empty()) {
+      const uint32_t last = users_.back().col;
+      const int choice = int(rng_.range(0, 99));
+      if (choice < 15) {
+        user.col = last;
+      } else if (choice < 30) {
+        std::vector<uint32_t> same_set;
+        for (uint32_t col : columns_)
+          if (col != last && fold_set(col) == fold_set(last)) same_set.push_back(col);
+        if (!same_set.empty()) user.col = same_set[rng_.range(0, int64_t(same_set.size()) - 1)];
+      }
+    }
     user.slot = int(rng_.range(0, column_slots(class_[user.col]) - 1));
     const int choice = int(rng_.range(0, 99));
     user.kind = choice < 50 ? Kind::kRead : choice < 80 ? Kind::kFullWrite : Kind::kPartialWrite;
@@ -772,6 +815,8 @@ class Bench {
     const int64_t report = std::max<int64_t>(cycles / 4, 1);
     while (now_ < end && !stop_) {
       if (int(active_) < kMaxUsers && rng_.chance(0.6)) new_user();
+      // Open and close flush windows under traffic, as the idle writeback does when traffic pauses
+      if (rng_.chance(flushing_ ? 0.01 : 0.002)) flushing_ = !flushing_;
       step();
       if ((now_ % report) == 0)
         std::printf("seed %llu: cycle %lld, %lld users done, %lld hits, %lld misses, %lld writebacks\n",
@@ -788,7 +833,9 @@ class Bench {
       fail(kProgress, "%zu users still active after draining", active_);
       return;
     }
+    // Sample the clean report again, because the last user's slot write may follow the last sample
     flushing_ = true;
+    flush_done_ = false;
     while (!flush_done_ && !stop_ && now_ - start < kDrainLimit) step();
     flushing_ = false;
     if (!flush_done_) {
@@ -828,7 +875,16 @@ class Bench {
                                     "lookup waits for a victim writeback",
                                     "invalidate accepted",
                                     "invalidate dropped a held column",
-                                    "invalidate dropped a dirty column"};
+                                    "invalidate dropped a dirty column",
+                                    "lookup held by a pending invalidate",
+                                    "lookups of one line in consecutive cycles",
+                                    "lookups of one set in consecutive cycles",
+                                    "hit on the line that the last lookup allocated",
+                                    "hit on a line whose fill has not landed",
+                                    "lookup accepted during a flush",
+                                    "writeback requested during a flush",
+                                    "clean report during traffic",
+                                    "clean report dropped by a slot write"};
     for (const char* name : required) {
       std::printf("seed %llu: covered %-45s %lld\n", (unsigned long long)seed_, name, (long long)cover_[name]);
       if (cover_[name] == 0) fail(kCoverage, "%s never happened", name);
@@ -902,6 +958,9 @@ class Bench {
   std::vector<CbEntry> entries_;
   int64_t order_ = 0;
   int wb_line_now_ = -1;
+  int64_t last_lookup_at_ = -2;
+  int last_lookup_line_ = -1;
+  bool last_lookup_hit_ = false;
   std::map<int64_t, std::vector<Event>> pending_;
   bool head_held_ = false;
   bool set_full_ = false;
@@ -936,6 +995,7 @@ int main(int argc, char** argv) {
   for (uint64_t seed : seeds) {
     cbcache::Bench bench(seed, cycles, argc, argv);
     bench.run();
+    lk::write_coverage("cbcache");
     passed += bench.passed();
     failed += bench.failed();
   }

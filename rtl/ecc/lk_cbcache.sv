@@ -123,6 +123,7 @@ module lk_cbcache
   logic [CB_LINES-1:0] inval_match;
   logic [CB_LINES-1:0] inval_busy;
   logic inval_fire;
+  logic inval_hold;
 
   // Request queue
   sched_req_t [CB_REQ_DEPTH-1:0] req_q;
@@ -206,17 +207,17 @@ module lk_cbcache
 
   // A miss takes a free way, or writes back a dirty way and waits until the writeback has read it. Ready and
   // line pass through the tag compare in the same cycle, so the lookup address must come from a flop.
-  assign lookup_ready_o = (hit || (free_any && req_space)) && !inval_fire;
+  assign lookup_ready_o = (hit || (free_any && req_space)) && !inval_fire && !inval_hold;
   assign lookup_fire = lookup_valid_i && lookup_ready_o;
   assign alloc = lookup_fire && !hit;
   assign evict = lookup_valid_i && !hit && !free_any && !(|way_victim) && dirty_any && req_space &&
-      !inval_fire;
+      !inval_fire && !inval_hold;
   assign lookup_line_o = cb_line(set, hit ? hit_way : free_way);
   assign lookup_hit_o = hit;
 
   // Tell the scheduler that a lookup waits for a victim's writeback, so that the writeback forces a turn to
   // writes. The flag is registered to keep the tag compare off the scheduler's direction logic.
-  assign lookup_wait = lookup_valid_i && !hit && !free_any && ((|way_victim) || evict);
+  assign lookup_wait = lookup_valid_i && !hit && !free_any && !inval_hold && ((|way_victim) || evict);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) wait_q <= 1'b0;
@@ -227,6 +228,7 @@ module lk_cbcache
 
   // Drop the lines of a returned or reassigned slot once none of them is pinned, filling or queued for a
   // writeback. Their dirty columns are dropped, because the slot no longer holds a region's check bits.
+  // Lookups of the slot are held meanwhile, so that traffic still on the slot cannot keep a line pinned.
   always_comb begin
     unique case (inval_class_i)
       2'd1: inval_rows = ROW_W'(4);
@@ -241,11 +243,13 @@ module lk_cbcache
 
   assign inval_ready_o = !(|(inval_match & inval_busy));
   assign inval_fire = inval_valid_i && inval_ready_o;
+  assign inval_hold = inval_valid_i && (lookup_addr_i.row - inval_row_i) < inval_rows;
 
   // Request a second writeback only when none is queued, or the queued one reads the line now
   assign evict_push = evict && (!wb_queued_q[evict_line] || (wb_read_valid_i && wb_read_line_i == evict_line));
 
-  // Write back the dirty lines at a safe point, one per cycle, when the lookup requests nothing
+  // Write back the dirty lines while the flush is requested, one per cycle, when the lookup requests
+  // nothing. One queue entry stays free, so that a lookup arriving during the flush can still queue its fill.
   always_comb begin
     for (int unsigned line = 0; line < CB_LINES; line++) begin
       flush_candidate[line] = valid_q[line] && dirty_q[line] && !victim_q[line] && pin_q[line] == '0 &&
@@ -258,8 +262,8 @@ module lk_cbcache
   end
 
   assign flush_any = |flush_candidate;
-  assign flush_mark = flush_i && flush_any && !alloc && !evict && req_space && !inval_fire &&
-      !(lookup_fire && hit && hit_line == flush_line);
+  assign flush_mark = flush_i && flush_any && !alloc && !evict && !inval_fire &&
+      req_count_q < REQ_COUNT_W'(CB_REQ_DEPTH - 1) && !(lookup_fire && hit && hit_line == flush_line);
   assign flush_push = flush_mark &&
       (!wb_queued_q[flush_line] || (wb_read_valid_i && wb_read_line_i == flush_line));
 
@@ -578,7 +582,8 @@ module lk_cbcache
     end
   end
 
-  assign flush_done_o = flush_i && !(|(valid_q & dirty_q)) && req_count_q == '0 && !(|wb_queued_q);
+  // Report a clean cache, also outside a flush. A slot write of a pinned user can make it dirty again.
+  assign flush_done_o = !(|(valid_q & dirty_q)) && !(|wb_queued_q);
 
 `ifndef SYNTHESIS
   cb_flags_t access_slots;
