@@ -36,7 +36,8 @@ TB_REDUCED_TESTS := random:1 random:2 early_traffic:3 bursts:1 id_order:1 w_befo
   boot_flow:1 boot_three_erasures:1 boot_list_overflow:1 boot_shared_profile:1 boot_pool_exhausted:1 \
   early_traffic:4 decerr:2 dr3_partial_write_under_stream:2 dr8_update_at_credit_end:2
 # Migration and maintenance tests
-TB_REDUCED_TESTS +=
+TB_REDUCED_TESTS += migrate_writes:1 migrate_burst_slverr:1 migrate_stuck_bit:1 migrate_reset:1 migrate_read_retry:1 \
+  dr14_scrub_ahead_of_migration:1 dr14_retry_during_march:1 migrate_reprofile_class1:1 migrate_reprofile_class3:1
 # Check-column coherence and idle writeback tests
 TB_REDUCED_TESTS +=
 TB_FULL_TESTS := random:1 slverr_burst:1 reset_mid_traffic:1 latency:1 perf_stream:1 perf_random:1
@@ -154,32 +155,55 @@ tb-million-parts: $(TB_REDUCED)
 	    { echo "FAIL: ecc_million_part seed $$part ended with status $$status (failure, crash or time-out)"; failed=1; }; \
 	done; exit $$failed
 
-# Online migration tests, side by side. Each walks a whole region of 16,384 lines, too long for CI.
-TB_MIGRATE_TESTS := migrate_writes migrate_burst_slverr migrate_stuck_bit migrate_reset
+# Online migration tests side by side, with their figures
+TB_MIGRATE_TESTS := migrate_writes migrate_burst_slverr migrate_stuck_bit migrate_reset migrate_read_retry \
+  dr14_scrub_ahead_of_migration dr14_retry_during_march
 TB_MIGRATE_LIMIT := 7200
 .PHONY: tb-migrate
 tb-migrate: $(TB_REDUCED)
 	@mkdir -p $(BUILD)/tb_reduced/results
 	@for test in $(TB_MIGRATE_TESTS); do \
 	  echo "tb: reduced $$test seed 1 started"; \
-	  ( timeout $(TB_MIGRATE_LIMIT) $(TB_REDUCED) --test $$test --seed 1 +verilator+rand+reset+2 +verilator+seed+1 \
+	  ( start=$$(date +%s); \
+	    timeout $(TB_MIGRATE_LIMIT) $(TB_REDUCED) --test $$test --seed 1 +verilator+rand+reset+2 +verilator+seed+1 \
 	    > $(BUILD)/tb_reduced/results/$$test-s1.log 2>&1; \
-	    echo $$? > $(BUILD)/tb_reduced/results/$$test-s1.status ) & \
+	    echo $$? > $(BUILD)/tb_reduced/results/$$test-s1.status; \
+	    echo "wall time: $$(( $$(date +%s) - start )) s" >> $(BUILD)/tb_reduced/results/$$test-s1.log ) & \
 	done; wait
 	@failed=0; for test in $(TB_MIGRATE_TESTS); do \
 	  result=$(BUILD)/tb_reduced/results/$$test-s1; \
-	  grep -E "^(migrat|MIGRATE|selector|INTAKE|PASS|FAIL)" $$result.log; \
+	  echo "$$test:"; grep -E "^(migrat|MIGRATE|selector|INTAKE|UE_COUNT|dr14|wall time|PASS|FAIL)" $$result.log; \
 	  status=$$(cat $$result.status); test "$$status" = 0 || \
 	    { echo "FAIL: $$test ended with status $$status (failure, crash or time-out)"; failed=1; }; \
 	done; exit $$failed
 
-# Re-profiling of one region under full random traffic, against the same traffic without migration
+# Re-profiling of one region to a class-1 and to a class-3 profile under the random-read load, each against the
+# same traffic without the migration, side by side
+TB_REPROFILE_TESTS := migrate_reprofile_class1 migrate_reprofile_class3
+.PHONY: tb-reprofile tb-reprofile-full
 tb-reprofile: $(TB_REDUCED)
-	@mkdir -p $(BUILD)/tb_reduced/results
-	@timeout $(TB_MILLION_LIMIT) $(TB_REDUCED) --test migrate_reprofile --seed 1 +verilator+rand+reset+2 \
-	  +verilator+seed+1 | tee $(BUILD)/tb_reduced/results/migrate_reprofile-s1.log; \
-	  status=$${PIPESTATUS[0]}; test "$$status" = 0 || \
-	  { echo "FAIL: migrate_reprofile ended with status $$status (failure, crash or time-out)"; exit 1; }
+	@$(MAKE) --no-print-directory tb_reprofile_run TB_REPROFILE_BIN=$(TB_REDUCED) TB_REPROFILE_DIR=$(BUILD)/tb_reduced
+
+tb-reprofile-full: $(TB_FULL)
+	@$(MAKE) --no-print-directory tb_reprofile_run TB_REPROFILE_BIN=$(TB_FULL) TB_REPROFILE_DIR=$(BUILD)/tb_full
+
+.PHONY: tb_reprofile_run
+tb_reprofile_run:
+	@mkdir -p $(TB_REPROFILE_DIR)/results
+	@for test in $(TB_REPROFILE_TESTS); do \
+	  echo "tb: $$test seed 1 started"; \
+	  ( start=$$(date +%s); \
+	    timeout $(TB_MILLION_LIMIT) $(TB_REPROFILE_BIN) --test $$test --seed 1 +verilator+rand+reset+2 \
+	    +verilator+seed+1 > $(TB_REPROFILE_DIR)/results/$$test-s1.log 2>&1; \
+	    echo $$? > $(TB_REPROFILE_DIR)/results/$$test-s1.status; \
+	    echo "wall time: $$(( $$(date +%s) - start )) s" >> $(TB_REPROFILE_DIR)/results/$$test-s1.log ) & \
+	done; wait
+	@failed=0; for test in $(TB_REPROFILE_TESTS); do \
+	  result=$(TB_REPROFILE_DIR)/results/$$test-s1; \
+	  echo "$$test:"; grep -E "^(reprofile|wall time|PASS|FAIL)" $$result.log; \
+	  status=$$(cat $$result.status); test "$$status" = 0 || \
+	    { echo "FAIL: $$test ended with status $$status (failure, crash or time-out)"; failed=1; }; \
+	done; exit $$failed
 
 tb-ecc-bandwidth: $(TB_REDUCED)
 	@mkdir -p $(BUILD)/tb_reduced/results
