@@ -131,6 +131,8 @@ struct Settings {
   double defect_chance = 0.0;
   bool scrub = false;
   int scrub_interval = 2;
+  int scrub_line = 40;
+  bool scrub_at_pointer = false;
   int settle_delay = 5;
   int64_t reset_at_line = -1;
   bool exact_pace = false;
@@ -195,6 +197,7 @@ class Bench {
     active_from_ = -1;
     drained_since_ = -1;
     scrubs_after_release_ = 0;
+    scrub_line_taken_ = -1;
     expected_slot_ = -1;
     const uint32_t count_before = read(kMigrateCount);
     const uint32_t poison_before = read(kMigratePoison);
@@ -202,7 +205,7 @@ class Bench {
     const uint32_t ce_before = read(kCeCount + 4 * order.pc);
     write(kMigratePace, static_cast<uint32_t>(set.pace));
     if (set.scrub) {
-      write(kScrubAddr + 4 * order.pc, (static_cast<uint32_t>(order.region) << 14) + 40);
+      write(kScrubAddr + 4 * order.pc, (static_cast<uint32_t>(order.region) << 14) + set.scrub_line);
       write(kScrubInterval, static_cast<uint32_t>(set.scrub_interval));
     }
 
@@ -493,6 +496,9 @@ class Bench {
   // The walk rules that apply when a line is first presented
   void check_presentation(int line, int tag, int64_t now) {
     check(line == accepted_, "cycle %lld: line %d presented, %d lines accepted", (long long)now, line, accepted_);
+    if (settings_.scrub_at_pointer && line == settings_.scrub_line)
+      check(scrub_line_taken_ >= 0, "cycle %lld: line %d presented, but the scrub of it, which waited at the pointer, "
+            "was held back", (long long)now, line);
     const int64_t earliest = earliest_next();
     check(earliest >= 0, "cycle %lld: line %d starts a batch while %zu lines of the last one are in flight",
           (long long)now, line, in_flight_.size());
@@ -520,6 +526,9 @@ class Bench {
             (long long)now, addr);
       scrubs_taken_++;
       if (release_seen_ >= 0 && static_cast<int>(addr >> 14) == order_.region) scrubs_after_release_++;
+      if (static_cast<int>(addr >> 14) == order_.region &&
+          static_cast<int>(addr & (kLines - 1)) == settings_.scrub_line && scrub_line_taken_ < 0)
+        scrub_line_taken_ = now;
       scrub_rsp_.push_back({now + 6, tag});
       return;
     }
@@ -670,6 +679,7 @@ class Bench {
   int defect_seq_ = 0;
   bool defect_accepted_ = false;
   int scrubs_after_release_ = 0;
+  int64_t scrub_line_taken_ = -1;
 };
 
 }  // namespace
@@ -685,6 +695,16 @@ int main(int argc, char** argv) {
   check(bench.read(kMigrateStatus) == 0, "MIGRATE_STATUS reset value");
   check(bench.read(kMigrateRegion) == 0, "MIGRATE_REGION reset value");
   check(bench.read(kMigrateCount) == 0 && bench.read(kMigratePoison) == 0, "migration counters reset value");
+
+  // Scrub the line at the pointer while the walk waits on its pace; only lines below the pointer are held
+  Settings pointer_scrub;
+  pointer_scrub.pace = 400;
+  pointer_scrub.scrub = true;
+  pointer_scrub.scrub_interval = 150;
+  pointer_scrub.scrub_line = 6;
+  pointer_scrub.scrub_at_pointer = true;
+  pointer_scrub.reset_at_line = 12;
+  bench.migrate({0, 0x100, {0, 0}, {2, 9}}, pointer_scrub);
 
   // Run a fast PC, where each batch waits only for the last one to drain
   Settings fast;
