@@ -85,12 +85,13 @@ Env::Env(const std::string& test, uint64_t seed, int64_t watchdog, int argc, cha
       seed_(seed),
       watchdog_(watchdog),
       rng_(hash_string(test) ^ seed),
-      map_(kPcs, MapCfg{}) {
+      map_(kPcs, MapCfg{}),
+      reset_rng_(hash_string(test + "/reset") ^ seed) {
   context_->commandArgs(argc, argv);
   context_->fatalOnError(false);
   top_.reset(new Vlk_hbmc(context_.get(), "top"));
 
-  // Start with rst_ni high so that the first cycle brings a falling edge, as a power-on reset does
+  // Hold rst_ni high until start() drives its first falling edge
   top_->rst_ni = 1;
   top_->clk_i = 0;
   top_->eval();
@@ -195,11 +196,14 @@ void Env::drive_inputs() {
   t.apb_pstrb_i = apb_.strb;
 
   t.temp_i = temp & 3;
-  t.rst_ni = rst_n_;
+  t.rst_ni = rst_pin_;
 }
 
 void Env::sample_outputs() {
   Vlk_hbmc& t = *top_;
+
+  // Nothing is defined before the first falling edge of rst_ni
+  if (!powered_) return;
 
   for (int p = 0; p < kPorts; p++) {
     AxiOut out;
@@ -287,16 +291,53 @@ void Env::sample_outputs() {
   }
 }
 
+void Env::eval_half() {
+  top_->eval();
+  context_->timeInc(1);
+}
+
+// Enter reset at the falling edge of rst_ni: outputs are checked against the reset values from here on
+void Env::enter_reset() {
+  powered_ = true;
+  rst_n_ = false;
+  logic_reset_ = true;
+  release_cycle_ = kNever;
+  rebase_cycle_ = kNever;
+  for (auto& stack : stacks_) stack->reset_asserted(cycle_);
+  for (auto& m : masters_) m->reset();
+  ref_->reset(cycle_);
+  apb_ = ApbOp{};
+}
+
 void Env::step() {
+  const ResetPhase fall = fall_phase_;
+  fall_phase_ = kNoFall;
+
+  // An early fall idles the inputs for the whole cycle, a late one lets this cycle's transfers run
+  if (fall == kWithFallingEdge || fall == kLowHalf) enter_reset();
+  if (fall == kWithFallingEdge) rst_pin_ = false;
   drive_inputs();
   top_->clk_i = 0;
-  top_->eval();
-  context_->timeInc(1);
+  eval_half();
+  if (fall == kLowHalf) {
+    rst_pin_ = false;
+    top_->rst_ni = 0;
+    eval_half();
+  }
   sample_outputs();
+  if (fall == kWithRisingEdge) {
+    rst_pin_ = false;
+    top_->rst_ni = 0;
+  }
   top_->clk_i = 1;
-  top_->eval();
-  context_->timeInc(1);
+  eval_half();
+  if (fall == kHighHalf) {
+    rst_pin_ = false;
+    top_->rst_ni = 0;
+    eval_half();
+  }
   cycle_++;
+  if (fall == kWithRisingEdge || fall == kHighHalf) enter_reset();
 
   // Reset release: the logic leaves reset on the second rising edge. A WR that reached the PHY before the
   // reset still lands its data WL cycles later, so the model reloads the stack only after the last one.
@@ -350,22 +391,44 @@ bool Env::drain(int64_t limit) {
 }
 
 void Env::apply_reset(int cycles) {
+  static const char* const phases[] = {"with the falling clock edge", "in the low half of the cycle",
+                                       "with the rising clock edge", "in the high half of the cycle"};
   resets_++;
-  rst_n_ = false;
-  logic_reset_ = true;
-  release_cycle_ = kNever;
-  rebase_cycle_ = kNever;
-  for (auto& stack : stacks_) stack->reset_asserted(cycle_);
-  for (auto& m : masters_) m->reset();
-  ref_->reset(cycle_);
-  apb_ = ApbOp{};
-  run(cycles);
+  fall_phase_ = ResetPhase(reset_rng_.range(kWithFallingEdge, kHighHalf));
+  std::printf("env: cycle %lld: rst_ni falls %s and stays low for %d cycles\n", (long long)cycle_,
+              phases[fall_phase_], cycles);
+
+  // A late fall leaves this cycle out of reset, so it takes one more
+  const bool late = fall_phase_ == kWithRisingEdge || fall_phase_ == kHighHalf;
+  run(late ? cycles + 1 : cycles);
   rst_n_ = true;
+  rst_pin_ = true;
   release_cycle_ = cycle_;
 }
 
+// Clock the block with rst_ni high and nothing sampled, long enough for the reset synchronizer to fill with
+// ones. Its output then falls with rst_ni and resets every flop, whatever the initial values were.
+void Env::power_up() {
+  const int cycles = int(reset_rng_.range(2, 4));
+  std::printf("env: power-up with rst_ni high for %d cycles, outputs not checked\n", cycles);
+  rst_pin_ = true;
+  for (int n = 0; n < cycles; n++) {
+    drive_inputs();
+    top_->clk_i = 0;
+    eval_half();
+    top_->clk_i = 1;
+    eval_half();
+  }
+
+  // Assertions see the random power-up state until rst_ni falls
+  if (context_->gotError()) {
+    std::printf("env: RTL assertion messages above came before the first reset and are not counted\n");
+    context_->gotError(false);
+  }
+}
+
 void Env::start() {
-  std::printf("env: reset for %d cycles\n", kResetCycles);
+  power_up();
   apply_reset(kResetCycles);
   wait([this] { return !logic_reset_; }, 8, "reset release");
 

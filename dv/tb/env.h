@@ -102,9 +102,16 @@ class Env {
     bool slverr = false;
   };
 
+  // Where in a cycle rst_ni falls: with the falling clock edge, in the low half, with the rising edge, or in
+  // the high half
+  enum ResetPhase { kNoFall = -1, kWithFallingEdge, kLowHalf, kWithRisingEdge, kHighHalf };
+
   void drive_inputs();
   void sample_outputs();
   void apb_run(ApbOp& op);
+  void power_up();
+  void enter_reset();
+  void eval_half();
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vlk_hbmc> top_;
@@ -124,6 +131,10 @@ class Env {
 
   int64_t cycle_ = 0;
   bool rst_n_ = false;
+  bool rst_pin_ = true;
+  bool powered_ = false;
+  ResetPhase fall_phase_ = kNoFall;
+  Rng reset_rng_;
   bool logic_reset_ = true;
   int64_t release_cycle_ = kNever;
   int64_t rebase_cycle_ = kNever;
