@@ -3,6 +3,8 @@
 
 #include <algorithm>
 
+#include "fcov.h"
+
 namespace tb {
 
 namespace {
@@ -78,6 +80,19 @@ void AxiMaster::reset() {
   wvalid_ = false;
   ar_gap_ = aw_gap_ = 0;
   reads_out_ = writes_out_ = 0;
+}
+
+void AxiMaster::drop_queued() {
+  reads_.clear();
+  std::deque<TxnPtr> kept;
+  for (const TxnPtr& t : writes_)
+    if (t->w_sent > 0) kept.push_back(t);
+  writes_ = kept;
+  wdata_.erase(std::remove_if(wdata_.begin(), wdata_.end(),
+                              [this](const TxnPtr& t) {
+                                return t->addr_cycle == kNever && t->w_sent == 0 && t != aw_txn_ && t != w_txn_;
+                              }),
+               wdata_.end());
 }
 
 TxnPtr AxiMaster::next_w_txn() {
@@ -219,9 +234,25 @@ void AxiMaster::print_outstanding(int limit) const {
       }
 }
 
+namespace {
+
+BeatPosition position_of(int beat, int len) {
+  return beat == 0 ? BeatPosition::kFirst : beat == len ? BeatPosition::kLast : BeatPosition::kMiddle;
+}
+
+}  // namespace
+
 void AxiMaster::sample(int64_t cycle, const AxiIn& in, const AxiOut& out) {
   if (!in.rready && reads_out_ > 0) r_stall_++;
   if (!in.bready && writes_out_ > 0) b_stall_++;
+
+  // Count the cycles in which a channel holds VALID without READY
+  Fcov& fcov = Fcov::get();
+  if (in.awvalid && !out.awready) fcov.axi_backpressure("AW");
+  if (in.wvalid && !out.wready) fcov.axi_backpressure("W");
+  if (out.bvalid && !in.bready) fcov.axi_backpressure("B");
+  if (in.arvalid && !out.arready) fcov.axi_backpressure("AR");
+  if (out.rvalid && !in.rready) fcov.axi_backpressure("R");
 
   // AR handshake
   if (in.arvalid && out.arready) {
@@ -230,6 +261,9 @@ void AxiMaster::sample(int64_t cycle, const AxiIn& in, const AxiOut& out) {
     t->stall_cycles = r_stall_;
     if (acks_of)
       for (int pc = 0; pc < 8; pc++) t->acks_at_start[pc] = acks_of(pc);
+    fcov.axi_burst(false, t->burst, t->size, t->len);
+    fcov.axi_id(false, read_ids_.count(t->id) != 0);
+    if (on_addr) on_addr(*t);
     read_ids_[t->id].push_back(t);
     reads_out_++;
     ref_.read_addr(*t, cycle);
@@ -246,6 +280,9 @@ void AxiMaster::sample(int64_t cycle, const AxiIn& in, const AxiOut& out) {
     t->stall_cycles = b_stall_;
     if (acks_of)
       for (int pc = 0; pc < 8; pc++) t->acks_at_start[pc] = acks_of(pc);
+    fcov.axi_burst(true, t->burst, t->size, t->len);
+    fcov.axi_id(true, write_ids_.count(t->id) != 0);
+    if (on_addr) on_addr(*t);
     write_ids_[t->id].push_back(t);
     writes_out_++;
     ref_.write_addr(*t, cycle);
@@ -256,6 +293,8 @@ void AxiMaster::sample(int64_t cycle, const AxiIn& in, const AxiOut& out) {
   // W handshake
   if (in.wvalid && out.wready) {
     const TxnPtr t = w_txn_;
+    fcov.axi_strobe(t->wstrb[t->w_sent], t->beats[t->w_sent].lanes());
+    if (on_w_beat) on_w_beat(*t, t->w_sent);
     t->w_sent++;
     if (t->w_sent == t->beat_count()) {
       t->last_w_cycle = cycle;
@@ -279,6 +318,9 @@ void AxiMaster::sample(int64_t cycle, const AxiIn& in, const AxiOut& out) {
         TB_FAIL("port %d id %d write %llu: B at cycle %lld before its last W beat (%d of %d sent)", port_, t->id,
                 (unsigned long long)t->uid, (long long)cycle, t->w_sent, t->beat_count());
       t->bresp = out.bresp;
+      if (out.bresp == kDecErr)
+        for (int n = 0; n <= t->len; n++)
+          if (!t->beats[n].inside) fcov.axi_error(true, kDecErr, position_of(n, t->len));
       ref_.write_resp(*t, out.bresp, cycle);
       complete(t, cycle);
     }
@@ -307,6 +349,8 @@ void AxiMaster::sample(int64_t cycle, const AxiIn& in, const AxiOut& out) {
     beats_read_++;
     t->resp_seen.push_back(out.rresp);
     t->rdata_seen.push_back(out.rdata);
+    if (out.rresp == kSlvErr || out.rresp == kDecErr) fcov.axi_error(false, out.rresp, position_of(n, t->len));
+    if (on_r_beat && n <= t->len) on_r_beat(*t, n);
     ref_.read_beat(*t, n, out.rdata, out.rresp, cycle);
     const bool last = n == t->len;
     if (out.rlast != last)

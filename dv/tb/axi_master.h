@@ -60,12 +60,18 @@ class AxiMaster {
   std::function<void(AxiMaster&)> generator;
   // Cumulative PHY-update acknowledges of a PC, for the completion bound
   std::function<int(int pc)> acks_of;
+  // Monitors: address handshake, W beat handshake and R beat, each with the transaction and beat
+  std::function<void(const Txn&)> on_addr;
+  std::function<void(const Txn&, int beat)> on_w_beat;
+  std::function<void(const Txn&, int beat)> on_r_beat;
 
   int port() const { return port_; }
   void submit(const TxnPtr& t);
   void drive(int64_t cycle, AxiIn& in);
   void sample(int64_t cycle, const AxiIn& in, const AxiOut& out);
   void reset();
+  // Drop the transactions not yet presented; those on a channel and writes with W beats sent stay
+  void drop_queued();
 
   size_t queued() const { return reads_.size() + writes_.size(); }
   size_t queued_reads() const { return reads_.size(); }

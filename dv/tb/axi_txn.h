@@ -1,6 +1,7 @@
 // AXI transactions as the testbench sees them
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <memory>
@@ -78,8 +79,9 @@ struct Txn {
 using TxnPtr = std::shared_ptr<Txn>;
 
 // Beat addresses and byte lanes of an AXI4 burst
+// An AxSIZE above 6 is served as 64 bytes
 inline void plan_beats(Txn& t, const AddrMap& map) {
-  const uint64_t bytes = uint64_t{1} << t.size;
+  const uint64_t bytes = uint64_t{1} << std::min(t.size, 6);
   const uint64_t aligned = t.addr & ~(bytes - 1);
   const uint64_t total = bytes * uint64_t(t.len + 1);
   const uint64_t boundary = (t.addr / total) * total;

@@ -1,10 +1,14 @@
 // Top-level test environment
 #include "env.h"
 
+#include <unistd.h>
+
 #include <algorithm>
+#include <climits>
 #include <type_traits>
 
 #include "Vlk_hbmc.h"
+#include "fcov.h"
 #include "lk_hbmc_regs.h"
 #include "verilated.h"
 
@@ -105,13 +109,26 @@ Env::Env(const std::string& test, uint64_t seed, int64_t watchdog, int argc, cha
   for (auto& stack : stacks_) {
     stack->on_write = [this](int pc, uint32_t key, int64_t cycle, bool poisoned) {
       ref_->stack_write(pc, key, cycle, poisoned);
+      partial_writes_.erase(line_id(pc, key));
+    };
+    stack->on_data_read = [this](int pc, uint32_t key, int slot_class, int outcome) {
+      cover_data_read(pc, key, slot_class, outcome);
     };
     stack->on_miscorrect = [this](int pc, uint32_t key, int64_t cycle) { ref_->stack_miscorrect(pc, key, cycle); };
   }
   for (int p = 0; p < kPorts; p++) {
     masters_.emplace_back(new AxiMaster(p, *ref_, seed));
     masters_.back()->acks_of = [this](int pc) { return pc < kPcs ? stacks_[pc]->checker().upd_acks() : 0; };
+    masters_.back()->on_addr = [this](const Txn& t) { cover_addr(t); };
+    masters_.back()->on_w_beat = [this](const Txn& t, int beat) { cover_w_beat(t, beat); };
+    masters_.back()->on_r_beat = [this](const Txn& t, int beat) {
+      const Beat& b = t.beats[beat];
+      auto it = host_reads_.find(line_id(b.pc, b.key));
+      if (b.inside && it != host_reads_.end() && --it->second <= 0) host_reads_.erase(it);
+    };
   }
+  for (int k = 1; k < argc; k++)
+    if (!std::strncmp(argv[k], "+fcov+", 6)) fcov_path_ = argv[k] + 6;
   axi_in_.resize(kPorts);
   outs_.resize(kPorts);
   phy_drive_.resize(kPcs);
@@ -285,6 +302,7 @@ void Env::sample_outputs() {
       apb_.rdata = t.apb_prdata_o;
       apb_.slverr = t.apb_pslverr_o;
       apb_.active = false;
+      Fcov::get().apb(apb_.write, apb_.slverr);
     } else {
       apb_.access = true;
     }
@@ -307,6 +325,10 @@ void Env::enter_reset() {
   for (auto& m : masters_) m->reset();
   ref_->reset(cycle_);
   apb_ = ApbOp{};
+  host_reads_.clear();
+  partial_writes_.clear();
+  ccol_idle_ = LK_CSR_CCOL_IDLE_RESET;
+  migrator_line_.clear();
 }
 
 void Env::step() {
@@ -501,9 +523,35 @@ void Env::apb_write(uint32_t addr, uint32_t data, bool* slverr, uint8_t strb) {
   op.data = data;
   op.strb = strb;
   apb_run(op);
+  if (addr == LK_CSR_CCOL_IDLE && strb == 0xf && !op.slverr) ccol_idle_ = int64_t(data & LK_CSR_CCOL_IDLE_CYCLES_MASK);
   if (slverr) *slverr = op.slverr;
   else if (op.slverr)
     TB_FAIL("cycle %lld: APB write of 0x%08x to 0x%04x returned PSLVERR", (long long)cycle_, data, addr);
+}
+
+// An idle PC queues its writebacks after CCOL_IDLE cycles, and each writeback is a write that completes within
+// the completion bound. The last slot write reaches the cache D cycles after its column command.
+int64_t Env::ccol_writeback_bound() const {
+  int64_t rl = 0;
+  for (const auto& stack : stacks_) rl = std::max<int64_t>(rl, stack->checker().params().rl);
+  return ccol_idle_ + kCmdDelay + rl + kWritebackBound;
+}
+
+bool Env::wait_ccol_clean(const char* what) {
+  const int64_t start = cycle_;
+  const bool clean = wait(
+      [this] {
+        for (auto& stack : stacks_)
+          if (stack->dirty_ccols() > 0) return false;
+        return true;
+      },
+      ccol_writeback_bound(), what);
+  if (clean) {
+    std::printf("env: cycle %lld: no check column dirty, %lld cycles after the wait started\n", (long long)cycle_,
+                (long long)(cycle_ - start));
+    Report::get().pass_check();
+  }
+  return clean;
 }
 
 void Env::timing_write(const TimingParams& p) {
@@ -529,7 +577,76 @@ std::vector<double> Env::slot_use() const {
   return use;
 }
 
+// Line index in its region, which is the migrator's walk order
+int Env::line_index(uint32_t key) {
+  const DramAddr a = DramAddr::from_key(0, key);
+  return (a.row & 15) << 10 | a.bank << 4 | a.col;
+}
+
+void Env::cover_addr(const Txn& t) {
+  for (const Beat& b : t.beats) {
+    if (!b.inside) continue;
+    if (!t.write) host_reads_[line_id(b.pc, b.key)]++;
+    if (b.pc >= kPcs || !stacks_[b.pc]->migrating(b.key)) continue;
+    const int region = int((b.key >> 8) & 0x3ff);
+    auto it = migrator_line_.find(b.pc * 1024 + region);
+    const int index = line_index(b.key);
+    const int relation = it == migrator_line_.end() || index > it->second ? 1 : index == it->second ? 0 : -1;
+    Fcov::get().migrate_binding(t.write, relation);
+  }
+}
+
+void Env::cover_w_beat(const Txn& t, int beat) {
+  const Beat& b = t.beats[beat];
+  if (!b.inside || b.pc >= kPcs || stacks_[b.pc]->in_carve_out(b.key)) return;
+  const uint64_t strobe = t.wstrb[beat];
+  if (strobe == ~uint64_t{0}) {
+    const RegionProfile* region = stacks_[b.pc]->region_of(b.key);
+    Fcov::get().ecc_full_write(region ? region->slot_class : 0);
+  } else if (strobe != 0) {
+    partial_writes_.insert(line_id(b.pc, b.key));
+  }
+}
+
+// A RD is a host read while an AR of its line waits for data, the read phase of a partial write while one
+// waits for its WR, and a maintenance read (scrub, migration, march) otherwise
+void Env::cover_data_read(int pc, uint32_t key, int slot_class, int outcome) {
+  const uint64_t id = line_id(pc, key);
+  ReadKind kind = ReadKind::kMaintenance;
+  if (host_reads_.count(id)) kind = ReadKind::kHost;
+  else if (partial_writes_.count(id)) kind = ReadKind::kPartialWrite;
+  if (kind == ReadKind::kMaintenance && stacks_[pc]->migrating(key)) {
+    int& line = migrator_line_.emplace(pc * 1024 + int((key >> 8) & 0x3ff), -1).first->second;
+    line = std::max(line, line_index(key));
+  }
+  if (outcome >= 0) Fcov::get().ecc_read(slot_class, kind, Outcome(outcome));
+}
+
+void Env::write_fcov(const std::string& test) {
+  std::string path = fcov_path_;
+
+  // Without a path, write beside the log that stdout goes to
+  if (path.empty()) {
+    char target[PATH_MAX];
+    const ssize_t length = readlink("/proc/self/fd/1", target, sizeof(target) - 1);
+    const std::string log = length > 0 ? std::string(target, size_t(length)) : std::string();
+    if (log.size() > 4 && log.compare(log.size() - 4, 4, ".log") == 0) path = log.substr(0, log.size() - 4) + ".fcov";
+  }
+  const Fcov& fcov = Fcov::get();
+  if (path.empty()) {
+    std::printf("fcov: %zu of %zu bins hit, not written because stdout is not a log file\n", fcov.bins_hit(),
+                fcov.bins());
+    return;
+  }
+  if (!fcov.write(path)) {
+    TB_FAIL("test %s: cannot write the coverage file %s", test.c_str(), path.c_str());
+    return;
+  }
+  std::printf("fcov: %zu of %zu bins hit, written to %s\n", fcov.bins_hit(), fcov.bins(), path.c_str());
+}
+
 int Env::finish(const std::string& test) {
+  write_fcov(test);
   std::printf("stats: %lld cycles\n", (long long)cycle_);
   for (int pc = 0; pc < kPcs; pc++) {
     const StackModel& s = *stacks_[pc];

@@ -5,6 +5,8 @@
 #include <functional>
 #include <memory>
 #include <string>
+#include <unordered_map>
+#include <unordered_set>
 #include <vector>
 
 #include "addr_map.h"
@@ -26,6 +28,8 @@ namespace tb {
 #endif
 
 constexpr int kPorts = TB_PORTS;
+// Completion bound of a single-beat write, which also bounds a writeback that no request waits for
+constexpr int64_t kWritebackBound = 8192 + 256;
 constexpr int kPcs = TB_PCS;
 
 // Thrown to end a test early: watchdog, too many failures, assertion
@@ -77,6 +81,12 @@ class Env {
   const AddrMap& map() const { return map_; }
   int temp = 0;
 
+  // Idle writeback of the check-column cache: the bound from the last request, and a wait until no PC holds
+  // a dirty check column
+  int64_t ccol_idle() const { return ccol_idle_; }
+  int64_t ccol_writeback_bound() const;
+  bool wait_ccol_clean(const char* what);
+
   // Column-slot use per PC over a window
   void start_windows();
   std::vector<double> slot_use() const;
@@ -113,6 +123,14 @@ class Env {
   void enter_reset();
   void eval_half();
 
+  // Coverage monitors
+  static uint64_t line_id(int pc, uint32_t key) { return uint64_t(pc) << 32 | key; }
+  static int line_index(uint32_t key);
+  void cover_addr(const Txn& t);
+  void cover_w_beat(const Txn& t, int beat);
+  void cover_data_read(int pc, uint32_t key, int slot_class, int outcome);
+  void write_fcov(const std::string& test);
+
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vlk_hbmc> top_;
   uint64_t seed_;
@@ -143,6 +161,12 @@ class Env {
   int resets_ = 0;
   int64_t trace_from_ = 0;
   int64_t trace_to_ = 0;
+
+  int64_t ccol_idle_ = 256;
+  std::string fcov_path_;
+  std::unordered_map<uint64_t, int> host_reads_;
+  std::unordered_set<uint64_t> partial_writes_;
+  std::unordered_map<int, int> migrator_line_;
 };
 
 }  // namespace tb

@@ -426,6 +426,20 @@ void RefModel::reset(int64_t cycle) {
   open_writes_.clear();
 }
 
+void RefModel::reload_region(int pc, int region) {
+  for (auto& [line, s] : lines_) {
+    DramAddr d;
+    if (!map_.decode(line, d) || d.pc != pc || d.region() != region) continue;
+    s.base = stacks_[d.pc]->peek(d.key()).data;
+    s.base_any = 0;
+    s.history.clear();
+    s.entries.clear();
+    s.floors.clear();
+  }
+  for (auto it = busy_lines_.begin(); it != busy_lines_.end();)
+    it = lines_[*it].entries.empty() ? busy_lines_.erase(it) : std::next(it);
+}
+
 void RefModel::rebase(int64_t cycle) {
   std::vector<Candidate> cands;
   for (auto& [line, s] : lines_) {

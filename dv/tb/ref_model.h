@@ -58,6 +58,10 @@ class RefModel {
   // that started after the reset
   void reset(int64_t cycle);
   void rebase(int64_t cycle);
+  // Take every line of a region from the stack, after raw writes that bypassed AXI; nothing may be outstanding
+  void reload_region(int pc, int region);
+  // Accept any data for a line from now until its next full-line write
+  void forget_line(uint64_t line, int64_t cycle) { unknown_line(line, cycle); }
 
   void collect(int64_t cycle);
 

@@ -1,8 +1,9 @@
 # Top-level testbench
 TB_CXX_SRC := $(addprefix dv/tb/,tb_main.cpp env.cpp tests.cpp tests_power.cpp tests_ecc.cpp tests_boot.cpp \
-  tests_migrate.cpp timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp) dv/model/ols_codec.cpp \
+  tests_migrate.cpp tests_cache.cpp timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp fcov.cpp) \
+  dv/model/ols_codec.cpp \
   dv/model/ols_select.cpp dv/model/defect_map.cpp
-TB_MODEL_SRC := $(addprefix dv/tb/,selftest.cpp timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp) \
+TB_MODEL_SRC := $(addprefix dv/tb/,selftest.cpp timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp fcov.cpp) \
   dv/model/ols_codec.cpp
 TB_DEPS := $(wildcard dv/tb/*.h dv/tb/*.cpp dv/model/*.h dv/model/*.cpp rtl/*.f rtl/*/*.sv rtl/*/*.svh) \
   sw/lk_hbmc_regs.h
@@ -39,7 +40,8 @@ TB_REDUCED_TESTS := random:1 random:2 early_traffic:3 bursts:1 id_order:1 w_befo
 TB_REDUCED_TESTS += migrate_writes:1 migrate_burst_slverr:1 migrate_stuck_bit:1 migrate_reset:1 migrate_read_retry:1 \
   dr14_scrub_ahead_of_migration:1 dr14_retry_during_march:1 migrate_reprofile_class1:1 migrate_reprofile_class3:1
 # Check-column coherence and idle writeback tests
-TB_REDUCED_TESTS +=
+TB_REDUCED_TESTS += slot_move_pools_off:1 zero_fill_after_traffic:1 idle_writeback:1 reset_in_self_refresh:1 \
+  size_above_64:1
 TB_FULL_TESTS := random:1 slverr_burst:1 reset_mid_traffic:1 latency:1 perf_stream:1 perf_random:1
 
 tb_name = $(word 1,$(subst :, ,$(1)))
@@ -229,3 +231,8 @@ tb-boot-rates: $(TB_REDUCED)
 	  status=$$(cat $$log.status); test "$$status" = 0 || \
 	    { echo "FAIL: boot_rate_$$rate ended with status $$status (failure, crash or time-out)"; failed=1; }; \
 	done; exit $$failed
+
+# Functional coverage: merge the bins of every test result of this build folder
+.PHONY: fcov
+fcov:
+	@python3 dv/tb/fcov_merge.py $(BUILD)

@@ -3,6 +3,7 @@
 
 #include <cmath>
 
+#include "fcov.h"
 #include "ols_codec.h"
 
 namespace tb {
@@ -287,6 +288,11 @@ void StackModel::observe(int64_t cycle, const PhyObs& obs, int temp) {
     return;
   }
   checker_.step(cycle, in);
+  if (check_sre_clean && obs.row_cmd == kSre && !dirty_.empty()) {
+    const DramAddr c = DramAddr::from_key(pc_, dirty_.begin()->first);
+    TB_FAIL("PC %d cycle %lld: SRE with %zu check columns dirty in the cache (bank %d row %d column %d among them)",
+            pc_, (long long)cycle, dirty_.size(), c.bank, c.row, c.col);
+  }
 
   if (obs.init_req && init_done_at_ == kNever) init_done_at_ = cycle + rng_.range(init_delay_lo_, init_delay_hi_);
   if (upd_state_ == kUpdReq && obs.upd_ack) {
@@ -301,7 +307,16 @@ void StackModel::observe(int64_t cycle, const PhyObs& obs, int temp) {
     a.bank = obs.col_bank & 63;
     a.row = checker_.bank_row(a.bank);
     a.col = obs.col_addr & 15;
-    if (obs.col_cmd <= kRda) column_read(cycle, a.key());
+    const bool write = obs.col_cmd >= kWr;
+
+    // Count a turn of the data bus by the kind of its first column
+    if (last_dir_ >= 0 && int(write) != last_dir_) {
+      const bool ccol = !raw_ && in_carve_out(a.key());
+      Fcov::get().turn(write, ccol ? (write ? "ccol_writeback" : "ccol_fill") : "data");
+    }
+    last_dir_ = int(write);
+    if (!in_carve_out(a.key())) last_data_column_ = cycle;
+    if (!write) column_read(cycle, a.key());
     else column_write(cycle, a.key(), obs);
   }
 }
@@ -371,6 +386,7 @@ void StackModel::column_read(int64_t cycle, uint32_t key) {
 
     // Check the fill spacing of the line's check column
     const uint32_t ccol = ccol_of(key);
+    cover_ccol_use(ccol, region->slot_class, false);
     auto fill = ccol_last_read_.find(ccol);
     if (region->slot_class > 0 && fill != ccol_last_read_.end() && cycle - fill->second < 3) {
       const DramAddr a = DramAddr::from_key(pc_, key);
@@ -404,6 +420,15 @@ void StackModel::column_read(int64_t cycle, uint32_t key) {
     for (int k = 0; k < 8; k++) record.decoded.w[k] = result.data.w[k];
     if (!record.ue && clean_stored)
       for (int k = 0; k < 8; k++) record.miscorrected |= result.data.w[k] != stored.data.w[k];
+  }
+  if (on_data_read && !in_carve_out(key)) {
+    int outcome = -1;
+    if (record.slot_poisoned || (!record.unknown && poisoned(key))) outcome = int(Outcome::kPoisoned);
+    else if (record.ue) outcome = int(Outcome::kUncorrectable);
+    else if (record.unknown) outcome = -1;
+    else if (record.corrected_words > 0) outcome = int(Outcome::kCorrected);
+    else outcome = int(Outcome::kClean);
+    on_data_read(pc_, key, region ? region->slot_class : 0, outcome);
   }
   if (record.miscorrected) {
     miscorrected_reads_++;
@@ -462,17 +487,28 @@ void StackModel::column_write(int64_t cycle, uint32_t key, const PhyObs& obs) {
   write_count_[key]++;
   last_write_[key] = cycle;
   writes_.push_back(PendingWrite{cycle + kPhyWl, key, column});
+  if (poisoned) {
+    const RegionProfile* region = in_carve_out(key) ? nullptr : region_of(key);
+    Fcov::get().ecc_poisoned_write(region ? region->slot_class : 0);
+  }
   if (on_write) on_write(pc_, key, cycle, poisoned);
 }
 
 void StackModel::ccol_read(int64_t cycle, uint32_t key, const ols::Result& result) {
   ccol_reads_++;
   ccol_last_read_[key] = cycle;
+  fresh_fills_.insert(key);
+  {
+    const std::vector<uint32_t> covered = ccol_lines(key);
+    const RegionProfile* owner = covered.empty() ? nullptr : region_of(covered[0]);
+    if (owner && owner->slot_class > 0) Fcov::get().ccol(cover_name(owner->slot_class, "fill").c_str());
+  }
 
   // A fill whose first read fails is repeated, and the lines keep their state until it lands
   int& streak = ccol_ue_streak_[key];
   bool failed = false;
   if (result.status[0].ue) {
+    if (streak == 0) Fcov::get().ccol("fill_repeated");
     if (++streak < 2) return;
     failed = true;
     streak = 0;
@@ -516,7 +552,15 @@ void StackModel::ccol_read(int64_t cycle, uint32_t key, const ols::Result& resul
 
 void StackModel::ccol_write(int64_t cycle, uint32_t key, const Column& column) {
   ccol_writes_++;
+  last_ccol_write_ = cycle;
+  auto dirty = dirty_.find(key);
+  if (dirty != dirty_.end() && dirty->second < cycle) dirty_.erase(dirty);
   const DramAddr a = DramAddr::from_key(pc_, key);
+  {
+    const std::vector<uint32_t> covered = ccol_lines(key);
+    const RegionProfile* owner = covered.empty() ? nullptr : region_of(covered[0]);
+    if (owner && owner->slot_class > 0) Fcov::get().ccol(cover_name(owner->slot_class, "writeback").c_str());
+  }
   const ols::Stored stored = to_stored(column);
   const ols::Word256 payload = stored.data.slice<ols::kWordBits>(0);
   const ols::Stored expected = ols::encode_ccol(payload, false);
@@ -563,6 +607,7 @@ void StackModel::ccol_write(int64_t cycle, uint32_t key, const Column& column) {
 
 void StackModel::degraded_write(int64_t cycle, uint32_t key, const RegionProfile& region, const Column& column) {
   const uint32_t ccol = ccol_of(key);
+  cover_ccol_use(ccol, region.slot_class, true);
   auto fill = ccol_last_read_.find(ccol);
   if (region.slot_class > 0 && fill != ccol_last_read_.end() && cycle - fill->second < kPhyRl + 4) {
     const DramAddr a = DramAddr::from_key(pc_, key);
@@ -574,6 +619,7 @@ void StackModel::degraded_write(int64_t cycle, uint32_t key, const RegionProfile
   // The encoder writes the slot with the data, inverted in a poisoned word
   const std::array<bool, ols::kWords> poison = {poisoned_word(column, 0), poisoned_word(column, 1)};
   const ols::Stored encoded = ols::encode_line(to_stored(column).data, region.mask, poison);
+  if (region.slot_class > 0) dirty_[ccol] = cycle + kCmdDelay + checker_.params().rl;
   SlotState& state = slots_[key];
   auto& before = slots_before_[key];
   before.push_back({cycle, state});
@@ -581,6 +627,65 @@ void StackModel::degraded_write(int64_t cycle, uint32_t key, const RegionProfile
   state.known = true;
   state.poisoned = poison[0] || poison[1];
   state.bits = encoded.slot;
+}
+
+void StackModel::forget_slots(int region) {
+  for (auto it = slots_.begin(); it != slots_.end();) {
+    if (int((it->first >> 8) & 0x3ff) == region) it = slots_.erase(it);
+    else ++it;
+  }
+  for (auto it = slots_before_.begin(); it != slots_before_.end();) {
+    if (int((it->first >> 8) & 0x3ff) == region) it = slots_before_.erase(it);
+    else ++it;
+  }
+}
+
+// Drop the cached columns of a carve-out slot, dirty ones included, as the cache's invalidate does
+void StackModel::invalidate_slot(int slot, int slot_class) {
+  const int first = 16 * (1024 - carve_k_) + 4 * slot;
+  const int rows = slot_class == 3 ? 16 : 4 * slot_class;
+  auto covered = [&](uint32_t ccol) {
+    const int row = DramAddr::from_key(pc_, ccol).row;
+    return row >= first && row < first + rows;
+  };
+  for (auto it = dirty_.begin(); it != dirty_.end();) it = covered(it->first) ? dirty_.erase(it) : std::next(it);
+  for (auto it = fresh_fills_.begin(); it != fresh_fills_.end();)
+    it = covered(*it) ? fresh_fills_.erase(it) : std::next(it);
+}
+
+// The zero fill invalidates the region's slot and stores all-zero data and slots, which every profile decodes
+// clean
+void StackModel::zero_slots(int region) {
+  forget_slots(region);
+  const RegionProfile* profile = regions_.count(region) ? &regions_.at(region) : nullptr;
+  if (!profile || profile->slot_class == 0) return;
+  invalidate_slot(profile->slot, profile->slot_class);
+  for (int bank = 0; bank < kBanks; bank++)
+    for (int row = 16 * region; row < 16 * region + 16; row++)
+      for (int col = 0; col < 16; col++) {
+        DramAddr a;
+        a.pc = pc_;
+        a.bank = bank;
+        a.row = row;
+        a.col = col;
+        SlotState& state = slots_[a.key()];
+        state.known = true;
+        state.poisoned = false;
+        state.bits = {};
+      }
+}
+
+std::string StackModel::cover_name(int slot_class, const char* event) {
+  return "class" + std::to_string(slot_class) + "." + event;
+}
+
+// A line of a check column is served after a fill when the column was read since the last use of any of its
+// lines, and from the cache otherwise
+void StackModel::cover_ccol_use(uint32_t ccol, int slot_class, bool write) {
+  if (slot_class == 0) return;
+  const bool filled = fresh_fills_.erase(ccol) > 0;
+  const char* event = write ? (filled ? "write_after_fill" : "write_hit") : (filled ? "read_after_fill" : "read_hit");
+  Fcov::get().ccol(cover_name(slot_class, event).c_str());
 }
 
 void StackModel::reset_asserted(int64_t cycle) {
@@ -592,6 +697,9 @@ void StackModel::reset_asserted(int64_t cycle) {
   slots_before_.clear();
   ccol_ue_streak_.clear();
   ccol_last_read_.clear();
+  fresh_fills_.clear();
+  dirty_.clear();
+  last_dir_ = -1;
   returns_.clear();
   init_done_ = false;
   init_done_at_ = kNever;

@@ -20,6 +20,8 @@ namespace tb {
 constexpr int kPhyRl = 10;
 constexpr int kPhyWl = 4;
 constexpr int kColumnBits = 576;
+// Cycles from a column command to its slot access, beside RL
+constexpr int kCmdDelay = 3;
 
 struct Column {
   Line data;
@@ -124,6 +126,17 @@ class StackModel {
     auto it = slots_.find(key);
     return it == slots_.end() ? nullptr : &it->second;
   }
+  // Check columns whose latest slot write no writeback has covered yet, as the cache holds them
+  size_t dirty_ccols() const { return dirty_.size(); }
+  int64_t last_ccol_write() const { return last_ccol_write_; }
+  // Last RD or WR of a data line outside the carve-out
+  int64_t last_data_column() const { return last_data_column_; }
+  // Fail an SRE while a check column is dirty
+  bool check_sre_clean = false;
+  // Forget the slots of a region's lines, or set them to the all-zero slots of the zero fill
+  void forget_slots(int region);
+  void zero_slots(int region);
+  void invalidate_slot(int slot, int slot_class);
   int64_t ccol_reads() const { return ccol_reads_; }
   int64_t ccol_writes() const { return ccol_writes_; }
   int64_t ccol_failed_fills() const { return ccol_failed_fills_; }
@@ -183,6 +196,9 @@ class StackModel {
 
   // Called at every WR with the column key and whether a word was poisoned
   std::function<void(int pc, uint32_t key, int64_t cycle, bool poisoned)> on_write;
+  // Called at every RD of a data line with its slot class and decode outcome (an Outcome, or -1 when the
+  // decode is not predicted)
+  std::function<void(int pc, uint32_t key, int slot_class, int outcome)> on_data_read;
   // Called at a RD whose injected errors the codec miscorrects
   std::function<void(int pc, uint32_t key, int64_t cycle)> on_miscorrect;
 
@@ -205,6 +221,8 @@ class StackModel {
   void ccol_read(int64_t cycle, uint32_t key, const ols::Result& result);
   void ccol_write(int64_t cycle, uint32_t key, const Column& column);
   void degraded_write(int64_t cycle, uint32_t key, const RegionProfile& region, const Column& column);
+  void cover_ccol_use(uint32_t ccol, int slot_class, bool write);
+  static std::string cover_name(int slot_class, const char* event);
 
   int pc_;
   Rng rng_;
@@ -228,6 +246,11 @@ class StackModel {
   std::unordered_map<uint32_t, std::deque<std::pair<int64_t, SlotState>>> slots_before_;
   std::unordered_map<uint32_t, int> ccol_ue_streak_;
   std::unordered_map<uint32_t, int64_t> ccol_last_read_;
+  std::unordered_set<uint32_t> fresh_fills_;
+  std::unordered_map<uint32_t, int64_t> dirty_;
+  int64_t last_ccol_write_ = kNever;
+  int64_t last_data_column_ = kNever;
+  int last_dir_ = -1;
   int64_t ccol_reads_ = 0;
   int64_t ccol_writes_ = 0;
   int64_t ccol_failed_fills_ = 0;

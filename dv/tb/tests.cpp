@@ -342,6 +342,38 @@ TB_TEST(bursts, kBothBuilds, 300000,
   env.drain();
 }
 
+// AxSIZE above 6
+TB_TEST(size_above_64, kBothBuilds, 300000,
+        "writes and reads with AxSIZE 7 in every burst type are served as 64-byte beats, and a full-line read "
+        "returns what they wrote") {
+  env.set_fill(Fill::kCodeword);
+  env.start();
+  Rng& rng = env.rng();
+  std::vector<TxnPtr> writes;
+  uint64_t base = 0x300000;
+  const int bursts[4] = {kFixed, kIncr, kWrap, kBurstRsvd};
+  for (int burst : bursts)
+    for (int len : {0, 1, 3, 15}) {
+      if (burst == kWrap && len == 0) continue;
+      const uint64_t addr = base + 64 * uint64_t(burst == kWrap ? rng.range(0, len) : rng.range(0, 7));
+      TxnPtr w = make_write(env.map(), rng, 0, int(rng.range(0, 3)), addr, len, 7, burst,
+                            rng.chance(0.5) ? Strobe::kFull : Strobe::kPartial);
+      env.port(0).submit(w);
+      writes.push_back(w);
+      base += 8192;
+    }
+  progress(env, "writes with AxSIZE 7 submitted");
+  env.drain();
+
+  progress(env, "reading back with AxSIZE 7 and with 64-byte beats");
+  for (size_t k = 0; k < writes.size(); k++) {
+    const Txn& w = *writes[k];
+    env.port(int(k % kPorts)).submit(make_read(env.map(), int(k % kPorts), w.id, w.addr, w.len, 7, w.burst));
+    env.port(int((k + 1) % kPorts)).submit(make_read(env.map(), int((k + 1) % kPorts), 5, w.addr, w.len, 6, w.burst));
+  }
+  env.drain();
+}
+
 // ID ordering under reordering
 TB_TEST(id_order, kBothBuilds, 400000,
         "same-ID reads and writes keep AR and AW order while different IDs reorder around row conflicts; same-ID "

@@ -166,10 +166,10 @@ std::vector<uint64_t> set_lines(Env& env, int pc, const Region& region, int set,
   return lines;
 }
 
-// Wait until queued writebacks and early writebacks have issued
+// Wait until the idle PCs have written back every dirty check column
 void settle(Env& env) {
   env.drain();
-  env.run(2000);
+  env.wait_ccol_clean("idle writeback of every dirty check column");
 }
 
 // Evict a check column by writes to its set

@@ -3,6 +3,8 @@
 
 #include <algorithm>
 
+#include "fcov.h"
+
 namespace tb {
 
 namespace {
@@ -92,6 +94,7 @@ void TimingChecker::restart(int64_t cycle) {
   last_col_ = last_wr_ = last_rd_ = last_refab_ = last_pde_ = last_pdx_ = last_sre_ = last_srx_ = last_mrs_ = Cmd{};
   last_pre_any_ = Cmd{};
   last_refpb_ = Cmd{};
+  wake_ = Cmd{};
   pre_any_cycle_ = kNever;
   bus_.clear();
   power_ = kActive;
@@ -120,10 +123,13 @@ void TimingChecker::state_violation(int64_t cycle, const char* rule, const Cmd& 
 }
 
 void TimingChecker::spacing(const char* rule, const Cmd& from, const Cmd& to, int64_t need) {
-  if (from.valid() && to.cycle - from.cycle < need) violation(to.cycle, rule, from, to, need);
+  if (!from.valid()) return;
+  if (to.cycle - from.cycle < need) violation(to.cycle, rule, from, to, need);
+  else if (to.cycle - from.cycle == need) Fcov::get().rule_at_bound(rule);
 }
 
 void TimingChecker::spacing_at(const char* rule, int64_t from_cycle, const Cmd& cause, const Cmd& to, int64_t need) {
+  if (from_cycle != kNever && to.cycle - from_cycle == need) Fcov::get().rule_at_bound(rule);
   if (from_cycle != kNever && to.cycle - from_cycle < need) {
     violations_++;
     TB_FAIL("PC %d cycle %lld: timing rule %s: precharge at %lld by %s -> %s, spacing %lld, needs %lld", pc_,
@@ -216,6 +222,67 @@ void TimingChecker::precharge_bank(int bank, const Cmd& cmd) {
   last_pre_any_ = cmd;
 }
 
+// Classify the wake of the last PDX or SRX by the first command after it
+void TimingChecker::cover_wake(const Cmd& cmd) {
+  if (!wake_.valid() || cmd.code == kPdx || cmd.code == kSrx) return;
+  const bool pdx = wake_.code == kPdx;
+  const char* cause;
+  if (cmd.column || cmd.code == kAct || cmd.code == kPre) cause = pdx ? "PDX.wake_request" : "SRX.wake_request";
+  else if (pdx && (cmd.code == kRefpb || cmd.code == kRefab)) cause = "PDX.wake_refresh";
+  else if (pdx && cmd.code == kSre) cause = "PDX.wake_self_refresh";
+  else cause = pdx ? "PDX.wake_no_command" : "SRX.wake_no_command";
+  Fcov::get().power(cause);
+  wake_ = Cmd{};
+}
+
+// Count a row command against the state of its bank and of the PC
+void TimingChecker::cover_row(const Cmd& cmd) {
+  if (cmd.cycle == kNever) return;
+  cover_wake(cmd);
+  int open = 0;
+  for (const Bank& bank : banks_) open += bank.open;
+  const bool target_open = banks_[cmd.bank & 63].open;
+  const int others = open - target_open;
+  Fcov& fcov = Fcov::get();
+  switch (cmd.code) {
+    case kAct:
+    case kRefpb:
+      if (!target_open) fcov.phy_row(kRowNames[cmd.code], others ? "closed.others_open" : "closed.others_closed");
+      break;
+    case kPre:
+      if (target_open) fcov.phy_row("PRE", "open");
+      break;
+    case kPrea:
+      if (open) fcov.phy_row("PREA", open == 1 ? "one_open" : "several_open");
+      break;
+    case kRefab:
+    case kPde:
+      if (!open) fcov.phy_row(kRowNames[cmd.code], "all_closed");
+      if (cmd.code == kPde) fcov.power("PDE");
+      break;
+    case kSre:
+      if (!open) fcov.phy_row("SRE", "all_closed");
+      fcov.power(last_pdx_.valid() && (!last_pde_.valid() || last_pdx_.cycle > last_pde_.cycle) &&
+                         cmd.cycle - last_pdx_.cycle <= 2 * t_->xp
+                     ? "SRE.from_power_down"
+                     : "SRE.from_active");
+      break;
+    case kMrs:
+      if (init_state_ == kMrsSeq || init_state_ == kRefabSeq) fcov.phy_row("MRS", "init");
+      break;
+    case kPdx:
+      if (power_ == kPowerDown) fcov.phy_row("PDX", "power_down");
+      wake_ = cmd;
+      break;
+    case kSrx:
+      if (power_ == kSelfRefresh) fcov.phy_row("SRX", "self_refresh");
+      wake_ = cmd;
+      break;
+    default:
+      break;
+  }
+}
+
 void TimingChecker::row_command(const Cmd& cmd) {
   const TimingParams& t = *t_;
   const int b = cmd.bank & 63;
@@ -224,6 +291,7 @@ void TimingChecker::row_command(const Cmd& cmd) {
   const int s = b >> 4;
 
   any_command_rules(cmd);
+  cover_row(cmd);
   switch (cmd.code) {
     case kAct: {
       if (k.open) state_violation(cmd.cycle, "ACT needs a closed bank", cmd);
@@ -265,6 +333,7 @@ void TimingChecker::row_command(const Cmd& cmd) {
           break;
         }
       spacing_at("tRP (PRE to REFAB, any bank)", pre_any_cycle_, last_pre_any_, cmd, t.rp);
+      Fcov::get().refresh(true, growth_ - *std::min_element(paid_.begin(), paid_.end()), temp_);
       for (auto& paid : paid_) paid += 1;
       last_refab_ = cmd;
       refreshes_++;
@@ -276,6 +345,7 @@ void TimingChecker::row_command(const Cmd& cmd) {
       spacing("tRFCpb (REFPB to REFPB, same bank)", k.refpb, cmd, t.rfcpb);
       if (sid_refpb_[s].valid() && sid_refpb_[s].bank != b)
         spacing("tRREFD (REFPB to REFPB, other bank of the SID)", sid_refpb_[s], cmd, t.rrefd);
+      Fcov::get().refresh(false, growth_ - paid_[b], temp_);
       k.refpb = cmd;
       sid_refpb_[s] = cmd;
       last_refpb_ = cmd;
@@ -334,6 +404,8 @@ void TimingChecker::col_command(const Cmd& cmd) {
     return;
   }
   any_command_rules(cmd);
+  cover_wake(cmd);
+  Fcov::get().phy_col(kColNames[cmd.code], k.rd.valid() || k.wr.valid() ? "row_hit" : "first_after_act");
   if (!k.open) state_violation(cmd.cycle, "column command needs an open bank", cmd);
   else if (k.ap_pending) state_violation(cmd.cycle, "column command to a bank with auto-precharge pending", cmd);
   spacing("tRCD (ACT to column, same bank)", k.act, cmd, t.rcd);
@@ -408,6 +480,7 @@ void TimingChecker::phy_control(int64_t cycle, const PhyCycle& in) {
   }
   if (in.upd_ack && !prev_upd_ack_) {
     upd_acks_++;
+    Fcov::get().phy_update(power_);
     if (!in.upd_req) {
       violations_++;
       TB_FAIL("PC %d cycle %lld: rule PHY update: phy_upd_ack_o rose without phy_upd_req_i", pc_, (long long)cycle);
@@ -458,6 +531,7 @@ void TimingChecker::check_reset_cycle(int64_t cycle, const PhyCycle& in) {
 }
 
 void TimingChecker::step(int64_t cycle, const PhyCycle& in) {
+  temp_ = in.temp;
   eff(cycle);
   resolve_autoprecharge(cycle);
   phy_control(cycle, in);

@@ -83,6 +83,7 @@ class TimingChecker {
   bool bank_open(int bank) const { return banks_[bank].open; }
   int bank_row(int bank) const { return banks_[bank].row; }
   int power_state() const { return power_; }
+  int64_t last_sre_cycle() const { return last_sre_.cycle; }
   const Cmd& last_refpb() const { return last_refpb_; }
   // Last refresh that reached a bank, REFAB included
   int64_t bank_refreshed(int bank) const { return std::max(banks_[bank & 63].refpb.cycle, last_refab_.cycle); }
@@ -117,6 +118,8 @@ class TimingChecker {
   int64_t earliest_pre(int bank, int64_t cycle);
   void any_command_rules(const Cmd& cmd);
   void row_command(const Cmd& cmd);
+  void cover_row(const Cmd& cmd);
+  void cover_wake(const Cmd& cmd);
   void col_command(const Cmd& cmd);
   void precharge_bank(int bank, const Cmd& cmd);
   void init_sequence(const Cmd& cmd);
@@ -141,6 +144,8 @@ class TimingChecker {
   int64_t pre_any_cycle_ = kNever;
   std::deque<Cmd> bus_;
   Power power_ = kActive;
+  Cmd wake_;
+  int temp_ = 0;
 
   InitState init_state_ = kWaitReq;
   int mrs_index_ = 0;
