@@ -2,7 +2,7 @@
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_SIM_CYCLES ?= 20000
-FORMAL_PROOFS := axi-fifo axi-alloc xbar
+FORMAL_PROOFS := axi-fifo axi-alloc xbar sched-enq pc-pool pc-wds cbcache
 
 # Take a harness's sources from the [files] section of its .sby file, without the macro black box
 formal_sources = $(patsubst %,dv/formal/%,$(filter-out fv_regfile_stub.sv,$(filter %.sv,$(shell \
