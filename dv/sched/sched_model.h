@@ -65,6 +65,9 @@ inline bool reports_buffer(int k) { return needs_buffer(k) || k == kMaintWr || k
 // Reads that may issue in either direction
 inline bool either_direction_read(int k) { return k == kHostRmw || k == kScrub || k == kMigrate || k == kCbFill; }
 inline bool writes_at_all(int k) { return plain_write(k) || read_then_write(k); }
+inline bool is_maint(int k) {
+  return k == kScrub || k == kMigrate || k == kMaintRd || k == kMaintWr || k == kRawRd || k == kRawWr;
+}
 
 inline int bank_of(uint32_t addr) { return (addr >> 4) & 63; }
 inline int row_of(uint32_t addr) { return addr >> 10; }
@@ -127,6 +130,9 @@ struct Entry {
   bool bound_reported = false;
   bool turn_reported = false;
   int64_t turn_count = 0;
+  int64_t read_wait = 0;  // cycles counted against the maintenance read bound
+  int64_t first_read = -1;
+  int64_t murg_since = -1;  // first cycle of the current run as an urgent maintenance read
 
   int bank() const { return bank_of(req.addr); }
   int row() const { return row_of(req.addr); }
@@ -158,13 +164,25 @@ struct Entry {
 };
 
 enum class AddrMode { kHot, kWide, kUniform, kStream, kMixed };
-enum class Pattern { kRandom, kDr2, kDr3, kPerfRandom, kPerfStream, kMaintAge, kFillFull, kFreedEntry };
+enum class Pattern {
+  kRandom,
+  kDr2,
+  kDr3,
+  kPerfRandom,
+  kPerfStream,
+  kMaintAge,
+  kFillFull,
+  kFreedEntry,
+  kMaintRead,
+  kMigrateBatch
+};
 
 struct StreamConfig {
   std::string name;
   uint64_t seed = 1;
   int64_t cycles = 20000;
   int age_cap = 256;
+  int maint_age_cap = 32;
   int wr_high = 24;
   int wr_low = 8;
   Pattern pattern = Pattern::kRandom;

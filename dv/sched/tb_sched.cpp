@@ -19,6 +19,7 @@
 #include "sched_model.h"
 #include "timing_check.h"
 #include "verilated.h"
+#include "../coverage/coverage.h"
 
 namespace sched {
 namespace {
@@ -50,10 +51,18 @@ constexpr int64_t kOldestBound = 512;
 // Each older entry may take the oldest bound plus a per-bank refresh (block, REFPB and tRFCpb).
 constexpr int64_t kEntryBound = kOldestBound + 256;
 constexpr int64_t kTurnReads = 4;
+// A maintenance read past its cap goes first in both picks and holds back younger entries of its bank. It
+// then waits at most for the older hits of its bank, a PRE after tRAS, tRP, tRCD and the four-activate
+// window, and the three cycles in which its urgency reaches the registered candidates.
+constexpr int64_t kMaintReadBound = 64;
+constexpr int kBatchSize = 6;
 constexpr int64_t kDr2Bound = 4096;
 constexpr int64_t kDr3Bound = 1024;
 constexpr int kReadyLowLimit = 16;
 constexpr int kAuxWaitLimit = 8;
+// A staged aux command waits only for the commands of its capture cycle and the one after, of which a
+// write before a precharge takes longest (WL + 2 + tWR), plus one cycle each for the two clash checks
+constexpr int kStageLimit = kWl + 2 + kWr + 4;
 constexpr int kPickRun = 3;
 constexpr int kIdleLimit = 8;
 constexpr int kStarveLimit = 64;
@@ -167,10 +176,11 @@ struct CycleRecord {
   bool turn_possible = false;
   bool urgent_write = false;
   bool urgent = false;
+  bool maint_turn = false;
   bool stall = false;
   bool hold = false;
   uint64_t block = 0;
-  AuxRequest aux_accepted;
+  AuxRequest aux_issued;
   int live = 0;
   int live_before = 0;  // live entries enqueued before this cycle
   int inflight = 0;
@@ -190,13 +200,14 @@ struct Figures {
   int64_t entries[kKinds] = {};
   int64_t columns = 0, forwards = 0, host_retries = 0, repeats = 0, poisons = 0, clean_scrubs = 0, failed_scrubs = 0;
   int64_t aux[kRowSrx + 1] = {};
-  int64_t max_wait = 0, max_oldest = 0, max_turn = 0, max_maint_wait = 0, max_aux_wait = 0;
+  int64_t max_wait = 0, max_oldest = 0, max_turn = 0, max_maint_wait = 0, max_aux_wait = 0, max_stage_wait = 0;
   int64_t window_cycles = 0, window_columns = 0;
   int64_t unused_acts = 0, chained = 0, chained_forwards = 0, drain_cycles = 0, max_bound_use = 0;
   int64_t pinned = 0, pinned_reads = 0, pinned_writes = 0, held_replays = 0, fill_retries = 0, unpins = 0;
   int64_t evictions = 0, wb_then_fill = 0, ok_waits = 0, fill_full = 0;
   int64_t wb_waits = 0, wb_wait_cycles = 0, wb_forced = 0;
   int64_t freed_write = 0, freed_partial = 0, freed_read = 0;
+  int64_t maint_reads = 0, max_maint_read = 0, max_batch_reads = 0, aux_retired = 0;
 };
 
 class Bench {
@@ -262,6 +273,8 @@ class Bench {
   void present_lines(int64_t t, bool traffic);
   AuxRequest plan_aux(int64_t t, const Outputs& o, bool traffic);
   void aux_accepted(int64_t t, const AuxRequest& req);
+  void take_aux_answer(int64_t t, const Outputs& o);
+  void check_stage(int64_t t, const Outputs& o);
 
   // DUT access
   Outputs sample();
@@ -279,6 +292,8 @@ class Bench {
   bool waited_on(const Entry& w, int64_t t) const;
   void plan_wb_wait(int64_t t);
   bool older_urgent_in_bank(const Entry& e, int64_t t) const;
+  bool maint_urgent(const Entry& e, int64_t t) const;
+  void check_maint(int64_t t);
   void process_outputs(int64_t t, const Outputs& o);
   void process_row(int64_t t, const Outputs& o, bool aux);
   void process_column(int64_t t, const Outputs& o);
@@ -338,6 +353,12 @@ class Bench {
   int64_t dr3_next_ = 0;
   std::vector<int64_t> dr3_reads_;
   int dr3_pairs_ = 0;
+  int batch_left_ = 0;
+  std::vector<int64_t> batch_set_;
+  int64_t batch_next_ = 0;
+  int64_t batch_all_write_ = -1;
+  int64_t batch_plain_reads_ = 0;
+  int batches_ = 0;
 
   // Cache lookup waiting for a writeback
   bool wb_wait_ = false;
@@ -355,6 +376,11 @@ class Bench {
   uint64_t block_ = 0;
   std::vector<std::pair<int, int64_t>> block_pulses_;
   AuxRequest aux_req_;
+  AuxRequest aux_sent_;    // presented in the last cycle
+  AuxRequest aux_staged_;  // taken and not yet in the row slot
+  int64_t aux_staged_at_ = 0;
+  int64_t aux_stage_wait_ = 0;
+  bool hold_prev_ = false;
   int64_t refab_at_ = INT64_MIN / 4, srx_at_ = INT64_MIN / 4, pdx_at_ = INT64_MIN / 4;
   int64_t refpb_at_[kBanks];
   bool powered_down_ = false;
@@ -526,7 +552,8 @@ bool Bench::make_host(int64_t t, Request& r) {
       r.addr = make_addr(wide_rows_[b], b, int(rng_.range(0, 15)));
     }
   } else if (cfg_.pattern == Pattern::kPerfRandom || cfg_.pattern == Pattern::kPerfStream ||
-             cfg_.pattern == Pattern::kMaintAge || cfg_.pattern == Pattern::kFillFull) {
+             cfg_.pattern == Pattern::kMaintAge || cfg_.pattern == Pattern::kFillFull ||
+             cfg_.pattern == Pattern::kMaintRead || cfg_.pattern == Pattern::kMigrateBatch) {
     r.kind = kHostRd;
   }
   if (r.kind < 0) return false;
@@ -580,6 +607,10 @@ bool Bench::make_maint(int64_t t, Request& r) {
                       {kMaintWr, cfg_.w_maint_wr},
                       {kRawRd, cfg_.w_raw_rd},
                       {kRawWr, cfg_.w_raw_wr}});
+  if (cfg_.pattern == Pattern::kMigrateBatch) {
+    if (batch_left_ == 0) return false;
+    r.kind = kMigrate;
+  }
   if (r.kind < 0) return false;
   const int slot = alloc_maint(t);
   if (slot < 0) return false;
@@ -596,6 +627,7 @@ bool Bench::make_maint(int64_t t, Request& r) {
   r.new_profile = int(rng_.range(0, 7));
   if (reports_buffer(r.kind)) buf_queue_.push({t + rng_.range(0, cfg_.data_delay_max), slot});
   if (r.kind != kRawRd && r.kind != kRawWr) pin(t, r);
+  if (cfg_.pattern == Pattern::kMigrateBatch) batch_left_--;
   return true;
 }
 
@@ -707,6 +739,12 @@ void Bench::plan_sources(int64_t t) {
     dr3_line_ = make_addr(int(rng_.range(0, 16383)), b, int(rng_.range(0, 15)));
     dr3_step_ = 1;
     dr3_next_ = t + 700;
+  }
+
+  if (cfg_.pattern == Pattern::kMigrateBatch && batch_left_ == 0 && batch_set_.empty() && t >= batch_next_) {
+    batch_left_ = kBatchSize;
+    batch_all_write_ = -1;
+    batch_plain_reads_ = 0;
   }
 
   if (!src_[kSrcHost].valid && rng_.chance(cfg_.host_rate)) src_[kSrcHost].valid = make_host(t, src_[kSrcHost].req);
@@ -865,11 +903,6 @@ AuxRequest Bench::plan_aux(int64_t t, const Outputs& o, bool traffic) {
 }
 
 void Bench::aux_accepted(int64_t t, const AuxRequest& req) {
-  fig_.aux[req.cmd]++;
-  if (req.cmd == kRowRefpb) refpb_at_[req.bank] = t + 1;
-  if (req.cmd == kRowRefab) refab_at_ = t + 1;
-  if (req.cmd == kRowSrx) srx_at_ = t + 1;
-  if (req.cmd == kRowPdx) pdx_at_ = t + 1;
   auto it = std::find_if(jobs_.begin(), jobs_.end(), [&](const AuxJob& j) { return j.id == req.job; });
   if (req.job < 0 || it == jobs_.end()) return;
   switch (req.cmd) {
@@ -893,6 +926,55 @@ void Bench::aux_accepted(int64_t t, const AuxRequest& req) {
       break;
     default:
       break;
+  }
+}
+
+// The scheduler answers a request one cycle after it, and only while its stage was empty
+void Bench::take_aux_answer(int64_t t, const Outputs& o) {
+  const bool stage_busy = aux_staged_.valid;
+  if (o.aux_ready) {
+    expect(kMasking, aux_sent_.valid && !stage_busy, t, [&] {
+      return text("expected aux_ready_o only for a request made while the stage was empty, seen it %s",
+                  aux_sent_.valid ? "with the stage holding a command" : "without a request");
+    });
+    if (aux_sent_.valid && !stage_busy) {
+      aux_staged_ = aux_sent_;
+      aux_staged_at_ = t - 1;
+      aux_stage_wait_ = 0;
+      aux_accepted(t, aux_sent_);
+    }
+    aux_wait_ = 0;
+    return;
+  }
+  aux_wait_ = (aux_sent_.valid && !stage_busy) ? aux_wait_ + 1 : 0;
+  fig_.max_aux_wait = std::max(fig_.max_aux_wait, aux_wait_);
+  if (aux_wait_ == kAuxWaitLimit) {
+    fail(kMasking, t,
+         text("expected aux %s b%d to be taken within %d cycles of an empty stage, seen aux_ready_o low",
+              row_name(aux_sent_.cmd), aux_sent_.bank, kAuxWaitLimit));
+  }
+}
+
+// Expect a taken aux command in the row slot once the scheduler is not held. A staged PRE whose bank the
+// scheduler's own commands have closed is retired without issuing, in the first unheld cycle in which it
+// clashes with neither output register.
+void Bench::check_stage(int64_t t, const Outputs& o) {
+  if (!aux_staged_.valid || t < aux_staged_at_ + 1) return;
+  const int b = aux_staged_.bank;
+  const bool clash = (o.row_cmd != kRowNop && o.row_cmd != kRowAct && o.row_cmd != kRowPre && o.row_cmd != kRowRefpb) ||
+                     ((o.row_cmd == kRowAct || o.row_cmd == kRowRefpb) && (o.row_bank >> 4) == (b >> 4)) ||
+                     (o.row_cmd != kRowNop && o.row_bank == b) || (o.col_cmd != kColNop && o.col_bank == b);
+  if (aux_staged_.cmd == kRowPre && !bit(o.open, b) && !rec_[t].hold && !clash) {
+    fig_.aux_retired++;
+    aux_staged_.valid = false;
+    return;
+  }
+  if (!rec_[t].hold) aux_stage_wait_++;
+  fig_.max_stage_wait = std::max(fig_.max_stage_wait, aux_stage_wait_);
+  if (aux_stage_wait_ == kStageLimit) {
+    fail(kMasking, t,
+         text("expected staged aux %s b%d (taken in cycle %lld) in the row slot within %d unheld cycles, seen none",
+              row_name(aux_staged_.cmd), aux_staged_.bank, (long long)aux_staged_at_, kStageLimit));
   }
 }
 
@@ -935,6 +1017,7 @@ Outputs Bench::sample() {
   o.pdx_ok = top_->tim_pdx_ok_o;
   o.sre_ok = top_->tim_sre_ok_o;
   o.srx_ok = top_->tim_srx_ok_o;
+  o.aux_ready = top_->aux_ready_o;
   return o;
 }
 
@@ -947,6 +1030,7 @@ void Bench::sample_ready(Outputs& o) {
 
 void Bench::drive(const AuxRequest& aux) {
   top_->age_cap_i = cfg_.age_cap;
+  top_->maint_age_cap_i = cfg_.maint_age_cap;
   top_->wr_high_i = cfg_.wr_high;
   top_->wr_low_i = cfg_.wr_low;
 
@@ -1156,9 +1240,16 @@ bool Bench::older_urgent_in_bank(const Entry& e, int64_t t) const {
   for (int64_t q : live_) {
     if (q >= e.seq) break;
     const Entry& older = entries_[q];
-    if (older.bank() == e.bank() && t - older.enq >= cfg_.age_cap - 8) return true;
+    if (older.bank() != e.bank()) continue;
+    if (t - older.enq >= cfg_.age_cap - 8) return true;
+    if (is_maint(older.req.kind) && older.need() == Need::kRead && t - older.enq >= cfg_.maint_age_cap - 8) return true;
   }
   return false;
+}
+
+// Tell whether a maintenance read has reached its cap, with slack for the registered paths
+bool Bench::maint_urgent(const Entry& e, int64_t t) const {
+  return is_maint(e.req.kind) && e.need() == Need::kRead && t - e.enq >= cfg_.maint_age_cap - 8;
 }
 
 void Bench::compute_runs(int64_t t, const Outputs& o) {
@@ -1182,12 +1273,19 @@ void Bench::compute_runs(int64_t t, const Outputs& o) {
       r.write_ready = r.write_ready || ready;
     }
     const bool loose_write = n == Need::kWrite && eligible(e, n, t, false);
-    if (is_host_write(e.req.kind) && loose_write) r.loose_writes++;
+    const bool maint_aged = is_maint(e.req.kind) && t - e.enq >= cfg_.maint_age_cap - 8;
+    if ((is_host_write(e.req.kind) || maint_aged) && loose_write) r.loose_writes++;
     if (loose_write && waited_on(e, t)) r.turn_possible = true;
+    if (loose_write && maint_aged) r.maint_turn = true;
     if (t - e.enq >= cfg_.age_cap - 8) {
       r.urgent = true;
       if (n == Need::kWrite) r.urgent_write = true;
     }
+    if (maint_urgent(e, t)) r.urgent = true;
+
+    // Note how long an urgent maintenance read has been ready
+    const bool murg = is_maint(e.req.kind) && n == Need::kRead && t - e.enq >= cfg_.maint_age_cap + 1 && elig;
+    e.murg_since = murg ? (e.murg_since < 0 ? t : e.murg_since) : -1;
     if (ready && n == Need::kRead && !either_direction_read(e.req.kind) && !older_urgent_in_bank(e, t)) r.plain_ready = true;
   }
 
@@ -1247,20 +1345,22 @@ void Bench::process_outputs(int64_t t, const Outputs& o) {
   const CycleRecord& prev = rec_[t - 1];
   const bool col = o.col_cmd != kColNop;
   const bool fwd = !col && o.kind == kForward;
-  const bool aux = prev.aux_accepted.valid;
+  // A taken command owns the row slot from the second cycle after its request
+  const bool aux = aux_staged_.valid && t >= aux_staged_at_ + 2 && o.row_cmd != kRowNop;
 
-  // Check hold, block and the aux slot
+  // Check hold, block and the aux slot. The scheduler registers hold_i, so a record's hold is the hold_i
+  // of the cycle before it.
   if (prev.hold) {
     expect(kMasking, o.row_cmd == kRowNop && !col && !fwd, t, [&] {
-      return text("expected nothing to issue after hold_i, seen row %s column %s%s", row_name(o.row_cmd),
+      return text("expected nothing to issue two cycles after hold_i, seen row %s column %s%s", row_name(o.row_cmd),
                   col_name(o.col_cmd), fwd ? " and a forward" : "");
     });
   }
   if (aux) {
-    const AuxRequest& a = prev.aux_accepted;
+    const AuxRequest a = aux_staged_;
     const bool bank_cmd = a.cmd == kRowPre || a.cmd == kRowRefpb;
     expect(kMasking, o.row_cmd == a.cmd && (!bank_cmd || o.row_bank == a.bank), t, [&] {
-      return text("expected the accepted aux %s b%d in the row slot, seen %s b%d", row_name(a.cmd), a.bank,
+      return text("expected only the staged aux %s b%d in the row slot, seen %s b%d", row_name(a.cmd), a.bank,
                   row_name(o.row_cmd), o.row_bank);
     });
     const bool masked = !col || (bank_cmd && o.col_bank != a.bank);
@@ -1268,6 +1368,13 @@ void Bench::process_outputs(int64_t t, const Outputs& o) {
       return text("expected no column command beside aux %s b%d, seen %s b%d", row_name(a.cmd), a.bank,
                   col_name(o.col_cmd), o.col_bank);
     });
+    fig_.aux[a.cmd]++;
+    if (a.cmd == kRowRefpb) refpb_at_[a.bank] = t;
+    if (a.cmd == kRowRefab) refab_at_ = t;
+    if (a.cmd == kRowSrx) srx_at_ = t;
+    if (a.cmd == kRowPdx) pdx_at_ = t;
+    rec_[t].aux_issued = a;
+    aux_staged_.valid = false;
   } else if (o.row_cmd != kRowNop) {
     expect(kBankState, o.row_cmd == kRowAct || o.row_cmd == kRowPre, t, [&] {
       return text("expected only ACT or PRE from the scheduler without an aux handshake, seen %s", row_name(o.row_cmd));
@@ -1302,7 +1409,7 @@ void Bench::process_outputs(int64_t t, const Outputs& o) {
       const Entry& e = entries_[s];
       if (e.ready_run_prev < 1) continue;
       const Need n = e.need();
-      const bool plain_ok = prev.loose_writes == 0 && !prev.urgent_write && !prev.turn_possible;
+      const bool plain_ok = prev.loose_writes == 0 && !prev.urgent_write && !prev.turn_possible && !prev.maint_turn;
       const bool usable = n == Need::kRead && (either_direction_read(e.req.kind) || plain_ok) &&
                           !older_urgent_in_bank(e, t - 1);
       if (usable) {
@@ -1328,7 +1435,7 @@ void Bench::process_outputs(int64_t t, const Outputs& o) {
   // Expect read mode back once no drain or forced turn applies
   const bool plain_issued = col && (o.col_cmd == kColRd || o.col_cmd == kColRda) && !either_direction_read(o.kind);
   const bool starving = prev.plain_ready && prev.loose_writes <= cfg_.wr_low && !prev.turn_possible &&
-                        !prev.urgent_write && !prev.stall && !prev.hold && !plain_issued;
+                        !prev.urgent_write && !prev.maint_turn && !prev.stall && !prev.hold && !plain_issued;
   starve_run_ = starving ? starve_run_ + 1 : 0;
   if (starve_run_ == kStarveLimit) {
     fail(kDirection, t,
@@ -1504,6 +1611,14 @@ void Bench::process_column(int64_t t, const Outputs& o) {
       pass(kRetry);
       fig_.repeats++;
     }
+    if (is_maint(k) && e.reads_issued == 0) {
+      e.first_read = t;
+      fig_.maint_reads++;
+      fig_.max_maint_read = std::max(fig_.max_maint_read, e.read_wait);
+    }
+    if (cfg_.pattern == Pattern::kMigrateBatch && batch_all_write_ >= 0 && !either_direction_read(k)) {
+      batch_plain_reads_++;
+    }
     e.reads_issued++;
     e.last_read_issue = t;
     const bool line_fill = k == kCbFill && e.req.line >= 0 && e.reads_issued == 1;
@@ -1636,9 +1751,11 @@ void Bench::check_pick(int64_t t, const Entry& e, const Outputs& o, bool read) {
     });
   }
 
-  // Check that the oldest ready hit of the same class goes first
+  // Check that the oldest ready hit of the same class goes first, unless an urgent maintenance read goes
+  // ahead of it
+  const bool first = is_maint(e.req.kind) && read && t - e.enq >= cfg_.maint_age_cap - 8;
   for (int64_t s : live_) {
-    if (s >= e.seq) break;
+    if (first || s >= e.seq) break;
     const Entry& x = entries_[s];
     if (x.bank() != b || x.row() != row || x.ready_run_prev < kPickRun) continue;
     const Need n = x.need();
@@ -1665,6 +1782,19 @@ void Bench::check_pick(int64_t t, const Entry& e, const Outputs& o, bool read) {
                 b, (long long)u.seq, kind_name(u.req.kind), (long long)(t - u.enq), col_name(o.col_cmd),
                 (long long)e.seq));
     }
+  }
+
+  // Check that younger hits stop while an older maintenance read of the bank is urgent
+  for (int64_t s : live_) {
+    if (s >= e.seq) break;
+    const Entry& m = entries_[s];
+    if (m.bank() != b || m.murg_since < 0 || t - 1 - m.murg_since < kUrgentSettle) continue;
+    fail(kBound, t,
+         text("expected no younger column command to b%d while maintenance read seq %lld (%s, age %lld) is urgent, "
+              "seen %s for seq %lld",
+              b, (long long)m.seq, kind_name(m.req.kind), (long long)(t - m.enq), col_name(o.col_cmd),
+              (long long)e.seq));
+    break;
   }
 
   // Check the write drain
@@ -1761,16 +1891,16 @@ void Bench::check_enqueue(int64_t t, const Outputs& o, bool accepted[kSources]) 
   accepted[kSrcHost] = !accepted[kSrcCb] && src_[kSrcHost].valid && o.ready[kSrcHost];
   accepted[kSrcMaint] = !accepted[kSrcCb] && !accepted[kSrcHost] && src_[kSrcMaint].valid && o.ready[kSrcMaint];
 
-  // Check that maintenance wins once per age_cap cycles
+  // Check that waiting maintenance wins within maint_age_cap cycles
   const int64_t maint_use = (t >= 3 ? rec_[t - 1].acc[kSrcMaint] - rec_[t - 3].comp[kSrcMaint] : 0);
   if (src_[kSrcMaint].valid && !accepted[kSrcMaint] && maint_use < kMaintSlots) {
     maint_wait_++;
     fig_.max_maint_wait = std::max(fig_.max_maint_wait, maint_wait_);
-    if (maint_wait_ == cfg_.age_cap + 2) {
+    if (maint_wait_ == cfg_.maint_age_cap + 2) {
       fail(kEnqueue, t,
-           text("expected maintenance to win within age_cap %d cycles of waiting, seen %lld cycles without (host "
+           text("expected maintenance to win within maint_age_cap %d cycles of waiting, seen %lld cycles without (host "
                 "valid %d ready %d, cb valid %d ready %d)",
-                cfg_.age_cap, (long long)maint_wait_, src_[kSrcHost].valid, o.ready[kSrcHost], src_[kSrcCb].valid,
+                cfg_.maint_age_cap, (long long)maint_wait_, src_[kSrcHost].valid, o.ready[kSrcHost], src_[kSrcCb].valid,
                 o.ready[kSrcCb]));
     }
   } else {
@@ -1906,6 +2036,7 @@ void Bench::enqueue(int64_t t, const Request& r) {
     dr2_last_enq_ = t;
   }
   if (cfg_.pattern == Pattern::kDr3 && r.addr == dr3_line_ && r.kind == kHostRd) dr3_reads_.push_back(e.seq);
+  if (cfg_.pattern == Pattern::kMigrateBatch && r.kind == kMigrate) batch_set_.push_back(e.seq);
 }
 
 void Bench::complete(Entry& e, int64_t t, bool decoded) {
@@ -1939,8 +2070,57 @@ void Bench::complete(Entry& e, int64_t t, bool decoded) {
     list.erase(list.begin());
 }
 
+// Bound the first read of each maintenance entry, counting the cycles in which it could issue and its bank is
+// neither stalled nor held by an older urgent entry, and check that one turn to writes serves a batch of
+// migrations once each waits on its write
+void Bench::check_maint(int64_t t) {
+  if (cfg_.pattern == Pattern::kMaintRead) {
+    for (int64_t s : live_) {
+      Entry& e = entries_[s];
+      if (!is_maint(e.req.kind) || e.reads_issued > 0 || e.need() != Need::kRead) continue;
+      if (!eligible(e, Need::kRead, t) || stall_bank(t, e.bank()) || older_urgent_in_bank(e, t)) continue;
+      e.read_wait++;
+      const int64_t bound = cfg_.maint_age_cap + kMaintReadBound;
+      if (e.read_wait == bound + 1) {
+        fail(kBound, t,
+             text("expected the read of %s seq %lld (%s) within maint_age_cap %d + %lld cycles, seen it pending",
+                  kind_name(e.req.kind), (long long)s, line_text(e.req.addr).c_str(), cfg_.maint_age_cap,
+                  (long long)kMaintReadBound));
+      }
+    }
+  }
+  if (cfg_.pattern != Pattern::kMigrateBatch || batch_left_ > 0 || int(batch_set_.size()) < kBatchSize) return;
+
+  bool all_write = batch_all_write_ < 0;
+  bool done = true;
+  for (int64_t s : batch_set_) {
+    const Entry& e = entries_[s];
+    done = done && e.complete;
+    all_write = all_write && e.need() == Need::kWrite && eligible(e, Need::kWrite, t) &&
+                t - e.enq >= cfg_.maint_age_cap + 4;
+  }
+  if (all_write) batch_all_write_ = t;
+  if (!done) return;
+  int written = 0;
+  for (int64_t s : batch_set_) written += entries_[s].write_issued;
+  expect(kBound, written == kBatchSize, t, [&] {
+    return text("expected all %d migrations of the batch to write, seen %d writes", kBatchSize, written);
+  });
+  expect(kDirection, batch_all_write_ >= 0 && batch_plain_reads_ <= kTurnReads, t, [&] {
+    return text("expected one turn to writes to serve the batch once every migration waited on its write, seen %s",
+                batch_all_write_ < 0 ? "the batch complete before all waited"
+                                     : text("%lld plain reads issue before the last write",
+                                            (long long)batch_plain_reads_).c_str());
+  });
+  fig_.max_batch_reads = std::max(fig_.max_batch_reads, batch_plain_reads_);
+  batches_++;
+  batch_set_.clear();
+  batch_all_write_ = -1;
+  batch_next_ = t + int64_t(kMaintSlots) * cfg_.maint_age_cap + 32;
+}
+
 bool Bench::stall_all(int64_t t) const {
-  return hold_ || block_ == ~uint64_t{0} || powered_down_ || t < refab_at_ + kRfcab + 8 ||
+  return hold_ || hold_prev_ || block_ == ~uint64_t{0} || powered_down_ || t < refab_at_ + kRfcab + 8 ||
          t < srx_at_ + kXs + 8 || t < pdx_at_ + kXp + 8;
 }
 
@@ -2002,6 +2182,8 @@ void Bench::cycle_checks(int64_t t, const Outputs& o) {
   for (int64_t w : previous) {
     if (std::find(turn_writers_.begin(), turn_writers_.end(), w) == turn_writers_.end()) entries_[w].turn_count = 0;
   }
+
+  check_maint(t);
 
   // Check the directed bounds
   if (cfg_.pattern == Pattern::kDr2 && !dr2_set_.empty()) {
@@ -2151,35 +2333,25 @@ void Bench::cycle(bool traffic) {
   update_lines(t);
   plan_wb_wait(t);
   plan_pulses(t, traffic);
+  take_aux_answer(t, o);
+  hold_prev_ = hold_;
   aux_req_ = plan_aux(t, o, traffic);
+  // Present no aux request under hold, as the PC does
+  if (hold_) aux_req_.valid = false;
   drive(aux_req_);
   top_->eval();
   sample_ready(o);
   if (t % 8 == 3) probe_ready(t, o);
 
   CycleRecord& r = rec_[t];
-  r.hold = hold_;
+  r.hold = hold_prev_;
   r.block = block_;
   r.stall = stall_all(t);
 
   compute_runs(t, o);
   process_outputs(t, o);
-
-  // Complete the aux handshake
-  expect(kMasking, !(hold_ && o.aux_ready), t, [&] { return std::string("expected aux_ready_o low under hold_i, seen 1"); });
-  aux_wait_ = (aux_req_.valid && !hold_ && !o.aux_ready) ? aux_wait_ + 1 : 0;
-  fig_.max_aux_wait = std::max(fig_.max_aux_wait, aux_wait_);
-  if (aux_wait_ == kAuxWaitLimit) {
-    fail(kMasking, t,
-         text("expected aux %s b%d to take the row slot within %d cycles, seen aux_ready_o low", row_name(aux_req_.cmd),
-              aux_req_.bank, kAuxWaitLimit));
-  } else if (aux_req_.valid && o.aux_ready) {
-    pass(kMasking);
-  }
-  if (aux_req_.valid && o.aux_ready) {
-    r.aux_accepted = aux_req_;
-    aux_accepted(t, aux_req_);
-  }
+  check_stage(t, o);
+  aux_sent_ = aux_req_;
 
   bool accepted[kSources] = {};
   check_enqueue(t, o, accepted);
@@ -2366,6 +2538,12 @@ void Bench::final_checks() {
   }
   const int errors = context_->errorCount();
   expect(kAssert, errors == 0, t, [&] { return text("expected no RTL assertion failure, seen %d", errors); });
+  if (cfg_.pattern == Pattern::kMaintRead) {
+    expect(kBound, fig_.maint_reads > 0, t, [&] { return std::string("expected maintenance reads, seen none"); });
+  }
+  if (cfg_.pattern == Pattern::kMigrateBatch) {
+    expect(kDirection, batches_ > 0, t, [&] { return std::string("expected a finished migration batch, seen none"); });
+  }
   if (cfg_.pattern == Pattern::kDr2) {
     expect(kBound, dr2_episodes_ > 0, t, [&] { return std::string("expected a finished 32-write episode, seen none"); });
   }
@@ -2475,6 +2653,11 @@ void Bench::report() {
               (long long)fig_.freed_write, (long long)fig_.freed_partial, (long long)fig_.freed_read);
   std::printf("  %s: %lld RD and WR pairs put their data bursts in one cycle\n", cfg_.name.c_str(),
               (long long)timing_.burst_overlaps());
+  std::printf("  %s: %lld maintenance first reads (longest counted wait %lld cycles), %d migration batches (at most "
+              "%lld plain reads after all waited on their writes), staged aux wait at most %lld cycles, %lld staged PRE "
+              "retired\n",
+              cfg_.name.c_str(), (long long)fig_.maint_reads, (long long)fig_.max_maint_read, batches_,
+              (long long)fig_.max_batch_reads, (long long)fig_.max_stage_wait, (long long)fig_.aux_retired);
   std::printf("  %s: aux PRE %lld REFPB %lld PREA %lld REFAB %lld PDE %lld SRE %lld\n", cfg_.name.c_str(),
               (long long)fig_.aux[kRowPre], (long long)fig_.aux[kRowRefpb], (long long)fig_.aux[kRowPrea],
               (long long)fig_.aux[kRowRefab], (long long)fig_.aux[kRowPde], (long long)fig_.aux[kRowSre]);
@@ -2673,6 +2856,30 @@ std::vector<StreamConfig> streams(uint64_t seed) {
   fill_full.evict_rate = 0.2;
   fill_full.ue_first = 0.05;
   fill_full.fill_ue = 0.3;
+
+  // Maintenance and raw reads under saturating host reads
+  StreamConfig& maint_read = add("maint_read_urgent");
+  maint_read.pattern = Pattern::kMaintRead;
+  maint_read.mode = AddrMode::kUniform;
+  maint_read.host_rate = 1.0;
+  maint_read.cb_rate = 0;
+  maint_read.maint_rate = 0.05;
+  maint_read.w_scrub = 0;
+  maint_read.w_migrate = 0;
+  maint_read.w_maint_rd = 3;
+  maint_read.w_maint_wr = 0;
+  maint_read.w_raw_rd = 2;
+  maint_read.w_raw_wr = 0;
+  maint_read.ue_first = 0.02;
+
+  // Batches of six migrations under saturating host reads
+  StreamConfig& batch = add("migrate_batch");
+  batch.pattern = Pattern::kMigrateBatch;
+  batch.mode = AddrMode::kUniform;
+  batch.host_rate = 1.0;
+  batch.cb_rate = 0;
+  batch.maint_rate = 1.0;
+  batch.ue_first = 0.02;
   return list;
 }
 
@@ -2702,6 +2909,7 @@ int main(int argc, char** argv) {
     }
     sched::Bench bench(cfg, argc, argv);
     bench.run();
+    lk::write_coverage("sched");
     passed += bench.passed();
     failed += bench.failed();
     run++;

@@ -5,6 +5,7 @@ module tb_sched_top
     input  logic                 clk_i,
     input  logic                 rst_ni,
     input  logic [9:0]           age_cap_i,
+    input  logic [9:0]           maint_age_cap_i,
     input  logic [5:0]           wr_high_i,
     input  logic [5:0]           wr_low_i,
 
@@ -109,7 +110,7 @@ module tb_sched_top
   lk_sched_pkg::bank_ready_t early;
 
   // Pack the flat inputs
-  assign cfg = '{age_cap: age_cap_i, wr_high: wr_high_i, wr_low: wr_low_i};
+  assign cfg = '{age_cap: age_cap_i, maint_age_cap: maint_age_cap_i, wr_high: wr_high_i, wr_low: wr_low_i};
 
   assign host_req = '{
           kind: req_kind_e'(host_kind_i),

@@ -11,6 +11,7 @@
 
 #include "Vsched_smoke_tb.h"
 #include "verilated.h"
+#include "../coverage/coverage.h"
 
 namespace {
 
@@ -334,8 +335,8 @@ class Bench {
   }
 
   void Reset() {
-    Drive();
     top_->rst_ni = 0;
+    Drive();
     for (int i = 0; i < 4; i++) Tick();
     top_->rst_ni = 1;
     Tick();
@@ -518,8 +519,13 @@ class Bench {
 
   int64_t Outstanding() const { return accepted_ - completed_; }
 
-  // Refresh, power-down and hold stimulus from the status
+  // Refresh, power-down and hold stimulus from the status. The scheduler answers a request one cycle
+  // later, so take the answer for the last request before choosing the next one.
   void DriveAux() {
+    if (top_->rst_ni && top_->aux_ready_o) {
+      if (!aux_sent_) Error("aux_ready_o without a request in the cycle before");
+      AuxAccepted(aux_sent_cmd_);
+    }
     top_->aux_valid_i = 0;
     top_->aux_cmd_i = 0;
     top_->aux_bank_i = 0;
@@ -562,10 +568,11 @@ class Bench {
     uint64_t block = 0;
     if (ref_state_ == 1) block = ref_all_ ? ~uint64_t(0) : (uint64_t(1) << ref_bank_);
     top_->block_bank_i = block;
+    aux_sent_ = top_->aux_valid_i;
+    aux_sent_cmd_ = top_->aux_cmd_i;
   }
 
-  void AuxAccepted() {
-    int cmd = top_->aux_cmd_i;
+  void AuxAccepted(int cmd) {
     if (cmd == ROW_REFAB || cmd == ROW_REFPB) {
       ref_state_ = 0;
       next_ref_ = now_ + 200 + Rand(200);
@@ -577,6 +584,7 @@ class Bench {
 
   void Drive() {
     top_->age_cap_i = s_.age_cap;
+    top_->maint_age_cap_i = 32;
     top_->wr_high_i = 24;
     top_->wr_low_i = 8;
     top_->host_valid_i = host_pending_ >= 0;
@@ -754,11 +762,9 @@ class Bench {
     bool host_fire = top_->host_valid_i && top_->host_ready_o;
     bool cb_fire = top_->cb_valid_i && top_->cb_ready_o;
     bool maint_fire = top_->maint_valid_i && top_->maint_ready_o;
-    bool aux_fire = top_->aux_valid_i && top_->aux_ready_o;
     if (host_fire) { Accept(host_pending_); host_pending_ = -1; }
     if (cb_fire) { Accept(cb_pending_); cb_pending_ = -1; }
     if (maint_fire) { Accept(maint_pending_); maint_pending_ = -1; }
-    if (aux_fire) AuxAccepted();
     top_->clk_i = 1;
     top_->eval();
     now_++;
@@ -854,6 +860,8 @@ class Bench {
   int64_t probe_valid_ = -1, probe_pre_ = -1, probe_act_ = -1, probe_rd_ = -1;
   bool rd_done_now_ = false;
   int ref_state_ = 0, ref_bank_ = 0;
+  bool aux_sent_ = false;
+  int aux_sent_cmd_ = 0;
   bool ref_all_ = false;
   int64_t next_ref_ = 300, ref_start_ = 0;
   bool pd_ = false;
@@ -932,6 +940,7 @@ int main(int argc, char** argv) {
     std::printf("sched_smoke: %s (seed %u)\n", s.name.c_str(), s.seed);
     Bench bench(s);
     bool ok = bench.Run();
+    lk::write_coverage("sched-smoke");
     std::printf("sched_smoke: %s %s\n", s.name.c_str(), ok ? "passed" : "FAILED");
     (ok ? passed : failed)++;
   }

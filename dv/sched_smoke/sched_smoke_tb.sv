@@ -5,6 +5,7 @@ module sched_smoke_tb
     input  logic                 clk_i,
     input  logic                 rst_ni,
     input  logic [          9:0] age_cap_i,
+    input  logic [          9:0] maint_age_cap_i,
     input  logic [          5:0] wr_high_i,
     input  logic [          5:0] wr_low_i,
     input  logic                 host_valid_i,
@@ -67,7 +68,12 @@ module sched_smoke_tb
     return req;
   endfunction
 
-  assign cfg = '{age_cap: age_cap_i, wr_high: wr_high_i, wr_low: wr_low_i};
+  assign cfg = '{
+          age_cap: age_cap_i,
+          maint_age_cap: maint_age_cap_i,
+          wr_high: wr_high_i,
+          wr_low: wr_low_i
+      };
   assign aux = '{cmd: row_cmd_e'(aux_cmd_i), bank: aux_bank_i, row: '0};
 
   lk_sched u_sched (
@@ -153,6 +159,8 @@ module sched_smoke_tb
     if (dump_i) begin
       $display("    credit %0d write_mode %0b urgent %0b idx %0d bank %0d", u_sched.credit_q,
                u_sched.write_mode, u_sched.urgent, u_sched.urgent_idx, u_sched.urgent_bank);
+      $display("    aux stage %0b cmd %0d bank %0d hold %0b", u_sched.u_pick.aux_valid_q,
+               u_sched.u_pick.aux_q.cmd, u_sched.u_pick.aux_q.bank, u_sched.u_pick.hold_q);
       for (int i = 0; i < SCHED_DEPTH; i++) begin
         if (u_sched.entry[i].valid) begin
           $display(

@@ -64,6 +64,7 @@ module lk_sched
   logic       [SCHED_DEPTH-1:0]                  entry_complete;
   bank_t      [SCHED_DEPTH-1:0]                  entry_bank;
   logic       [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] older;
+  logic       [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] order;
 
   logic                                          alloc;
   logic       [    ENTRY_W-1:0]                  alloc_idx;
@@ -81,6 +82,7 @@ module lk_sched
   logic [SCHED_DEPTH-1:0] col_sel, row_sel;
   logic [SCHED_DEPTH-1:0] shared;
   logic [SCHED_DEPTH-1:0] write_ready, read_ready;
+  logic [SCHED_DEPTH-1:0] maint_block, maint_first;
   logic  [NUM_BANKS-1:0]            bank_open;
   logic  [NUM_BANKS-1:0][ROW_W-1:0] bank_row;
   logic                             urgent;
@@ -118,7 +120,7 @@ module lk_sched
   lk_sched_enq u_enq (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .age_cap_i      (cfg_i.age_cap),
+      .maint_age_cap_i(cfg_i.maint_age_cap),
       .host_valid_i   (host_valid_i),
       .host_req_i     (host_req_i),
       .host_ready_o   (host_ready_o),
@@ -151,6 +153,7 @@ module lk_sched
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .age_cap_i      (cfg_i.age_cap),
+        .maint_age_cap_i(cfg_i.maint_age_cap),
         .alloc_i        (alloc && alloc_idx == ENTRY_W'(i)),
         .alloc_kind_i   (alloc_req.kind),
         .alloc_addr_i   (alloc_req.addr),
@@ -190,7 +193,9 @@ module lk_sched
       .rst_ni     (rst_ni),
       .alloc_i    (alloc),
       .alloc_idx_i(alloc_idx),
-      .older_o    (older)
+      .first_i    (maint_first),
+      .older_o    (older),
+      .order_o    (order)
   );
 
   lk_sched_hazard u_hazard (
@@ -235,6 +240,7 @@ module lk_sched
       .entry_i      (entry),
       .write_ready_i(write_ready),
       .read_ready_i (read_ready),
+      .maint_block_i(maint_block),
       .wb_wait_i    (cb_wb_wait_i),
       .urgent_o     (urgent),
       .urgent_idx_o (urgent_idx),
@@ -248,6 +254,7 @@ module lk_sched
       .rst_ni       (rst_ni),
       .entry_i      (entry),
       .older_i      (older),
+      .order_i      (order),
       .act_ok_i     (tim_early_i.act_ok),
       .pre_ok_i     (tim_early_i.pre_ok),
       .rd_ok_i      (tim_early_i.rd_ok),
@@ -263,7 +270,9 @@ module lk_sched
       .row_sel_o    (row_sel),
       .shared_o     (shared),
       .write_ready_o(write_ready),
-      .read_ready_o (read_ready)
+      .read_ready_o (read_ready),
+      .maint_block_o(maint_block),
+      .maint_first_o(maint_first)
   );
 
   lk_sched_pick u_pick (
@@ -271,7 +280,7 @@ module lk_sched
       .rst_ni           (rst_ni),
       .timing_i         (timing_i),
       .entry_i          (entry),
-      .older_i          (older),
+      .order_i          (order),
       .col_sel_i        (col_sel),
       .row_sel_i        (row_sel),
       .tim_i            (tim_i),

@@ -6,7 +6,9 @@ module lk_sched_age
     input  logic                                    rst_ni,
     input  logic                                    alloc_i,
     input  logic [    ENTRY_W-1:0]                  alloc_idx_i,
-    output logic [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] older_o
+    input  logic [SCHED_DEPTH-1:0]                  first_i,
+    output logic [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] older_o,
+    output logic [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] order_o
 );
   // Only pairs i < j are kept: bit [i][j] is set when entry i is older than entry j
   logic [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] pair_d, pair_q;
@@ -37,5 +39,11 @@ module lk_sched_age
         else older_o[i][j] = 1'b0;
       end
     end
+  end
+
+  // Order the picks by age with the flagged entries first: order_o[i][j] is set when entry j goes
+  // before entry i. The flags are registered, so the order settles early in the cycle.
+  for (genvar i = 0; i < SCHED_DEPTH; i++) begin : g_order
+    assign order_o[i] = first_i[i] ? (first_i & older_o[i]) : (first_i | older_o[i]);
   end
 endmodule

@@ -13,6 +13,7 @@ module lk_sched_dir
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic   [SCHED_DEPTH-1:0] write_ready_i,
     input  logic   [SCHED_DEPTH-1:0] read_ready_i,
+    input  logic   [SCHED_DEPTH-1:0] maint_block_i,
     input  logic                     wb_wait_i,
     output logic                     urgent_o,
     output logic   [    ENTRY_W-1:0] urgent_idx_o,
@@ -29,7 +30,10 @@ module lk_sched_dir
   logic writes_d, writes_q;
   logic reads_d, reads_q;
   logic blocking_d, blocking_q;
-  logic force_write, urgent_write, urgent_read;
+  logic maint_write_d, maint_write_q;
+  logic maint_read_d, maint_read_q;
+  logic migrate_open_d, migrate_open_q;
+  logic force_write, force_maint, urgent_write, urgent_read;
   logic mode_d, mode_q;
 
   // Find the oldest entry; ranks lag completions by one cycle, so it holds rank 0, 1 or 2
@@ -62,30 +66,53 @@ module lk_sched_dir
     end
   end
 
-  // Count writes that could issue now, leaving out those that an urgent head holds back from forcing.
+  // Count writes that could issue now, leaving out those that an urgent entry holds back from forcing.
   // While a cache lookup waits for a victim, every issuable writeback forces the turn like a write that a
-  // read waits on.
+  // read waits on. Maintenance writes past their cap count toward the watermarks beside host writes.
   always_comb begin
     host_writes_d = '0;
     blocking_d    = 1'b0;
+    maint_write_d = 1'b0;
+    maint_read_d  = 1'b0;
     for (int i = 0; i < SCHED_DEPTH; i++) begin
       logic held;
       logic waited;
-      held = head_q.urgent && head_q.bank == bank_of(entry_i[i].addr) && head_q.idx != ENTRY_W'(i);
+      logic counted;
+      held = (head_q.urgent && head_q.bank == bank_of(entry_i[i].addr) &&
+              head_q.idx != ENTRY_W'(i)) || maint_block_i[i];
       waited = entry_i[i].blocking || (wb_wait_i && entry_i[i].kind == REQ_CB_WB);
-      host_writes_d = host_writes_d + CNT_W'(write_ready_i[i] && kind_host(entry_i[i].kind));
+      counted = kind_host(entry_i[i].kind) || entry_i[i].maint_aged;
+      host_writes_d = host_writes_d + CNT_W'(write_ready_i[i] && counted);
       blocking_d = blocking_d | (write_ready_i[i] && waited && !held);
+      maint_write_d = maint_write_d | (write_ready_i[i] && entry_i[i].maint_aged && !held);
+      maint_read_d = maint_read_d | (read_ready_i[i] && entry_i[i].maint_aged && !held);
     end
     writes_d = |write_ready_i;
     reads_d  = |read_ready_i;
   end
 
-  // An urgent write or a write that a read waits on turns to writes, an urgent read turns back, and
-  // the watermarks decide otherwise. The forced turn goes ahead of an urgent read, because the forcing
-  // write lies outside the urgent bank and the urgent read is served once it has issued.
+  // Find a migration that does not wait on a write, its own or that of an older entry of its line
+  always_comb begin
+    migrate_open_d = 1'b0;
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      logic own_read;
+      logic read_ahead;
+      own_read = entry_i[i].kind == REQ_MIGRATE && !entry_i[i].waits;
+      read_ahead = entry_i[i].migrate_dep;
+      migrate_open_d = migrate_open_d
+          | (entry_i[i].valid && entry_i[i].phase != PH_WRITE && (own_read || read_ahead));
+    end
+  end
+
+  // An urgent write, a write that a read waits on, or a maintenance write past its cap once every
+  // migration waits on a write turns to writes. An urgent read turns back, and the watermarks decide
+  // otherwise. The forced turn goes ahead of an urgent read, because the forcing write lies outside the
+  // urgent bank and the urgent read is served once it has issued. Holding the maintenance turn until
+  // every migration waits on a write lets one turn serve all of them.
   assign urgent_write = head_q.urgent && head_q.write_ready;
-  assign urgent_read  = head_q.urgent && head_q.read_ready;
-  assign force_write  = urgent_write || blocking_q;
+  assign urgent_read  = (head_q.urgent && head_q.read_ready) || maint_read_q;
+  assign force_maint  = maint_write_q && !migrate_open_q;
+  assign force_write  = urgent_write || blocking_q || force_maint;
 
   always_comb begin
     mode_d = mode_q;
@@ -104,19 +131,25 @@ module lk_sched_dir
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q        <= '0;
-      host_writes_q <= '0;
-      writes_q      <= 1'b0;
-      reads_q       <= 1'b0;
-      blocking_q    <= 1'b0;
-      mode_q        <= 1'b0;
+      head_q         <= '0;
+      host_writes_q  <= '0;
+      writes_q       <= 1'b0;
+      reads_q        <= 1'b0;
+      blocking_q     <= 1'b0;
+      maint_write_q  <= 1'b0;
+      maint_read_q   <= 1'b0;
+      migrate_open_q <= 1'b0;
+      mode_q         <= 1'b0;
     end else begin
-      head_q        <= head_d;
-      host_writes_q <= host_writes_d;
-      writes_q      <= writes_d;
-      reads_q       <= reads_d;
-      blocking_q    <= blocking_d;
-      mode_q        <= mode_d;
+      head_q         <= head_d;
+      host_writes_q  <= host_writes_d;
+      writes_q       <= writes_d;
+      reads_q        <= reads_d;
+      blocking_q     <= blocking_d;
+      maint_write_q  <= maint_write_d;
+      maint_read_q   <= maint_read_d;
+      migrate_open_q <= migrate_open_d;
+      mode_q         <= mode_d;
     end
   end
 

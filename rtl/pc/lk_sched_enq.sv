@@ -5,7 +5,7 @@ module lk_sched_enq
 (
     input  logic                         clk_i,
     input  logic                         rst_ni,
-    input  logic       [      AGE_W-1:0] age_cap_i,
+    input  logic       [      AGE_W-1:0] maint_age_cap_i,
     input  logic                         host_valid_i,
     input  sched_req_t                   host_req_i,
     output logic                         host_ready_o,
@@ -33,6 +33,7 @@ module lk_sched_enq
   } grant_e;
 
   localparam int unsigned CNT_W = ENTRY_W + 1;
+  localparam int unsigned CREDIT_W = AGE_W + $clog2(MAINT_SLOTS) + 1;
 
   grant_e grant_d, grant_q;
   logic [CNT_W-1:0] host_cnt_d, host_cnt_q;
@@ -40,7 +41,9 @@ module lk_sched_enq
   logic [CNT_W-1:0] cb_cnt_d, cb_cnt_q;
   logic [CNT_W-1:0] maint_cnt_d, maint_cnt_q;
   logic [CNT_W-1:0] valid_cnt_d, valid_cnt_q;
-  logic [AGE_W-1:0] maint_wait_d, maint_wait_q;
+  logic [CREDIT_W-1:0] maint_credit_d, maint_credit_q;
+  logic [CREDIT_W-1:0] credit_step, credit_full;
+  logic grant_aged_d, grant_aged_q;
   logic [1:0] host_free_d, host_free_q;
   logic free_any;
   logic [ENTRY_W-1:0] free_idx;
@@ -100,44 +103,59 @@ module lk_sched_enq
     host_free_d = 2'(done_host[0]) + 2'(done_host[1]);
   end
 
-  // Count the cycles that maintenance waits
+  // Earn maintenance credit at one per cycle up to one cap per maintenance entry, and spend one cap on
+  // each entry taken ahead of host requests. Waiting maintenance therefore enters within a cap, and
+  // after a quiet spell a batch of up to MAINT_SLOTS requests enters at once.
+  assign credit_step = CREDIT_W'(maint_age_cap_i);
+  assign credit_full = CREDIT_W'(maint_age_cap_i) * CREDIT_W'(MAINT_SLOTS);
+
   always_comb begin
-    maint_wait_d = '0;
-    if (maint_valid_i && !maint_fire) begin
-      maint_wait_d = (maint_wait_q == '1) ? maint_wait_q : maint_wait_q + 1'b1;
+    maint_credit_d = maint_credit_q;
+    if (maint_credit_d < credit_full) maint_credit_d = maint_credit_d + 1'b1;
+    if (maint_credit_d > credit_full) maint_credit_d = credit_full;
+    if (maint_fire && grant_aged_q) begin
+      maint_credit_d = (maint_credit_d > credit_step) ? maint_credit_d - credit_step : '0;
     end
   end
 
-  // Grant the next cycle: aged maintenance, then check-column traffic, then host, then maintenance
+  // Grant the next cycle: maintenance with credit, then check-column traffic, then host, then maintenance
   always_comb begin
     logic want_cb, want_maint;
     want_cb = cb_valid_i && !cb_fire && cb_cnt_d < CNT_W'(CB_SLOTS);
     want_maint = maint_valid_i && !maint_fire && maint_cnt_d < CNT_W'(MAINT_SLOTS);
     grant_d = GRANT_HOST;
-    if (want_maint && maint_wait_q >= age_cap_i) grant_d = GRANT_MAINT;
-    else if (want_cb) grant_d = GRANT_CB;
-    else if (want_maint && !host_valid_i) grant_d = GRANT_MAINT;
+    grant_aged_d = 1'b0;
+    if (want_maint && maint_credit_q >= credit_step) begin
+      grant_d = GRANT_MAINT;
+      grant_aged_d = 1'b1;
+    end else if (want_cb) begin
+      grant_d = GRANT_CB;
+    end else if (want_maint && !host_valid_i) begin
+      grant_d = GRANT_MAINT;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      grant_q       <= GRANT_HOST;
-      host_cnt_q    <= '0;
-      host_wr_cnt_q <= '0;
-      cb_cnt_q      <= '0;
-      maint_cnt_q   <= '0;
-      valid_cnt_q   <= '0;
-      maint_wait_q  <= '0;
-      host_free_q   <= '0;
+      grant_q        <= GRANT_HOST;
+      host_cnt_q     <= '0;
+      host_wr_cnt_q  <= '0;
+      cb_cnt_q       <= '0;
+      maint_cnt_q    <= '0;
+      valid_cnt_q    <= '0;
+      maint_credit_q <= '0;
+      grant_aged_q   <= 1'b0;
+      host_free_q    <= '0;
     end else begin
-      grant_q       <= grant_d;
-      host_cnt_q    <= host_cnt_d;
-      host_wr_cnt_q <= host_wr_cnt_d;
-      cb_cnt_q      <= cb_cnt_d;
-      maint_cnt_q   <= maint_cnt_d;
-      valid_cnt_q   <= valid_cnt_d;
-      maint_wait_q  <= maint_wait_d;
-      host_free_q   <= host_free_d;
+      grant_q        <= grant_d;
+      host_cnt_q     <= host_cnt_d;
+      host_wr_cnt_q  <= host_wr_cnt_d;
+      cb_cnt_q       <= cb_cnt_d;
+      maint_cnt_q    <= maint_cnt_d;
+      valid_cnt_q    <= valid_cnt_d;
+      maint_credit_q <= maint_credit_d;
+      grant_aged_q   <= grant_aged_d;
+      host_free_q    <= host_free_d;
     end
   end
 

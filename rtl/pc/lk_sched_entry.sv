@@ -6,6 +6,7 @@ module lk_sched_entry
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic        [      AGE_W-1:0] age_cap_i,
+    input  logic        [      AGE_W-1:0] maint_age_cap_i,
     input  logic                          alloc_i,
     input  req_kind_e                     alloc_kind_i,
     input  pc_addr_t                      alloc_addr_i,
@@ -46,6 +47,7 @@ module lk_sched_entry
   logic [ENTRY_W-1:0] dep_d, dep_q;
   logic tail_d, tail_q;
   logic blocking_d, blocking_q;
+  logic migrate_dep_d, migrate_dep_q;
   logic [FWD_CNT_W-1:0] fwd_cnt_d, fwd_cnt_q;
   logic retried_d, retried_q;
   logic poison_d, poison_q;
@@ -72,25 +74,26 @@ module lk_sched_entry
   end
 
   always_comb begin
-    valid_d    = valid_q;
-    kind_d     = kind_q;
-    addr_d     = addr_q;
-    buf_d      = buf_q;
-    phase_d    = phase_q;
-    resolved_d = resolved_q;
-    waits_d    = waits_q;
-    dep_d      = dep_q;
-    tail_d     = tail_q;
-    blocking_d = blocking_q;
-    retried_d  = retried_q;
-    poison_d   = poison_q;
-    data_d     = data_q;
-    hit_d      = hit_q;
-    rank_d     = rank_q - rank_drop;
-    age_d      = (age_q == '1) ? age_q : age_q + 1'b1;
-    pinned_d   = pinned_q;
-    line_d     = line_q;
-    complete   = 1'b0;
+    valid_d       = valid_q;
+    kind_d        = kind_q;
+    addr_d        = addr_q;
+    buf_d         = buf_q;
+    phase_d       = phase_q;
+    resolved_d    = resolved_q;
+    waits_d       = waits_q;
+    dep_d         = dep_q;
+    tail_d        = tail_q;
+    blocking_d    = blocking_q;
+    migrate_dep_d = migrate_dep_q;
+    retried_d     = retried_q;
+    poison_d      = poison_q;
+    data_d        = data_q;
+    hit_d         = hit_q;
+    rank_d        = rank_q - rank_drop;
+    age_d         = (age_q == '1) ? age_q : age_q + 1'b1;
+    pinned_d      = pinned_q;
+    line_d        = line_q;
+    complete      = 1'b0;
 
     // Track the open row of the bank
     if (bank_event_i.close_all
@@ -128,6 +131,7 @@ module lk_sched_entry
     if (target_i) begin
       if (!resolve_info_i.forward) tail_d = 1'b0;
       if (resolve_info_i.read_waits) blocking_d = 1'b1;
+      if (resolve_info_i.migrate_waits) migrate_dep_d = 1'b1;
     end
 
     // Advance on column issue
@@ -157,24 +161,25 @@ module lk_sched_entry
 
     // Load a new request
     if (alloc_i) begin
-      valid_d    = 1'b1;
-      kind_d     = alloc_kind_i;
-      addr_d     = alloc_addr_i;
-      buf_d      = alloc_buf_i;
-      phase_d    = kind_write_only(alloc_kind_i) ? PH_WRITE : PH_READ;
-      resolved_d = 1'b0;
-      waits_d    = 1'b0;
-      dep_d      = '0;
-      tail_d     = 1'b0;
-      blocking_d = 1'b0;
-      retried_d  = 1'b0;
-      poison_d   = 1'b0;
-      data_d     = alloc_data_i;
-      hit_d      = alloc_hit_i;
-      rank_d     = alloc_rank_i;
-      age_d      = '0;
-      pinned_d   = alloc_pinned_i;
-      line_d     = alloc_line_i;
+      valid_d       = 1'b1;
+      kind_d        = alloc_kind_i;
+      addr_d        = alloc_addr_i;
+      buf_d         = alloc_buf_i;
+      phase_d       = kind_write_only(alloc_kind_i) ? PH_WRITE : PH_READ;
+      resolved_d    = 1'b0;
+      waits_d       = 1'b0;
+      dep_d         = '0;
+      tail_d        = 1'b0;
+      blocking_d    = 1'b0;
+      migrate_dep_d = 1'b0;
+      retried_d     = 1'b0;
+      poison_d      = 1'b0;
+      data_d        = alloc_data_i;
+      hit_d         = alloc_hit_i;
+      rank_d        = alloc_rank_i;
+      age_d         = '0;
+      pinned_d      = alloc_pinned_i;
+      line_d        = alloc_line_i;
     end
   end
 
@@ -209,6 +214,7 @@ module lk_sched_entry
       dep_q           <= '0;
       tail_q          <= 1'b0;
       blocking_q      <= 1'b0;
+      migrate_dep_q   <= 1'b0;
       fwd_cnt_q       <= '0;
       retried_q       <= 1'b0;
       poison_q        <= 1'b0;
@@ -231,6 +237,7 @@ module lk_sched_entry
       dep_q           <= dep_d;
       tail_q          <= tail_d;
       blocking_q      <= blocking_d;
+      migrate_dep_q   <= migrate_dep_d;
       fwd_cnt_q       <= fwd_cnt_d;
       retried_q       <= retried_d;
       poison_q        <= poison_d;
@@ -263,6 +270,8 @@ module lk_sched_entry
           hit: hit_q,
           rank: rank_q,
           aged: age_q >= age_cap_i,
+          maint_aged: kind_maint(kind_q) && age_q >= maint_age_cap_i,
+          migrate_dep: migrate_dep_q,
           ccol_pinned: pinned_q,
           ccol_line: line_q,
           ccol_read_ok: line_read_ok_q,

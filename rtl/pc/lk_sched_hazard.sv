@@ -107,6 +107,7 @@ module lk_sched_hazard
           forward: forward,
           waits: dep_any && !dep_done && !forward,
           read_waits: dep_any && !dep_done && !forward && !kind_write_only(kind_q),
+          migrate_waits: dep_any && !dep_done && kind_q == REQ_MIGRATE,
           dep: dep_idx,
           buf_idx: dep_buf,
           data_ready: dep_data || (buf_valid_i && buf_idx_i == dep_buf)

@@ -11,7 +11,7 @@ module lk_sched_pick
     input  entry_t      [SCHED_DEPTH-1:0]                  entry_i,
     input  tim_status_t                                    tim_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] older_i,
+    input  logic        [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] order_i,
     input  logic        [SCHED_DEPTH-1:0]                  col_sel_i,
     input  logic        [SCHED_DEPTH-1:0]                  row_sel_i,
     input  logic        [  NUM_BANKS-1:0]                  block_bank_i,
@@ -64,6 +64,11 @@ module lk_sched_pick
   pc_addr_t addr_d, addr_q;
 
   logic col_now, row_stop_now;
+  logic hold_q;
+  logic aux_valid_d, aux_valid_q;
+  aux_row_t aux_d, aux_q;
+  logic aux_ack_d, aux_ack_q;
+  logic aux_take, aux_ok, aux_drop;
   logic aux_stop, aux_bank_kind, aux_conflict, aux_fire;
   logic [SCHED_DEPTH-1:0] col_live, col_win;
   logic [SCHED_DEPTH-1:0] row_live, row_win;
@@ -90,6 +95,21 @@ module lk_sched_pick
   function automatic logic row_stop(input row_cmd_e cmd);
     return !(cmd inside {ROW_NOP, ROW_ACT, ROW_PRE, ROW_REFPB});
   endfunction
+
+  // Tell whether an auxiliary command may not issue beside the commands in the output registers. It
+  // takes whole commands and reads only their codes and banks.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic aux_clash(input aux_row_t aux, input row_cmd_t row, input col_cmd_t col);
+    logic col_busy;
+    col_busy = col.cmd != COL_NOP;
+    if (!(aux.cmd inside {ROW_PRE, ROW_REFPB})) return row.cmd != ROW_NOP || col_busy;
+    return row_stop(
+        row.cmd
+    ) || (row.cmd inside {ROW_ACT, ROW_REFPB} &&
+          row.bank[BANK_W-1-:SID_W] == aux.bank[BANK_W-1-:SID_W]) ||
+        (row.cmd != ROW_NOP && row.bank == aux.bank) || (col_busy && col.bank == aux.bank);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Spacings that still matter one or two cycles after a command
   always_comb begin
@@ -134,21 +154,49 @@ module lk_sched_pick
   assign col_now = col_q.cmd != COL_NOP;
   assign row_stop_now = row_stop(row_q.cmd);
 
-  // Check the auxiliary command against the commands of this cycle
-  assign aux_bank_kind = aux_i.cmd inside {ROW_PRE, ROW_REFPB};
-  assign aux_stop = aux_valid_i && !aux_bank_kind;
+  // Take an auxiliary request into the empty stage when it does not clash with the commands of this
+  // cycle, so that a request made from a status that misses them is refused as before. The handshake
+  // is answered one cycle later.
+  assign aux_take = aux_valid_i && !aux_valid_q && !aux_clash(aux_i, row_q, col_q);
+  assign aux_ack_d = aux_take;
+
   always_comb begin
-    if (!aux_bank_kind) begin
-      aux_conflict = row_q.cmd != ROW_NOP || col_now;
-    end else begin
-      aux_conflict = row_stop_now
-          || (row_q.cmd inside {ROW_ACT, ROW_REFPB} && row_q.bank[BANK_W-1-:SID_W] == aux_i.bank[BANK_W-1-:SID_W])
-          || (row_q.cmd != ROW_NOP && row_q.bank == aux_i.bank)
-          || (col_now && col_q.bank == aux_i.bank);
+    aux_valid_d = aux_valid_q && !aux_fire && !aux_drop;
+    aux_d       = aux_q;
+    if (aux_take) begin
+      aux_valid_d = 1'b1;
+      aux_d       = aux_i;
     end
   end
-  assign aux_fire = aux_valid_i && !hold_i && !aux_conflict;
-  assign aux_ready_o = aux_fire;
+
+  // Check the staged command against the commands of this cycle and against the status, which
+  // holds every command up to the one before
+  assign aux_bank_kind = aux_q.cmd inside {ROW_PRE, ROW_REFPB};
+  assign aux_stop = aux_valid_q && !aux_bank_kind;
+  assign aux_conflict = aux_clash(aux_q, row_q, col_q);
+
+  always_comb begin
+    unique case (aux_q.cmd)
+      ROW_ACT:   aux_ok = tim_i.act_ok[aux_q.bank];
+      ROW_PRE:   aux_ok = tim_i.pre_ok[aux_q.bank];
+      ROW_REFPB: aux_ok = tim_i.refpb_ok[aux_q.bank];
+      ROW_PREA:  aux_ok = tim_i.prea_ok;
+      ROW_REFAB: aux_ok = tim_i.refab_ok;
+      ROW_PDE:   aux_ok = tim_i.pde_ok;
+      ROW_PDX:   aux_ok = tim_i.pdx_ok;
+      ROW_SRE:   aux_ok = tim_i.sre_ok;
+      ROW_SRX:   aux_ok = tim_i.srx_ok;
+      default:   aux_ok = 1'b1;
+    endcase
+  end
+
+  assign aux_fire = aux_valid_q && !hold_q && !aux_conflict && aux_ok;
+
+  // Retire a staged PRE whose bank a command of the scheduler's own has closed meanwhile, because it
+  // would otherwise wait for a precharge that is no longer allowed
+  assign aux_drop = aux_valid_q && aux_q.cmd == ROW_PRE && !tim_i.open[aux_q.bank] && !hold_q
+      && !aux_conflict;
+  assign aux_ready_o = aux_ack_q;
 
   // Mask the column candidates that this cycle's commands have made illegal
   always_comb begin
@@ -162,9 +210,9 @@ module lk_sched_pick
       is_write   = entry_i[i].phase == PH_WRITE && !entry_i[i].fwd_pending;
       is_forward = entry_i[i].phase == PH_FORWARD;
       if (is_forward) begin
-        masked = hold_i || !credit_i;
+        masked = hold_q || !credit_i;
       end else begin
-        masked = hold_i || row_stop_now || prev_stop_q || aux_stop
+        masked = hold_q || row_stop_now || prev_stop_q || aux_stop
             || (col_now && (ccd_s_1 || group == col_group_q))
             || (prev_col_q && (ccd_s_2 || (ccd_l_2 && group == prev_group_q)))
             || (is_read && col_now && col_write_q && wtr_s_1)
@@ -173,7 +221,7 @@ module lk_sched_pick
             || (is_write && col_now && !col_write_q && rtw_1)
             || (is_write && prev_col_q && !prev_col_write_q && rtw_2)
             || (row_q.cmd == ROW_PRE && bank == row_q.bank)
-            || (aux_valid_i && aux_bank_kind && bank == aux_i.bank)
+            || (aux_valid_q && aux_bank_kind && bank == aux_q.bank)
             || (is_read && entry_i[i].kind == REQ_HOST_RD && !credit_i);
       end
       col_live[i] = col_sel_i[i] && entry_i[i].valid && (is_read || is_write || is_forward) && !masked;
@@ -185,10 +233,10 @@ module lk_sched_pick
     end
   end
 
-  // Pick the oldest live column candidate
+  // Pick the first live column candidate: urgent maintenance reads, then the oldest
   always_comb begin
     for (int i = 0; i < SCHED_DEPTH; i++) begin
-      col_win[i] = col_live[i] && !(|(col_live & older_i[i]));
+      col_win[i] = col_live[i] && !(|(col_live & order_i[i]));
     end
   end
 
@@ -246,7 +294,7 @@ module lk_sched_pick
       bank_t bank;
       logic  masked;
       bank = bank_of(entry_i[i].addr);
-      masked = hold_i || aux_valid_i || row_stop_now
+      masked = hold_q || aux_valid_q || row_stop_now
           || (row_q.cmd inside {ROW_ACT, ROW_REFPB} && row_q.bank[BANK_W-1-:SID_W] == entry_i[i].addr.sid)
           || (row_q.cmd != ROW_NOP && row_q.bank == bank)
           || (col_now && col_q.bank == bank);
@@ -257,7 +305,7 @@ module lk_sched_pick
 
   always_comb begin
     for (int i = 0; i < SCHED_DEPTH; i++) begin
-      row_win[i] = row_live[i] && !(|(row_live & older_i[i]));
+      row_win[i] = row_live[i] && !(|(row_live & order_i[i]));
     end
   end
 
@@ -282,7 +330,7 @@ module lk_sched_pick
   assign alloc_bank = bank_of(alloc_addr_i);
   always_comb begin
     logic clear;
-    clear = empty_i && alloc_i && !hold_i && !aux_valid_i && !row_stop_now
+    clear = empty_i && alloc_i && !hold_q && !aux_valid_q && !row_stop_now
         && !(row_q.cmd inside {ROW_ACT, ROW_REFPB}
         && row_q.bank[BANK_W-1-:SID_W] == alloc_addr_i.sid)
         && !(row_q.cmd != ROW_NOP && row_q.bank == alloc_bank)
@@ -295,7 +343,7 @@ module lk_sched_pick
 
   always_comb begin
     row_d = '{cmd: ROW_NOP, bank: '0, row: '0};
-    if (aux_fire) row_d = '{cmd: aux_i.cmd, bank: aux_i.bank, row: aux_i.row};
+    if (aux_fire) row_d = '{cmd: aux_q.cmd, bank: aux_q.bank, row: aux_q.row};
     else if (row_go)
       row_d = '{cmd: row_pre ? ROW_PRE : ROW_ACT, bank: rwin_bank, row: rwin_addr.row};
     else if (bypass_act) row_d = '{cmd: ROW_ACT, bank: alloc_bank, row: alloc_addr_i.row};
@@ -304,6 +352,10 @@ module lk_sched_pick
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      hold_q           <= 1'b1;
+      aux_valid_q      <= 1'b0;
+      aux_q            <= '{cmd: ROW_NOP, bank: '0, row: '0};
+      aux_ack_q        <= 1'b0;
       row_q            <= '{cmd: ROW_NOP, bank: '0, row: '0};
       col_q            <= '{cmd: COL_NOP, bank: '0, col: '0};
       col_write_q      <= 1'b0;
@@ -321,6 +373,10 @@ module lk_sched_pick
       new_profile_q    <= 1'b0;
       addr_q           <= '0;
     end else begin
+      hold_q           <= hold_i;
+      aux_valid_q      <= aux_valid_d;
+      aux_q            <= aux_d;
+      aux_ack_q        <= aux_ack_d;
       row_q            <= row_d;
       col_q            <= col_d;
       col_write_q      <= col_d.cmd inside {COL_WR, COL_WRA};
@@ -389,7 +445,7 @@ module lk_sched_pick
   `LK_ASSERT(OneRowSource, $onehot0({aux_fire, row_go, bypass_act || bypass_pre}))
   `LK_ASSERT(OneColWinner, $onehot0(col_win))
   `LK_ASSERT(CreditHeld, credit_take_o |-> credit_i)
-  `LK_ASSERT(HoldStops, $past(hold_i)
+  `LK_ASSERT(HoldStops, $past(hold_q)
                         |-> row_q.cmd == ROW_NOP && col_q.cmd == COL_NOP && !forward_q)
   `LK_ASSERT(ForwardNoColumn, forward_q |-> col_q.cmd == COL_NOP)
   `LK_ASSERT(RowColBank, row_q.cmd == ROW_PRE && col_now |-> row_q.bank != col_q.bank)

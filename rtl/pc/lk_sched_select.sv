@@ -10,6 +10,7 @@ module lk_sched_select
     input  entry_t [SCHED_DEPTH-1:0]                  entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic   [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] older_i,
+    input  logic   [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] order_i,
     input  logic   [  NUM_BANKS-1:0]                  act_ok_i,
     input  logic   [  NUM_BANKS-1:0]                  pre_ok_i,
     input  logic   [  NUM_BANKS-1:0]                  rd_ok_i,
@@ -25,7 +26,9 @@ module lk_sched_select
     output logic   [SCHED_DEPTH-1:0]                  row_sel_o,
     output logic   [SCHED_DEPTH-1:0]                  shared_o,
     output logic   [SCHED_DEPTH-1:0]                  write_ready_o,
-    output logic   [SCHED_DEPTH-1:0]                  read_ready_o
+    output logic   [SCHED_DEPTH-1:0]                  read_ready_o,
+    output logic   [SCHED_DEPTH-1:0]                  maint_block_o,
+    output logic   [SCHED_DEPTH-1:0]                  maint_first_o
 );
   logic [SCHED_DEPTH-1:0] col_ok, fwd_ok, row_need, is_fwd;
   logic [SCHED_DEPTH-1:0] eligible_hit, row_user;
@@ -35,6 +38,9 @@ module lk_sched_select
   logic [SCHED_DEPTH-1:0] row_sel_d, row_sel_q;
   logic [SCHED_DEPTH-1:0] eligible_d, eligible_q;
   logic [SCHED_DEPTH-1:0] shared_d, shared_q;
+  logic [SCHED_DEPTH-1:0] maint_urgent;
+  logic [SCHED_DEPTH-1:0] maint_block_d, maint_block_q;
+  logic [SCHED_DEPTH-1:0] maint_urgent_q;
   logic [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] same_sid, same_group, same_bank;
   logic [NUM_BANKS-1:0] rd_ready, wr_ready, act_ready, pre_ready;
 
@@ -56,7 +62,9 @@ module lk_sched_select
       write_ready = ready && entry_i[i].phase == PH_WRITE && data_ok && !entry_i[i].fwd_pending
           && entry_i[i].ccol_write_ok;
       read_mode = !write_mode_i || kind_any_dir(entry_i[i].kind);
-      urgent_block = urgent_i && urgent_bank_i == bank && urgent_idx_i != ENTRY_W'(i);
+      urgent_block = (urgent_i && urgent_bank_i == bank && urgent_idx_i != ENTRY_W'(i))
+          || maint_block_q[i];
+      maint_urgent[i] = read_pend && entry_i[i].maint_aged;
 
       // Column command ready now
       col_ok[i] = entry_i[i].hit && !urgent_block
@@ -107,7 +115,7 @@ module lk_sched_select
     end
   end
 
-  // Keep the oldest column candidate of each group, forwards forming a group of their own
+  // Keep the first column candidate of each group in pick order, forwards forming a group of their own
   for (genvar i = 0; i < SCHED_DEPTH; i++) begin : g_col
     always_comb begin
       logic beaten;
@@ -115,7 +123,7 @@ module lk_sched_select
       for (int j = 0; j < SCHED_DEPTH; j++) begin
         logic same_key;
         same_key = is_fwd[i] ? is_fwd[j] : !is_fwd[j] && same_group[i][j];
-        beaten   = beaten | (col_set[j] && older_i[i][j] && same_key);
+        beaten   = beaten | (col_set[j] && order_i[i][j] && same_key);
       end
       col_sel_d[i] = col_set[i] && !beaten;
     end
@@ -129,28 +137,41 @@ module lk_sched_select
     end
   end
 
-  // Keep the oldest row candidate of each SID
+  // Hold back younger entries of the bank of a maintenance read past its cap
   always_comb begin
     for (int i = 0; i < SCHED_DEPTH; i++) begin
-      row_sel_d[i] = row_ok[i] && !(|(row_ok & older_i[i] & same_sid[i]));
+      maint_block_d[i] = |(maint_urgent & same_bank[i] & older_i[i]);
+    end
+  end
+
+  // Keep the first row candidate of each SID in pick order
+  always_comb begin
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      row_sel_d[i] = row_ok[i] && !(|(row_ok & order_i[i] & same_sid[i]));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      col_sel_q  <= '0;
-      row_sel_q  <= '0;
-      eligible_q <= '0;
-      shared_q   <= '0;
+      col_sel_q      <= '0;
+      row_sel_q      <= '0;
+      eligible_q     <= '0;
+      shared_q       <= '0;
+      maint_block_q  <= '0;
+      maint_urgent_q <= '0;
     end else begin
-      col_sel_q  <= col_sel_d;
-      row_sel_q  <= row_sel_d;
-      eligible_q <= eligible_d;
-      shared_q   <= shared_d;
+      col_sel_q      <= col_sel_d;
+      row_sel_q      <= row_sel_d;
+      eligible_q     <= eligible_d;
+      shared_q       <= shared_d;
+      maint_block_q  <= maint_block_d;
+      maint_urgent_q <= maint_urgent;
     end
   end
 
   assign col_sel_o = col_sel_q;
   assign row_sel_o = row_sel_q;
-  assign shared_o  = shared_q;
+  assign shared_o = shared_q;
+  assign maint_block_o = maint_block_q;
+  assign maint_first_o = maint_urgent_q;
 endmodule
