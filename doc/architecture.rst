@@ -180,8 +180,11 @@ Queue entry sources
 ~~~~~~~~~~~~~~~~~~~
 
 One entry enters ``lk_sched`` per cycle, with check-column requests first, then host requests, then
-maintenance requests. An age counter lets maintenance win at least once in every ``age_cap`` cycles while
-it waits. Of the 64 entries 52 may hold host requests, 4 are reserved for check-column fills and
+maintenance requests. Maintenance earns one credit per cycle, up to 8 times ``MAINT_CFG.AGE_CAP``. While
+the credit holds at least ``AGE_CAP``, a waiting maintenance request is taken ahead of the other two
+sources and spends ``AGE_CAP`` of it. A maintenance request therefore enters within ``MAINT_CFG.AGE_CAP``
+cycles under any host load, and after a quiet spell a batch of up to 8 requests (the migration lines in
+flight, for example) enters in every other cycle. Of the 64 entries 52 may hold host requests, 4 are reserved for check-column fills and
 writebacks and 8 for maintenance, and at most 32 entries hold host writes.
 
 Column datapath
@@ -281,18 +284,36 @@ Pick
 
 ``lk_timing`` registers its status in cycle n for a command placed on the command registers in cycle n + 1,
 counting every command up to cycle n - 1, and the scheduler masks conflicts with its own command of cycle
-n. An auxiliary command is accepted only when it cannot conflict with the command already in the output
-register, and while ``aux_valid_i`` is high the scheduler issues no row command of its own.
+n.
 
-The column pick has two levels. The first registers, for each of the 16 groups, the oldest entry whose row
-is open and whose bank will meet its timing in the cycle that the command would issue, as the early
-readiness of ``lk_timing`` tells. The one-cycle loop picks the oldest of those 16 candidates, masking the
-candidates that the column commands of this cycle and the one before make illegal and any bank that a row
+Auxiliary row commands from ``lk_refresh``, ``lk_power`` and the timing apply pass through a one-entry
+stage, so that ``aux_valid_i`` and ``aux_i`` reach no pick logic in the cycle in which they arrive. A
+request presented in cycle n is taken when the stage is empty and the request does not clash with the
+commands in the output registers in cycle n, and ``aux_ready_o`` is high in cycle n + 1 for exactly the
+requests taken in cycle n. A request presented while ``aux_ready_o`` is high is never taken. The staged
+command takes the row slot ahead of the scheduler's own row command in the first cycle in which it clashes
+with neither output register and ``tim_status_t`` allows it. This is normally cycle n + 1, so the command
+reaches ``row_cmd_o`` in cycle n + 2, one cycle later than a command of the scheduler's own pick. While a
+command is staged, the scheduler issues no row command of its own, no column command to its bank, and for
+a command that needs the whole slot (PREA, REFAB, PDE, PDX, SRE, SRX) no column command at all. Such a
+command is taken only in a cycle without a command in either output register. When its requester also
+blocks every bank and keeps ``hold_i`` low in cycle n, a REFAB, PDE, PDX, SRE or SRX reaches ``row_cmd_o``
+in exactly cycle n + 2, because no command of the scheduler can then clash with it.
+
+``hold_i`` is registered too. While ``hold_i`` is high in cycle n, nothing issues in cycle n + 2 and a
+staged command stays in the stage, but the commands picked in cycle n still reach the output registers in
+cycle n + 1. A holder that waits for the command pipe to drain must therefore look at it from the second
+cycle of the hold.
+
+The column pick has two levels. The first registers, for each of the 16 groups, the first entry in pick
+order whose row is open and whose bank will meet its timing in the cycle that the command would issue, as
+the early readiness of ``lk_timing`` tells. Pick order is age, except that urgent maintenance reads (see
+Maintenance cap) come before every other entry and among themselves by age. The order matrix is formed from
+registers in one gate level, so it costs the loop no depth. The one-cycle loop picks the first of those 16
+candidates, masking the candidates that the column commands of this cycle and the one before make illegal and any bank that a row
 command closes in this cycle, and it rechecks the winner against the status. A command therefore issues in
-the first cycle in which its timing allows it. The row pick is built the same way per SID. Auxiliary row
-commands from ``lk_refresh`` and ``lk_power`` (``aux_i``) take the row slot before the scheduler's own, and
-the requester checks their timing from ``tim_status_t``. A column command carries auto-precharge when no
-other queued entry hits its row.
+the first cycle in which its timing allows it. The row pick is built the same way per SID. A column
+command carries auto-precharge when no other queued entry hits its row.
 
 A row is opened or precharged only for an entry that could take its column command in the current direction:
 resolved, waiting on no other entry, not held back by an urgent older entry of its bank, and for a write
@@ -307,14 +328,17 @@ The scheduler is in read mode or in write mode. Read mode issues reads only. Wri
 the reads that may go in either direction, which are check-column fills and the read phases of partial
 writes, scrubs and migrations. A write counts as issuable when its entry is resolved, waits on no other
 entry, has finished any read phase, and for a host write holds its data and owes no forward. The oldest
-entry is urgent once its age reaches ``AGE_CAP``. The direction follows these rules in order:
+entry is urgent once its age reaches ``AGE_CAP``, whatever its kind. Maintenance entries have a shorter cap
+of their own as well (see Maintenance cap). The direction follows these rules in order:
 
-#. An urgent write at the head of the queue, or an issuable write that a read waits on, turns the
-   scheduler to writes, and it stays on writes while such a write remains.
-#. Otherwise an urgent read at the head turns it to reads.
-#. Otherwise it turns to writes when no plain read can issue or when the issuable host writes reach
-   ``WR_HIGH``, and back to reads when no write can issue, or when a plain read can issue and the issuable
-   host writes have fallen to ``WR_LOW``.
+#. An urgent write at the head of the queue, an issuable write that a read waits on, or an issuable
+   maintenance write past its cap while every migration entry waits on a write, turns the scheduler to
+   writes, and it stays on writes while such a write remains.
+#. Otherwise an urgent read at the head, or an issuable plain maintenance read past its cap, turns it to
+   reads.
+#. Otherwise it turns to writes when no plain read can issue or when the issuable host writes and
+   maintenance writes past their cap reach ``WR_HIGH``, and back to reads when no write can issue, or when
+   a plain read can issue and those writes have fallen to ``WR_LOW``.
 
 A plain read is a host, maintenance or raw read. A write is waited on by a read when an entry that starts
 with a read (a host, maintenance or raw read, a fill, or a partial write, scrub or migration) was queued
@@ -326,6 +350,36 @@ becomes issuable, whichever is later, and the pick takes only write-mode candida
 turn. Counted from the later of those two events, at most four plain reads issue before the turn. The
 scheduler testbench checks this count for every forcing write, and restarts it when the write stops being
 issuable (for example while its bank is refreshed).
+
+Maintenance cap
+~~~~~~~~~~~~~~~
+
+Scrubs, migrations, maintenance reads and writes, and the raw reads and writes of the march engine are
+maintenance entries. Besides ``AGE_CAP``, which applies to every entry as the backstop, a maintenance entry
+has the cap ``MAINT_CFG.AGE_CAP`` (32 cycles at reset), counted from its entry into the queue.
+
+A maintenance read, or the read phase of a scrub or migration, that can issue and has passed the cap is
+urgent. It comes first in both pick levels, and younger entries of its bank take no row or column command
+until it has issued, as entries behind an urgent head do. Older entries of its bank are not held back, so
+the entry of its line that it may wait on still proceeds. An urgent plain maintenance read also turns the
+scheduler to reads (rule 2).
+
+A maintenance write past the cap counts toward ``WR_HIGH`` and ``WR_LOW``. It forces the turn to writes
+(rule 1) once every migration entry in the queue waits on a write, its own or that of an older entry of
+its line such as a scrub. The migration lines in flight therefore read under urgency and are then written
+by one turn, instead of one turn per line at the host cap. With no migration queued, an aged scrub or
+maintenance write forces the turn on its own.
+
+A retried read repeats from its own entry, which keeps its age and its place, so it never needs a free
+entry, and no march or migration traffic can keep it out of the queue. Like any younger entry it can wait
+for an urgent maintenance read of its bank.
+
+Counted in the cycles in which it can issue, its bank is not refreshed, blocked or held, and no older urgent
+entry holds its bank back, a maintenance read issues within ``MAINT_CFG.AGE_CAP`` + 64 cycles of entering
+the queue. The 64 cycles cover the older hits of its bank, a PRE after tRAS, tRP, tRCD, the four-activate
+window, and the three cycles in which the urgency reaches the registered candidates. Once every migration
+of a batch waits on its write, at most four plain reads issue before the last of those writes. The
+scheduler testbench checks both under saturating host reads.
 
 Check-column traffic
 ~~~~~~~~~~~~~~~~~~~~

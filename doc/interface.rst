@@ -189,8 +189,15 @@ When the manager keeps RREADY and BREADY high, every read burst returns its last
 burst its B within 8,192 cycles plus 256 cycles per beat of the burst, counted from the later of its
 address handshake and the completion of the older bursts that it must follow (same ID on the same port),
 plus ``PHY_UPD_MAX`` (1,024) cycles for each PHY update that is acknowledged meanwhile on a PC that the
-burst uses. Refresh, scrub and check-column traffic are included in the bound. Bursts with different IDs
-whose data is ready are started round robin on R and B.
+burst uses, plus 64 cycles for each maintenance request (a scrub, a migration line, or a maintenance or
+raw access of the defect unit) that such a PC takes into its queue meanwhile. Refresh and check-column
+traffic are included in the bound. Bursts with different IDs whose data is ready are started round robin
+on R and B.
+
+The maintenance term exists because a maintenance read past ``MAINT_CFG.AGE_CAP`` goes ahead of host
+requests and holds back the younger requests of its bank until it issues, and maintenance writes past
+that cap can turn the PC to writes (microarchitecture chapter, Maintenance cap). Under host load a PC takes
+at most one maintenance request per ``MAINT_CFG.AGE_CAP`` cycles, after a first batch of up to 8.
 
 A read that meets its PC in power-down or self-refresh has a tighter bound, stated against A. A is the
 latency, from the AR handshake to the last beat, of the same burst sent to a closed bank of an active PC
