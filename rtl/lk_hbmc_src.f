@@ -60,6 +60,8 @@ rtl/ras/lk_defect.sv
 rtl/ras/lk_defect_assign.sv
 rtl/ras/lk_defect_boot.sv
 rtl/ras/lk_defect_core.sv
+rtl/ras/lk_defect_regs.sv
+rtl/ras/lk_defect_store.sv
 rtl/ras/lk_defect_fill.sv
 rtl/ras/lk_defect_pool.sv
 rtl/ras/lk_defect_check.sv

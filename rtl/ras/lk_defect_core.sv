@@ -183,12 +183,6 @@ module lk_defect_core
   logic                                slot_exhausted_q;
 
   // List store and selection engine
-  erasure_rec_t                        list_rec;
-  logic                                list_push;
-  logic                                list_clear;
-  logic                                list_overflow;
-  logic                                list_re;
-  list_idx_t                           list_raddr;
   erasure_rec_t                        list_rdata;
   logic                                engine_list_re;
   list_idx_t                           engine_list_raddr;
@@ -206,22 +200,6 @@ module lk_defect_core
   logic                                engine_install;
   logic            [CYCLE_COUNT_W-1:0] engine_cycles;
 
-  // March engine
-  logic                                march_start_q;
-  logic                                march_done_q;
-  logic                                march_overflow_q;
-  logic            [         PC_W-1:0] march_pc;
-  region_t                             march_region;
-  logic                                march_engine_busy;
-  logic                                march_engine_done;
-  logic                                march_engine_overflow;
-  logic                                march_rec_valid;
-  erasure_rec_t                        march_rec;
-  logic                                march_req_valid;
-  logic            [         PC_W-1:0] march_req_pc;
-  sched_req_t                          march_req;
-  maint_wdata_t                        march_wdata;
-
   // Boot flow and zero fill
   logic                                boot_busy;
   logic            [         PC_W-1:0] boot_pc;
@@ -238,38 +216,17 @@ module lk_defect_core
   logic            [         PC_W-1:0] fill_inval_pc;
   logic            [    SLOT_ID_W-1:0] fill_inval_slot;
   slot_class_t                         fill_inval_class;
-  logic                                fill_req_valid;
-  logic            [         PC_W-1:0] fill_req_pc;
-  sched_req_t                          fill_req;
-  maint_wdata_t                        fill_wdata;
 
-  // List transfers and the list holder
-  logic                                xfer_store;
-  logic                                xfer_load;
-  logic            [         PC_W-1:0] xfer_pc;
-  region_t                             xfer_region;
-  logic            [         PC_W-1:0] xfer_pc_q;
-  region_t                             xfer_region_q;
+  // List store, transfers and the list holder
+  logic                                list_re;
+  list_idx_t                           list_raddr;
+  logic                                holder_valid;
+  logic            [         PC_W-1:0] holder_pc;
+  region_t                             holder_region;
   logic                                xfer_busy;
   logic                                xfer_done;
-  logic                                xfer_col_re;
-  list_col_t                           xfer_col_raddr;
-  list_column_t                        list_col_rdata;
-  logic                                xfer_col_we;
-  list_col_t                           xfer_col_waddr;
-  list_column_t                        xfer_col_wdata;
-  logic                                xfer_set;
-  list_count_t                         xfer_set_count;
-  logic                                xfer_set_overflow;
-  logic                                xfer_req_valid;
-  logic            [         PC_W-1:0] xfer_req_pc;
-  sched_req_t                          xfer_req;
-  maint_wdata_t                        xfer_wdata;
   logic                                boot_store;
   logic                                boot_load;
-  logic                                holder_valid_q;
-  logic            [         PC_W-1:0] holder_pc_q;
-  region_t                             holder_region_q;
 
   // Online intake and migration
   logic                                online_idle;
@@ -301,7 +258,6 @@ module lk_defect_core
   profile_id_t                         online_hold_profile;
 
   assign select_busy_o = launch_q || engine_busy || select_pending;
-  assign march_busy_o  = march_start_q || march_engine_busy;
 
   // Drive the installed masks and busy flags. The target of a migration counts as used from the order
   // on, so that no selection installs over it before its reference arrives at the release.
@@ -436,97 +392,83 @@ module lk_defect_core
   assign pool_miss_o = pool_take & ~pool_ok;
 
 
-  // Feed the list from the march while it runs, from a record, and from LIST_PUSH otherwise
-  assign list_clear  = list_clear_i || march_start_q;
-  assign list_push   = list_push_i || march_rec_valid || online_push;
-  always_comb begin
-    list_rec = push_rec_i;
-    if (march_busy_o) list_rec = march_rec;
-    else if (online_push) list_rec = online_push_rec;
-  end
-  assign list_overflow_o = list_overflow || march_overflow_q;
+  // List store, list transfers, march engine and zero fill
   assign list_re = engine_list_re || online_list_re;
   assign list_raddr = online_list_re ? online_list_raddr : engine_list_raddr;
 
-  lk_defect_list u_list (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (list_clear),
-      .limit_i       (list_limit_i),
-      .push_i        (list_push),
-      .push_rec_i    (list_rec),
-      .rec_we_i      (online_rec_we),
-      .rec_waddr_i   (online_rec_waddr),
-      .rec_wdata_i   (online_rec_wdata),
-      .col_we_i      (xfer_col_we),
-      .col_waddr_i   (xfer_col_waddr),
-      .col_wdata_i   (xfer_col_wdata),
-      .set_i         (xfer_set),
-      .set_count_i   (xfer_set_count),
-      .set_overflow_i(xfer_set_overflow),
-      .re_i          (list_re),
-      .raddr_i       (list_raddr),
-      .rdata_o       (list_rdata),
-      .col_re_i      (xfer_col_re),
-      .col_raddr_i   (xfer_col_raddr),
-      .col_rdata_o   (list_col_rdata),
-      .count_o       (list_count_o),
-      .overflow_o    (list_overflow)
-  );
-
-  // Store and load lists for the registers, the boot flow and the record intake, one at a time
-  assign xfer_store = (xfer_i && !xfer_load_i) || boot_store || online_store;
-  assign xfer_load  = (xfer_i && xfer_load_i) || boot_load || online_load;
-  always_comb begin
-    xfer_pc = xfer_pc_i;
-    xfer_region = xfer_region_i;
-    if (boot_store || boot_load) begin
-      xfer_pc = boot_pc;
-      xfer_region = boot_region;
-    end else if (online_store || online_load) begin
-      xfer_pc = online_pc;
-      xfer_region = online_region;
-    end
-  end
-
-  lk_defect_xfer #(
+  lk_defect_store #(
       .NUM_PCS(NUM_PCS)
-  ) u_xfer (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .store_i          (xfer_store),
-      .load_i           (xfer_load),
-      .pc_i             (xfer_pc),
-      .region_i         (xfer_region),
-      .limit_i          (list_limit_i),
-      .carve_k_i        (carve_k_i),
-      .list_count_i     (list_count_o),
-      .list_overflow_i  (list_overflow_o),
-      .col_re_o         (xfer_col_re),
-      .col_raddr_o      (xfer_col_raddr),
-      .col_rdata_i      (list_col_rdata),
-      .col_we_o         (xfer_col_we),
-      .col_waddr_o      (xfer_col_waddr),
-      .col_wdata_o      (xfer_col_wdata),
-      .set_o            (xfer_set),
-      .set_count_o      (xfer_set_count),
-      .set_overflow_o   (xfer_set_overflow),
-      .busy_o           (xfer_busy),
-      .done_o           (xfer_done),
-      .load_error_o     (load_error_o),
-      .maint_req_valid_o(xfer_req_valid),
-      .maint_req_pc_o   (xfer_req_pc),
-      .maint_req_o      (xfer_req),
-      .maint_wdata_o    (xfer_wdata),
-      .maint_req_ready_i(maint_req_ready_i),
-      .maint_rsp_valid_i(maint_rsp_valid_i),
-      .maint_rsp_i      (maint_rsp_i)
+  ) u_store (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .carve_k_i         (carve_k_i),
+      .list_limit_i      (list_limit_i),
+      .list_clear_i      (list_clear_i),
+      .list_push_i       (list_push_i),
+      .push_rec_i        (push_rec_i),
+      .list_re_i         (list_re),
+      .list_raddr_i      (list_raddr),
+      .list_rdata_o      (list_rdata),
+      .list_count_o      (list_count_o),
+      .list_overflow_o   (list_overflow_o),
+      .march_start_i     (march_start_i),
+      .march_cfg_i       (march_cfg_i),
+      .march_pc_i        (march_pc_i),
+      .march_region_i    (march_region_i),
+      .march_busy_o      (march_busy_o),
+      .march_done_o      (march_done_o),
+      .march_overflow_o  (march_overflow_o),
+      .march_fail_words_o(march_fail_words_o),
+      .march_cycles_o    (march_cycles_o),
+      .boot_busy_i       (boot_busy),
+      .boot_pc_i         (boot_pc),
+      .boot_region_i     (boot_region),
+      .boot_march_start_i(boot_march_start),
+      .boot_store_i      (boot_store),
+      .boot_load_i       (boot_load),
+      .xfer_i            (xfer_i),
+      .xfer_load_i       (xfer_load_i),
+      .xfer_pc_i         (xfer_pc_i),
+      .xfer_region_i     (xfer_region_i),
+      .online_store_i    (online_store),
+      .online_load_i     (online_load),
+      .online_pc_i       (online_pc),
+      .online_region_i   (online_region),
+      .online_push_i     (online_push),
+      .online_push_rec_i (online_push_rec),
+      .online_rec_we_i   (online_rec_we),
+      .online_rec_waddr_i(online_rec_waddr),
+      .online_rec_wdata_i(online_rec_wdata),
+      .xfer_busy_o       (xfer_busy),
+      .xfer_done_o       (xfer_done),
+      .load_error_o      (load_error_o),
+      .holder_valid_o    (holder_valid),
+      .holder_pc_o       (holder_pc),
+      .holder_region_o   (holder_region),
+      .fill_start_i      (fill_start),
+      .fill_class_i      (fill_class),
+      .fill_slot_i       (fill_slot),
+      .fill_busy_o       (fill_busy),
+      .inval_valid_o     (fill_inval_valid),
+      .inval_ready_i     (fill_inval_ready),
+      .inval_pc_o        (fill_inval_pc),
+      .inval_slot_o      (fill_inval_slot),
+      .inval_class_o     (fill_inval_class),
+      .inval_busy_i      (inval_busy_o),
+      .maint_req_valid_o (maint_req_valid_o),
+      .maint_req_pc_o    (maint_req_pc_o),
+      .maint_req_o       (maint_req_o),
+      .maint_wdata_o     (maint_wdata_o),
+      .maint_req_ready_i (maint_req_ready_i),
+      .maint_rsp_valid_i (maint_rsp_valid_i),
+      .maint_rsp_i       (maint_rsp_i)
   );
 
   assign xfer_busy_o = xfer_busy;
-  assign holder_valid_o = holder_valid_q;
-  assign holder_pc_o = holder_pc_q;
-  assign holder_region_o = holder_region_q;
+  assign fill_busy_o = fill_busy;
+  assign holder_valid_o = holder_valid;
+  assign holder_pc_o = holder_pc;
+  assign holder_region_o = holder_region;
 
   // Take records only while nothing else uses the list, the engine or the table. A register write holds
   // the intake off for its cycle, because the write may start any of them in that same cycle.
@@ -565,9 +507,9 @@ module lk_defect_core
       .region_o        (online_region),
       .lookup_profile_i(current_profile),
       .lookup_slot_i   (current_slot),
-      .holder_valid_i  (holder_valid_q),
-      .holder_pc_i     (holder_pc_q),
-      .holder_region_i (holder_region_q),
+      .holder_valid_i  (holder_valid),
+      .holder_pc_i     (holder_pc),
+      .holder_region_i (holder_region),
       .load_o          (online_load),
       .store_o         (online_store),
       .xfer_done_i     (xfer_done),
@@ -687,80 +629,6 @@ module lk_defect_core
     end
   end
 
-  // The boot flow names the region under test while it runs
-  assign march_pc = boot_busy ? boot_pc : march_pc_i;
-  assign march_region = boot_busy ? boot_region : march_region_i;
-
-  lk_defect_march #(
-      .NUM_PCS(NUM_PCS)
-  ) u_march (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .cfg_i            (march_cfg_i),
-      .pc_i             (march_pc),
-      .region_i         (march_region),
-      .start_i          (march_start_q),
-      .busy_o           (march_engine_busy),
-      .done_o           (march_engine_done),
-      .overflow_o       (march_engine_overflow),
-      .fail_words_o     (march_fail_words_o),
-      .cycles_o         (march_cycles_o),
-      .maint_req_valid_o(march_req_valid),
-      .maint_req_pc_o   (march_req_pc),
-      .maint_req_o      (march_req),
-      .maint_wdata_o    (march_wdata),
-      .maint_req_ready_i(maint_req_ready_i),
-      .maint_rsp_valid_i(maint_rsp_valid_i),
-      .maint_rsp_i      (maint_rsp_i),
-      .rec_valid_o      (march_rec_valid),
-      .rec_o            (march_rec)
-  );
-
-  assign march_done_o = march_done_q;
-  assign march_overflow_o = march_engine_overflow;
-
-  lk_defect_fill u_fill (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .start_i          (fill_start),
-      .pc_i             (boot_pc),
-      .region_i         (boot_region),
-      .slot_class_i     (fill_class),
-      .slot_i           (fill_slot),
-      .carve_k_i        (carve_k_i),
-      .busy_o           (fill_busy),
-      .inval_valid_o    (fill_inval_valid),
-      .inval_ready_i    (fill_inval_ready),
-      .inval_pc_o       (fill_inval_pc),
-      .inval_slot_o     (fill_inval_slot),
-      .inval_class_o    (fill_inval_class),
-      .inval_busy_i     (inval_busy_o),
-      .maint_req_valid_o(fill_req_valid),
-      .maint_req_pc_o   (fill_req_pc),
-      .maint_req_o      (fill_req),
-      .maint_wdata_o    (fill_wdata),
-      .maint_req_ready_i(maint_req_ready_i)
-  );
-
-  assign fill_busy_o = fill_busy;
-
-  // Share the maintenance port, which the march, the fill and the list transfers never use at once
-  assign maint_req_valid_o = march_req_valid || fill_req_valid || xfer_req_valid;
-  always_comb begin
-    maint_req_pc_o = march_req_pc;
-    maint_req_o = march_req;
-    maint_wdata_o = march_wdata;
-    if (fill_req_valid) begin
-      maint_req_pc_o = fill_req_pc;
-      maint_req_o = fill_req;
-      maint_wdata_o = fill_wdata;
-    end else if (xfer_req_valid) begin
-      maint_req_pc_o = xfer_req_pc;
-      maint_req_o = xfer_req;
-      maint_wdata_o = xfer_wdata;
-    end
-  end
-
   lk_defect_boot #(
       .NUM_PCS(NUM_PCS)
   ) u_boot (
@@ -811,15 +679,7 @@ module lk_defect_core
       launch_profile_q <= '0;
       select_event_q <= 1'b0;
       slot_exhausted_q <= 1'b0;
-      march_start_q <= 1'b0;
-      march_done_q <= 1'b0;
-      march_overflow_q <= 1'b0;
       online_select_q <= 1'b0;
-      xfer_pc_q <= '0;
-      xfer_region_q <= '0;
-      holder_valid_q <= 1'b0;
-      holder_pc_q <= '0;
-      holder_region_q <= '0;
     end else begin
       // Write a mask from the registers, or install the selected one in a free profile
       if (mask_we_i) begin
@@ -844,34 +704,9 @@ module lk_defect_core
         launch_profile_q <= current_profile;
       end
       if ((assign_take & ~pool_ok) != '0) no_slot_q <= 1'b1;
-      select_event_q <= (select_events_o != '0);
+      select_event_q   <= (select_events_o != '0);
       slot_exhausted_q <= (pool_miss_o != '0);
 
-      // Start the march, and keep its result until the next start
-      march_start_q <= march_start_i || boot_march_start;
-      if (march_start_q) march_done_q <= 1'b0;
-      else if (march_engine_done) march_done_q <= 1'b1;
-
-      // Count a store overflow of the march as a list overflow until the list is cleared or loaded
-      if (list_clear || xfer_set) march_overflow_q <= 1'b0;
-      else if (march_engine_overflow) march_overflow_q <= 1'b1;
-
-      // Track the region whose list the unit holds
-      if (xfer_store || xfer_load) begin
-        xfer_pc_q <= xfer_pc;
-        xfer_region_q <= xfer_region;
-      end
-      if (march_start_q) begin
-        holder_valid_q <= 1'b1;
-        holder_pc_q <= march_pc;
-        holder_region_q <= march_region;
-      end else if (xfer_done) begin
-        holder_valid_q <= 1'b1;
-        holder_pc_q <= xfer_pc_q;
-        holder_region_q <= xfer_region_q;
-      end else if (list_clear_i || list_push_i) begin
-        holder_valid_q <= 1'b0;
-      end
     end
   end
 
@@ -884,16 +719,11 @@ module lk_defect_core
   `LK_ASSERT(InstalledMaskHoldsBaseRows,
              engine_done && engine_install |-> engine_mask[BASE_ROWS-1:0] == '1)
   `LK_ASSERT(SelectionStartsIdle, launch_q |-> !assign_busy_o)
-  `LK_ASSERT(NoPushDuringSelection, list_push |-> !select_busy_o)
-  `LK_ASSERT(OnePushSource, !(list_push_i && march_rec_valid))
-  `LK_ASSERT(MarchRecordsWhileBusy, march_rec_valid |-> march_busy_o)
+  `LK_ASSERT(NoPushDuringSelection, list_push_i || online_push |-> !select_busy_o)
   `LK_ASSERT(MarchAndSelectionExclusive, !(march_busy_o && select_busy_o))
   `LK_ASSERT(AssignmentsDoNotOverlap, engine_done |-> !assign_i && !assign_busy_o)
   `LK_ASSERT(OneSelectionSource, !(select_i && boot_select_start))
-  `LK_ASSERT(OneMaintenanceSource, $onehot0({march_req_valid, fill_req_valid, xfer_req_valid}))
-  `LK_ASSERT(OneTransferSource, $onehot0({xfer_i, boot_store || boot_load,
-                                          online_store || online_load}))
-  `LK_ASSERT(TransferAlone, xfer_busy |-> !march_busy_o && !fill_busy && !engine_busy)
+  `LK_ASSERT(TransferAlone, xfer_busy |-> !engine_busy)
   `LK_ASSERT(OneListReader, !(engine_list_re && online_list_re))
   `LK_ASSERT(OneTaker, !(assign_take != '0 && online_take != '0))
   `LK_ASSERT(OnlineSelectionsOnly, online_select_q && engine_done |-> !assign_busy_o)
