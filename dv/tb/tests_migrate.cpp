@@ -818,7 +818,10 @@ TB_TEST(dr14_retry_during_march, kReducedOnly, 2000000,
   attach_load(env, load);
   env.run(5000);
 
-  // March C- over the first blocks of one region, raw in the stack models
+  // Migration first, because MIGRATE is refused while a march runs
+  migrations.order(0, migrating, 1);
+
+  // March C- over the first blocks of another region, raw in the stack models
   static const uint32_t elements[6][3] = {{0, 1, LK_MARCH_W0},
                                           {0, 2, LK_MARCH_R0 | LK_MARCH_W1 << 2},
                                           {0, 2, LK_MARCH_R1 | LK_MARCH_W0 << 2},
@@ -840,8 +843,7 @@ TB_TEST(dr14_retry_during_march, kReducedOnly, 2000000,
   migrations.write(LK_DEFECT_MARCH_START, 1, "MARCH_START");
   progress(env, "march started");
 
-  // Migration and patrol scrubs of other regions of the same PC
-  migrations.order(0, migrating, 1);
+  // Patrol scrubs of a third region of the same PC
   migrations.write(LK_RAS_SCRUB_ADDR(0), line_index(scrubbed, 0), "SCRUB_ADDR");
   migrations.write(LK_RAS_SCRUB_INTERVAL, 1, "SCRUB_INTERVAL");
   env.run(2000);
