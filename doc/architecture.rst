@@ -12,8 +12,8 @@ promises at its ports. What is seen at the top-level ports is specified in the i
 
      AXI port 0..7          lk_xbar                  lk_pc 0..7
    +-------------+   +------------------+   +----------------------------------+
-   | lk_axi_port |-->| VOQ 4 x PCs      |-->| host in -> lk_sched -> cmd pipe  |--> PHY slots
-   | lk_addr_map |   | iSLIP 1 iter     |   |   lk_timing lk_refresh lk_power  |
+   | lk_axi_port |-->| VOQ 8 x PCs      |-->| host in -> lk_sched -> cmd pipe  |--> PHY slots
+   | lk_addr_map |   | iSLIP 2 iter     |   |   lk_timing lk_refresh lk_power  |
    | WDB  ROB    |<--| response switch  |<--| pool <- decode <- lk_phy_if      |<-- PHY read
    +-------------+   +------------------+   |   lk_ols_codec  WDS  merge buf   |
                                             +----------------------------------+
@@ -150,7 +150,12 @@ guarantees it a place.
 
 The response switch mirrors it. ``pc_rsp_avail_i[c][p]`` says that PC c holds a beat for port p, counting
 the pops already made. Each cycle each port takes one beat from one PC and each PC gives one beat, round
-robin. A pop in cycle n returns the beat on ``pc_rsp_valid_i`` in cycle n + ``POOL_RD_LAT``, and the
+robin. The switch registers the flags and matches on this copy, which is one cycle old, so that both
+iterations start from flops. The live flag then decides whether a match pops: a match whose pool has run
+dry since the copy is dropped. A beat that reaches a PC whose copy showed no beat, for a port that no PC
+showed a beat for, is popped in its first cycle outside the match, the lowest port of each PC and then the
+lowest PC of each port winning. An idle read therefore waits no longer than with live flags, and a beat
+that arrives under load may wait one cycle more. A pop in cycle n returns the beat on ``pc_rsp_valid_i`` in cycle n + ``POOL_RD_LAT``, and the
 switch registers it to ``rsp_valid_o`` of the port named in the beat. The beat always has a home, because
 its reorder-buffer slot was reserved before the request left the port.
 

@@ -830,7 +830,7 @@ lk_pc u_dut (
     apply_req = 0;
     sched_cfg = SCHED_CFG_DEFAULT;
     refresh_cfg = REFRESH_CFG_DEFAULT;
-    power_cfg = '{pd_enable: 1'b0, sr_enable: 1'b0, pd_idle: 16'd100, sr_idle: 20'd3000};
+    power_cfg = '{pd_enable: 1'b0, sr_enable: 1'b0, pd_idle: 16'd100, sr_idle: 20'd3000, ccol_idle: 16'd256};
     map_cfg = MAP_CFG_DEFAULT;
     ecc_cfg = '0;
     for (int p = 0; p < NUM_PROFILES; p++) ecc_cfg.masks[p] = PROFILE0_MASK;
@@ -1289,7 +1289,7 @@ lk_pc u_dut (
           "errors %0d, violations %0d, apply took %0d cycles", errors, model_errors, ack_wait));
 
     $display("pc: power-down and self-refresh between bursts");
-    power_cfg = '{pd_enable: 1'b1, sr_enable: 1'b1, pd_idle: 16'd100, sr_idle: 20'd3000};
+    power_cfg = '{pd_enable: 1'b1, sr_enable: 1'b1, pd_idle: 16'd100, sr_idle: 20'd3000, ccol_idle: 16'd256};
     for (int k = 0; k < 6; k++) begin
       traffic = 1;
       run(500 + int'(rand_next() % 1000));

@@ -210,7 +210,7 @@ lk_power u_dut (
     rng = SEED;
     tp = TIMING_DEFAULT;
     temp = 2'd0;
-    cfg = '{pd_enable: 1'b1, sr_enable: 1'b1, pd_idle: 16'(PD_IDLE), sr_idle: 20'(SR_IDLE)};
+    cfg = '{pd_enable: 1'b1, sr_enable: 1'b1, pd_idle: 16'(PD_IDLE), sr_idle: 20'(SR_IDLE), ccol_idle: 16'd256};
     rst_n = 0;
 
     $display("power: bursts with gaps around the power-down timer");
