@@ -9,6 +9,8 @@ import subprocess
 import sys
 import tempfile
 
+from run import locate
+
 # Fixed operator list: (name, pattern, replacement), tried in this order on each drawn line
 OPERATORS = [
     ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
@@ -66,8 +68,7 @@ def builds(row):
     # Elaborate the reduced build with slang, the lint and synthesis front end, with the row applied
     with open(row["file"]) as handle:
         lines = handle.readlines()
-    matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
-    index = int(row["line"]) - 1 if lines[int(row["line"]) - 1].strip() == row["old"] else matches[0]
+    index = locate(row, lines)
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     folder = tempfile.mkdtemp(prefix="lk_mutant_")
@@ -97,6 +98,17 @@ def shuffled(items, seed):
     return [items[int(i)] for i in out]
 
 
+def unique(lines):
+    # Keep the first of several lines with the same text in a file, because one row covers them all
+    seen = set()
+    kept = []
+    for path, number, text in lines:
+        if (path, text.strip()) not in seen:
+            seen.add((path, text.strip()))
+            kept.append((path, number, text))
+    return kept
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
@@ -107,16 +119,23 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--replace", nargs="+", default=[],
                         help="rows of the unit whose line is gone, each replaced by a new row of its kind")
+    parser.add_argument("--more", action="store_true",
+                        help="add --count rows to a unit already drawn, on lines that carry no row yet")
     args = parser.parse_args()
     if args.count is None and not args.replace:
         sys.exit("draw: give --count for a new unit or --replace for gone rows")
+    if args.more and args.replace:
+        sys.exit("draw: --more and --replace are separate draws")
 
     existing = []
     if os.path.exists(args.table):
         with open(args.table) as handle:
             existing = list(csv.DictReader(handle))
-    if not args.replace and any(row["unit"] == args.unit for row in existing):
-        sys.exit(f"draw: unit {args.unit} already drawn; later draws only add rows for new units")
+    drawn = any(row["unit"] == args.unit for row in existing)
+    if drawn and not (args.replace or args.more):
+        sys.exit(f"draw: unit {args.unit} already drawn; give --more to add rows to it")
+    if args.more and not drawn:
+        sys.exit(f"draw: unit {args.unit} has no rows yet; draw it without --more")
 
     # Drop only rows of this unit whose old text no longer occurs in their file, or whose fault does not build
     gone = []
@@ -125,8 +144,10 @@ def main():
         row = next((r for r in existing if r["id"] == ident), None)
         if row is None or row["unit"] != args.unit:
             sys.exit(f"draw: {ident} is not a row of unit {args.unit}")
-        with open(row["file"]) as handle:
-            present = any(text.strip() == row["old"] for text in handle)
+        present = False
+        if os.path.exists(row["file"]):
+            with open(row["file"]) as handle:
+                present = locate(row, handle.readlines()) is not None
         why[ident] = f"its line is gone from {row['file']}"
         if present:
             ok, errors = builds(row)
@@ -141,14 +162,16 @@ def main():
     for path in args.files:
         for number, text in candidates(path):
             (data if DATA_WORDS.search(text) else control).append((path, number, text))
-    control = shuffled(control, args.seed)
-    data = shuffled(data, args.seed + 1)
+    control = unique(shuffled(control, args.seed))
+    data = unique(shuffled(data, args.seed + 1))
 
-    if gone:
-        # Walk the same shuffled lists and skip lines that already carry a row
+    # Skip lines that already carry a row, of any unit
+    if gone or args.more:
         taken = {(row["file"], row["old"]) for row in existing}
         control = [c for c in control if (c[0], c[2].strip()) not in taken]
         data = [d for d in data if (d[0], d[2].strip()) not in taken]
+
+    if gone:
         wanted_control = sum(row["kind"] == "control" for row in gone)
         picks = [("control", c) for c in control[:wanted_control]]
         picks += [("data", d) for d in data[:len(gone) - wanted_control]]

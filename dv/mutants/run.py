@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import csv
+import difflib
 import os
 import shutil
 import signal
@@ -11,6 +12,7 @@ import sys
 import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(ROOT, "dv/mutants/mutants.csv")
 
 
 def load(path):
@@ -30,22 +32,70 @@ def copy_tree(destination, revision=None):
     shutil.copytree(ROOT, destination, ignore=shutil.ignore_patterns(".git", "build", "build-*", "__pycache__"))
 
 
+def follow(row, lines):
+    # Map the recorded line through the file's edits since the commit that last wrote the row
+    table = os.path.relpath(os.path.abspath(TABLE), ROOT)
+    git = ["git", "-C", ROOT]
+    found = subprocess.run(git + ["grep", "-n", "-F", "-e", row["id"] + ",", "HEAD", "--", table],
+                           capture_output=True, text=True)
+    numbers = [text.split(":")[2] for text in found.stdout.splitlines()
+               if text.split(":", 3)[3].startswith(row["id"] + ",")]
+    if found.returncode != 0 or len(numbers) != 1:
+        return None
+    blame = subprocess.run(git + ["blame", "--porcelain", "-L", f"{numbers[0]},{numbers[0]}", "HEAD", "--", table],
+                           capture_output=True, text=True)
+    if blame.returncode != 0:
+        return None
+    commit = blame.stdout.split()[0]
+    shown = subprocess.run(git + ["show", f"{commit}:{row['file']}"], capture_output=True, text=True)
+    if shown.returncode != 0:
+        return None
+    old = shown.stdout.splitlines()
+    recorded = int(row["line"]) - 1
+    if recorded >= len(old) or old[recorded].strip() != row["old"]:
+        return None
+    current = [text.rstrip("\n") for text in lines]
+    matcher = difflib.SequenceMatcher(None, old, current, autojunk=False)
+    for tag, old_start, old_end, new_start, _ in matcher.get_opcodes():
+        if tag == "equal" and old_start <= recorded < old_end:
+            return new_start + recorded - old_start
+    return None
+
+
+def locate(row, lines):
+    """Index of the row's line, found by its text, or None when the text is gone or cannot be told apart."""
+    recorded = int(row["line"]) - 1
+    if recorded < len(lines) and lines[recorded].strip() == row["old"]:
+        return recorded
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(matches) == 1:
+        return matches[0]
+
+    # Tell several copies of the text apart by the file's history, never by distance alone
+    if matches:
+        mapped = follow(row, lines)
+        if mapped in matches:
+            return mapped
+    return None
+
+
 def apply(row, tree):
     path = os.path.join(tree, row["file"])
+    if not os.path.exists(path):
+        return None
     with open(path) as handle:
         lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Follow a line that moved, when its text is still there exactly once
-        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return False
-        index = matches[0]
+    index = locate(row, lines)
+    if index is None:
+        return None
+    if index != int(row["line"]) - 1:
+        print(f"mutants: {row['id']} applied at line {index + 1} of {row['file']}, recorded at {row['line']}",
+              flush=True)
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    return True
+    return index + 1
 
 
 def run(command, timeout=None):
@@ -94,8 +144,9 @@ def run_one(row, work, timeout, keep, revision, proved):
         if result[1] == "proved" and not keep:
             shutil.rmtree(folder, ignore_errors=True)
         return result
-    if not apply(row, tree):
-        return row["id"], "line-gone", "", "", time.monotonic() - start
+    if apply(row, tree) is None:
+        return row["id"], "line-gone", f"{row['old']} is gone from {row['file']} or found more than once", "", \
+            time.monotonic() - start
     make = ["make", "--no-print-directory", "-C", tree, f"BUILD={build}", "COVERAGE=0"]
 
     # Stop at the first stage whose test fails, because the row is then killed whatever the rest would show
@@ -140,6 +191,8 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep the copies of killed rows")
     parser.add_argument("--revision", help="copy this commit instead of the working tree")
     args = parser.parse_args()
+    global TABLE
+    TABLE = args.table
 
     units = {line.split("#")[0].strip() for line in open(args.units)} - {""}
     waived = {row["id"] for row in load(args.waivers)} if os.path.exists(args.waivers) else set()
