@@ -307,11 +307,11 @@ module lk_ras_suspect_pc
         SUSPECT_IDLE: begin
           if (start) begin
             state_q <= SUSPECT_SCRUB;
-            service_q <= pick;
+            service_q <= pick_q;
             seq_q <= seq_q + 1'b1;
             req_q <= '{
                 kind: REQ_SCRUB,
-                addr: key_q[pick].addr,
+                addr: key_q[pick_q].addr,
                 port: '0,
                 tag: {SLOT_W'(SUSPECT_SLOT), SCRUB_SUSPECT, seq_q},
                 buf_idx: SUSPECT_BUF,
