@@ -11,6 +11,7 @@ namespace {
 
 constexpr int64_t kBoundBase = 8192;
 constexpr int64_t kBoundPerBeat = 256;
+constexpr int64_t kBoundPerMaintenance = 64;
 constexpr int kAwWaitLimit = 256;
 
 uint64_t txn_counter = 0;
@@ -174,11 +175,15 @@ void AxiMaster::drive(int64_t cycle, AxiIn& in) {
 int64_t AxiMaster::allowed(const Txn& t, int64_t cycle) const {
   (void)cycle;
   int64_t acks = 0;
-  if (acks_of)
-    for (int pc = 0; pc < 8; pc++)
-      if ((t.pcs >> pc) & 1) acks += acks_of(pc) - t.acks_at_start[pc];
+  int64_t maintenance = 0;
+  for (int pc = 0; pc < 8; pc++) {
+    if (!((t.pcs >> pc) & 1)) continue;
+    if (acks_of) acks += acks_of(pc) - t.acks_at_start[pc];
+    if (maint_of) maintenance += maint_of(pc) - t.maint_at_start[pc];
+  }
   const int64_t stall = t.write ? b_stall_ - t.stall_cycles : r_stall_ - t.stall_cycles;
-  return kBoundBase + kBoundPerBeat * t.beat_count() + kPhyUpdMax * acks + stall;
+  return kBoundBase + kBoundPerBeat * t.beat_count() + kPhyUpdMax * acks + kBoundPerMaintenance * maintenance +
+         stall;
 }
 
 void AxiMaster::complete(const TxnPtr& t, int64_t cycle) {
@@ -259,8 +264,10 @@ void AxiMaster::sample(int64_t cycle, const AxiIn& in, const AxiOut& out) {
     const TxnPtr t = ar_txn_;
     t->addr_cycle = cycle;
     t->stall_cycles = r_stall_;
-    if (acks_of)
-      for (int pc = 0; pc < 8; pc++) t->acks_at_start[pc] = acks_of(pc);
+    for (int pc = 0; pc < 8; pc++) {
+      if (acks_of) t->acks_at_start[pc] = acks_of(pc);
+      if (maint_of) t->maint_at_start[pc] = maint_of(pc);
+    }
     fcov.axi_burst(false, t->burst, t->size, t->len);
     fcov.axi_id(false, read_ids_.count(t->id) != 0);
     if (on_addr) on_addr(*t);
@@ -278,8 +285,10 @@ void AxiMaster::sample(int64_t cycle, const AxiIn& in, const AxiOut& out) {
     t->w_before_aw = t->w_sent;
     t->seq = aw_seq_++;
     t->stall_cycles = b_stall_;
-    if (acks_of)
-      for (int pc = 0; pc < 8; pc++) t->acks_at_start[pc] = acks_of(pc);
+    for (int pc = 0; pc < 8; pc++) {
+      if (acks_of) t->acks_at_start[pc] = acks_of(pc);
+      if (maint_of) t->maint_at_start[pc] = maint_of(pc);
+    }
     fcov.axi_burst(true, t->burst, t->size, t->len);
     fcov.axi_id(true, write_ids_.count(t->id) != 0);
     if (on_addr) on_addr(*t);

@@ -60,6 +60,8 @@ class AxiMaster {
   std::function<void(AxiMaster&)> generator;
   // Cumulative PHY-update acknowledges of a PC, for the completion bound
   std::function<int(int pc)> acks_of;
+  // Cumulative maintenance requests of a PC, for the completion bound
+  std::function<int64_t(int pc)> maint_of;
   // Monitors: address handshake, W beat handshake and R beat, each with the transaction and beat
   std::function<void(const Txn&)> on_addr;
   std::function<void(const Txn&, int beat)> on_w_beat;

@@ -58,6 +58,7 @@ struct Txn {
   // Completion bound bookkeeping
   uint32_t pcs = 0;
   std::array<int, 8> acks_at_start{};
+  std::array<int64_t, 8> maint_at_start{};
   int64_t stall_cycles = 0;
   bool bound_reported = false;
 

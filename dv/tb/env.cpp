@@ -109,6 +109,7 @@ Env::Env(const std::string& test, uint64_t seed, int64_t watchdog, int argc, cha
   for (auto& stack : stacks_) {
     stack->on_write = [this](int pc, uint32_t key, int64_t cycle, bool poisoned) {
       ref_->stack_write(pc, key, cycle, poisoned);
+      count_maintenance_write(pc, key);
       partial_writes_.erase(line_id(pc, key));
     };
     stack->on_data_read = [this](int pc, uint32_t key, int slot_class, int outcome) {
@@ -119,6 +120,7 @@ Env::Env(const std::string& test, uint64_t seed, int64_t watchdog, int argc, cha
   for (int p = 0; p < kPorts; p++) {
     masters_.emplace_back(new AxiMaster(p, *ref_, seed));
     masters_.back()->acks_of = [this](int pc) { return pc < kPcs ? stacks_[pc]->checker().upd_acks() : 0; };
+    masters_.back()->maint_of = [this](int pc) { return pc < kPcs ? maint_requests_[pc] : 0; };
     masters_.back()->on_addr = [this](const Txn& t) { cover_addr(t); };
     masters_.back()->on_w_beat = [this](const Txn& t, int beat) { cover_w_beat(t, beat); };
     masters_.back()->on_r_beat = [this](const Txn& t, int beat) {
@@ -326,7 +328,10 @@ void Env::enter_reset() {
   ref_->reset(cycle_);
   apb_ = ApbOp{};
   host_reads_.clear();
+  host_writes_.clear();
   partial_writes_.clear();
+  maint_reads_.clear();
+  next_prune_ = 0;
   ccol_idle_ = LK_CSR_CCOL_IDLE_RESET;
   migrator_line_.clear();
 }
@@ -606,6 +611,58 @@ void Env::cover_w_beat(const Txn& t, int beat) {
   } else if (strobe != 0) {
     partial_writes_.insert(line_id(b.pc, b.key));
   }
+  if (strobe != 0) host_writes_.insert(line_id(b.pc, b.key));
+}
+
+// A WR is a maintenance request of its own unless a host write or the read phase of a scrub or migration of
+// its line explains it. Raw writes outside the migrating region and writes of the erasure-list area count
+// whatever came before, because the march and the list store read and write a column as two requests.
+void Env::count_maintenance_write(int pc, uint32_t key) {
+  const uint64_t id = line_id(pc, key);
+  if (host_writes_.erase(id)) return;
+  StackModel& stack = *stacks_[pc];
+  const bool carve_out = stack.in_carve_out(key);
+
+  // Skip check-column writebacks
+  if (carve_out && !stack.raw() && !stack.ccol_lines(key).empty()) return;
+
+  // Pair a data line's WR with its read phase
+  auto read = maint_reads_.find(id);
+  if (read != maint_reads_.end()) {
+    const bool paired = cycle_ - read->second.cycle < kMaintenanceWindow && !carve_out &&
+                        (!stack.raw() || stack.migrating(key));
+    maint_reads_.erase(read);
+    if (paired) return;
+  }
+  maint_requests_[pc]++;
+}
+
+// A maintenance RD is one request, and its retry repeats from the same entry, so an uncorrectable or
+// unpredicted read followed by another of the line before any WR counts once. Raw reads outside the
+// migrating region always count.
+void Env::count_maintenance_read(int pc, uint32_t key, int outcome) {
+  const uint64_t id = line_id(pc, key);
+  StackModel& stack = *stacks_[pc];
+  if (stack.in_carve_out(key) || (stack.raw() && !stack.migrating(key))) {
+    maint_requests_[pc]++;
+    return;
+  }
+
+  // Recognize a retry by the earlier decode of the line
+  auto read = maint_reads_.find(id);
+  const bool retry = read != maint_reads_.end() && cycle_ - read->second.cycle < kMaintenanceWindow &&
+                     read->second.repeatable;
+  if (!retry) maint_requests_[pc]++;
+  const bool repeatable = outcome < 0 || outcome == int(Outcome::kUncorrectable) || outcome == int(Outcome::kPoisoned);
+  maint_reads_[id] = MaintenanceRead{cycle_, repeatable && !retry};
+
+  // Drop reads that no write can pair with any more
+  if (cycle_ < next_prune_) return;
+  next_prune_ = cycle_ + kMaintenanceWindow;
+  for (auto it = maint_reads_.begin(); it != maint_reads_.end();) {
+    if (cycle_ - it->second.cycle >= kMaintenanceWindow) it = maint_reads_.erase(it);
+    else ++it;
+  }
 }
 
 // A RD is a host read while an AR of its line waits for data, the read phase of a partial write while one
@@ -615,6 +672,7 @@ void Env::cover_data_read(int pc, uint32_t key, int slot_class, int outcome) {
   ReadKind kind = ReadKind::kMaintenance;
   if (host_reads_.count(id)) kind = ReadKind::kHost;
   else if (partial_writes_.count(id)) kind = ReadKind::kPartialWrite;
+  if (kind == ReadKind::kMaintenance) count_maintenance_read(pc, key, outcome);
   if (kind == ReadKind::kMaintenance && stacks_[pc]->migrating(key)) {
     int& line = migrator_line_.emplace(pc * 1024 + int((key >> 8) & 0x3ff), -1).first->second;
     line = std::max(line, line_index(key));

@@ -1,6 +1,7 @@
 // Top-level test environment
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <functional>
 #include <memory>
@@ -30,6 +31,8 @@ namespace tb {
 constexpr int kPorts = TB_PORTS;
 // Completion bound of a single-beat write, which also bounds a writeback that no request waits for
 constexpr int64_t kWritebackBound = 8192 + 256;
+// Longest time from a maintenance read to the write of the same entry that the harness pairs with it
+constexpr int64_t kMaintenanceWindow = 8192;
 constexpr int kPcs = TB_PCS;
 
 // Thrown to end a test early: watchdog, too many failures, assertion
@@ -129,6 +132,8 @@ class Env {
   void cover_addr(const Txn& t);
   void cover_w_beat(const Txn& t, int beat);
   void cover_data_read(int pc, uint32_t key, int slot_class, int outcome);
+  void count_maintenance_write(int pc, uint32_t key);
+  void count_maintenance_read(int pc, uint32_t key, int outcome);
   void write_fcov(const std::string& test);
 
   std::unique_ptr<VerilatedContext> context_;
@@ -166,6 +171,15 @@ class Env {
   std::string fcov_path_;
   std::unordered_map<uint64_t, int> host_reads_;
   std::unordered_set<uint64_t> partial_writes_;
+  std::unordered_set<uint64_t> host_writes_;
+  // Maintenance reads still waiting for a write, and whether a retry of each may follow
+  struct MaintenanceRead {
+    int64_t cycle = 0;
+    bool repeatable = false;
+  };
+  std::unordered_map<uint64_t, MaintenanceRead> maint_reads_;
+  int64_t next_prune_ = 0;
+  std::array<int64_t, 8> maint_requests_{};
   std::unordered_map<int, int> migrator_line_;
 };
 

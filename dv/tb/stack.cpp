@@ -370,6 +370,7 @@ void StackModel::column_read(int64_t cycle, uint32_t key) {
     read_log_[key].push_back(record);
     if (read_log_[key].size() > 16) read_log_[key].pop_front();
     returns_.push_back(PendingRead{cycle + kPhyRl, column});
+    if (on_data_read) on_data_read(pc_, key, 0, -1);
     return;
   }
   const bool clean_stored = stored.sb == sideband_of(stored.data);
@@ -421,6 +422,7 @@ void StackModel::column_read(int64_t cycle, uint32_t key) {
     if (!record.ue && clean_stored)
       for (int k = 0; k < 8; k++) record.miscorrected |= result.data.w[k] != stored.data.w[k];
   }
+  if (on_data_read && in_carve_out(key) && ccol_lines(key).empty()) on_data_read(pc_, key, 0, -1);
   if (on_data_read && !in_carve_out(key)) {
     int outcome = -1;
     if (record.slot_poisoned || (!record.unknown && poisoned(key))) outcome = int(Outcome::kPoisoned);
@@ -454,6 +456,7 @@ void StackModel::column_write(int64_t cycle, uint32_t key, const PhyObs& obs) {
     write_count_[key]++;
     last_write_[key] = cycle;
     writes_.push_back(PendingWrite{cycle + kPhyWl, key, column});
+    if (on_write) on_write(pc_, key, cycle, false);
     return;
   }
 

@@ -145,6 +145,7 @@ class StackModel {
   void add_defect(uint32_t key, const Defect& defect) { directed_stuck_[key].push_back(defect); }
   // Raw columns of the march and the zero fill: stored and read without code checks or decode
   void set_raw(bool raw) { raw_ = raw; }
+  bool raw() const { return raw_; }
   // Flip bits on the next reads of one column only
   void add_transient(uint32_t key, const std::vector<int>& bits, int reads = 1);
   void clear_transient(uint32_t key) { transients_.erase(key); }
