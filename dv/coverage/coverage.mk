@@ -17,7 +17,10 @@ PC_SMOKE_RUN_ARGS += +verilator+coverage+file+$(COVERAGE_DIR)/pc-smoke-$$b.dat
 $(shell mkdir -p $(COVERAGE_DIR))
 endif
 
+# The PC benches write no start marker, so each one whose run log exists must have left its file
+COVERAGE_EXPECT := $(foreach b,$(PC_SMOKE_BENCHES),--expect $(PC_SMOKE_BUILD)/$(b)/run.log=pc-smoke-$(b).dat)
+
 # Merge what the tests left, apply the exclusions and print the table per unit
 coverage:
 	@python3 dv/coverage/report.py --runs $(COVERAGE_DIR) --exclusions dv/coverage/exclusions.csv \
-	  --units dv/coverage/units.csv --out $(COVERAGE_OUT)
+	  --units dv/coverage/units.csv --out $(COVERAGE_OUT) $(COVERAGE_EXPECT)

@@ -22,6 +22,46 @@ def fail(message):
     sys.exit(1)
 
 
+def check_file(path):
+    # A file is readable when it opens, starts with the coverage header and holds only counter lines
+    try:
+        with open(path, encoding="latin-1") as handle:
+            header = handle.readline()
+            if not header.startswith("# SystemC::Coverage"):
+                return "no coverage header"
+            counters = 0
+            for number, text in enumerate(handle, 2):
+                if text.startswith("#") or not text.strip():
+                    continue
+                if not re.match(r"^C '.*' \d+$", text.rstrip("\n")):
+                    return f"line {number} is not a counter"
+                counters += 1
+    except OSError as error:
+        return str(error)
+    return None if counters else "no counters"
+
+
+def check_runs(folder, files, expected):
+    # Every start marker needs a file of its run, and every expected file must be there and readable
+    problems = []
+    names = {os.path.basename(path) for path in files}
+    for marker in sorted(glob.glob(os.path.join(folder, "run-*.started"))):
+        run = os.path.basename(marker)[len("run-"):-len(".started")]
+        if not any(f"-{run}-" in name for name in names):
+            with open(marker, errors="replace") as handle:
+                command = handle.read().strip() or "command line unknown"
+            problems.append(f"run {run} wrote no coverage file ({command})")
+    for pair in expected:
+        log, _, name = pair.partition("=")
+        if os.path.exists(log) and name not in names:
+            problems.append(f"{name} is missing, though {log} shows that its bench ran")
+    for path in files:
+        problem = check_file(path)
+        if problem:
+            problems.append(f"{os.path.basename(path)} is unreadable: {problem}")
+    return problems
+
+
 def parse_key(key):
     fields = {}
     for part in key.split("\001")[1:]:
@@ -111,12 +151,20 @@ def main():
     parser.add_argument("--units", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--expect", action="append", default=[],
+                        help="LOG=FILE: FILE must be in the run folder when LOG exists")
     args = parser.parse_args()
 
-    # Merge every run's file with verilator_coverage
+    # Check every run's file, then merge them with verilator_coverage
     files = sorted(glob.glob(os.path.join(args.runs, "*.dat")))
     if not files:
         fail(f"no coverage files in {args.runs}; run the tests first")
+    run_problems = check_runs(args.runs, files, args.expect)
+    if run_problems:
+        for problem in run_problems:
+            print(f"coverage: FAIL: {problem}")
+        print("0 passed, 1 failed")
+        sys.exit(1)
     os.makedirs(args.out, exist_ok=True)
     merged = os.path.join(args.out, "merged.dat")
     print(f"coverage: merging {len(files)} files", flush=True)
