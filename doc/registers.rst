@@ -825,7 +825,7 @@ assign a region of a PC to a profile and a carve-out slot through ``ASSIGN``.
 
 After reset every region of every PC is on profile 0, so ``PROFILE_REFCOUNT(0)`` is 1024 x NUM_PCS and
 the other counts are zero. Profiles 1 to 6 reset to the mask of profile 0 (word 0 all ones, words 1 to 3
-zero), and profile 7 is all ones. An assignment takes two cycles. It takes longer only when it finishes
+zero), and profile 7 is all ones. An assignment takes three cycles. It takes longer only when it finishes
 while the invalidate of a slot returned earlier still waits, so poll ``ASSIGN_STATUS.BUSY`` before the
 next write if you move regions off their slots. The unit never writes the mask of a profile that a region uses,
 which is how the codecs can take a new mask without a safe point.

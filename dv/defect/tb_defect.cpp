@@ -123,6 +123,10 @@ class Bench {
     top_->reg_req_i = 0;
     const uint64_t rsp = top_->reg_rsp_o;
     tick();
+
+    // Leave the cycle that the APB bridge spends between a reply and the next setup phase, because the
+    // unit never sees requests closer together than every third cycle
+    tick();
     return rsp;
   }
   bool write(uint32_t addr, uint32_t data) {

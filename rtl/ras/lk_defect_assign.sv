@@ -83,6 +83,8 @@ module lk_defect_assign
   logic          [   SLOT_ID_W-1:0]                 pending_slot_q;
   slot_class_t                                      pending_class_q;
   logic          [        PC_W-1:0]                 lookup_pc_q;
+  logic                                             fetch_q;
+  region_t                                          fetch_region_q;
   logic                                             region_wr_valid_q;
   logic          [        PC_W-1:0]                 region_wr_pc_q;
   region_t                                          region_wr_idx_q;
@@ -136,18 +138,14 @@ module lk_defect_assign
 
   assign start = sw_valid_i || sel_valid_i || set_valid_i;
 
-  // Hold a request in its second cycle while an earlier returned slot waits for its invalidate, because
+  // Hold a request in its last cycle while an earlier returned slot waits for its invalidate, because
   // the invalidate register holds one slot
-  assign finish = pending_q && (inval_valid_q == '0);
+  assign finish = pending_q && !fetch_q && (inval_valid_q == '0);
 
-  // Read the old entry on a start or a lookup
-  assign table_re = start || lookup_i;
-  always_comb begin
-    table_raddr = lookup_region_i;
-    if (sel_valid_i) table_raddr = sel_region_i;
-    else if (sw_valid_i) table_raddr = sw_region_i;
-    else if (set_valid_i) table_raddr = set_region_i;
-  end
+  // Read the old entry in the cycle after a start or a lookup. The address comes from a register,
+  // because the requests arrive late and the read address fans out to every macro of the table.
+  assign table_re    = fetch_q;
+  assign table_raddr = fetch_region_q;
   assign old_entry = entry_of(table_rdata, pending_pc_q);
   assign old_class = profile_class_i[old_entry.profile];
   assign new_class = profile_class_i[pending_profile_q];
@@ -269,6 +267,8 @@ module lk_defect_assign
       pending_slot_q <= '0;
       pending_class_q <= '0;
       lookup_pc_q <= '0;
+      fetch_q <= 1'b0;
+      fetch_region_q <= '0;
       region_wr_valid_q <= 1'b0;
       region_wr_pc_q <= '0;
       region_wr_idx_q <= '0;
@@ -309,6 +309,13 @@ module lk_defect_assign
       end
       if (lookup_i) lookup_pc_q <= lookup_pc_i;
 
+      // Register the read address
+      fetch_q <= start || lookup_i;
+      if (sel_valid_i) fetch_region_q <= sel_region_i;
+      else if (sw_valid_i) fetch_region_q <= sw_region_i;
+      else if (set_valid_i) fetch_region_q <= set_region_i;
+      else if (lookup_i) fetch_region_q <= lookup_region_i;
+
       // Hold the invalidate of a returned or filled slot until its PC takes it. Only a slot returned
       // with the pools on goes to a pool, because software owns the slots otherwise.
       if (returned) begin
@@ -348,8 +355,8 @@ module lk_defect_assign
       MoveOnlyBesideSet,
       move_valid_i |-> !sw_valid_i && !sel_valid_i && !lookup_i && !(pending_q && !pending_set_q))
   `LK_ASSERT(MoveFromUsedProfile, move_valid_i |-> refcount_q[move_from_i] != '0)
-  `LK_ASSERT(StartWhenIdle, start |-> !pending_q && !clearing_q)
-  `LK_ASSERT(LookupAlone, lookup_i |-> !start && !pending_q && !clearing_q)
+  `LK_ASSERT(StartWhenIdle, start |-> !pending_q && !clearing_q && !fetch_q)
+  `LK_ASSERT(LookupAlone, lookup_i |-> !start && !pending_q && !clearing_q && !fetch_q)
   `LK_ASSERT(EveryRegionCounted, refcount_total(refcount_q) == ALL_REGIONS)
   `LK_ASSERT(OnlyPoolMissStays, finish && !move |-> need_slot)
   `LK_ASSERT(OneReturnAtATime, returned |-> inval_valid_q == '0)

@@ -50,6 +50,7 @@ module lk_defect_boot
     ST_SELECT_GO,
     ST_SELECT_WAIT,
     ST_LOOKUP,
+    ST_LOOKUP_READ,
     ST_LOOKUP_WAIT,
     ST_FILL,
     ST_FILL_WAIT,
@@ -159,11 +160,13 @@ module lk_defect_boot
         ST_LOOKUP: begin
           if (steps_q.fill) begin
             step_q  <= BOOT_FILL;
-            state_q <= ST_LOOKUP_WAIT;
+            state_q <= ST_LOOKUP_READ;
           end else begin
             state_q <= ST_NEXT;
           end
         end
+
+        ST_LOOKUP_READ: state_q <= ST_LOOKUP_WAIT;
 
         ST_LOOKUP_WAIT: begin
           fill_class_q <= profile_class_i[lookup_profile_i];

@@ -160,6 +160,7 @@ module lk_defect_core
   logic            [    SLOT_ID_W-1:0] current_slot;
 
   // Selection launch
+  logic                                read_q;
   logic                                launch_q;
   logic            [         PC_W-1:0] select_pc_q;
   region_t                             select_region_q;
@@ -257,7 +258,7 @@ module lk_defect_core
   logic                                online_hold;
   profile_id_t                         online_hold_profile;
 
-  assign select_busy_o = launch_q || engine_busy || select_pending;
+  assign select_busy_o = read_q || launch_q || engine_busy || select_pending;
 
   // Drive the installed masks and busy flags. The target of a migration counts as used from the order
   // on, so that no selection installs over it before its reference arrives at the release.
@@ -670,6 +671,7 @@ module lk_defect_core
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned p = 0; p < NUM_FREE; p++) mask_q[p] <= PROFILE0_MASK;
+      read_q <= 1'b0;
       launch_q <= 1'b0;
       select_pc_q <= '0;
       select_region_q <= '0;
@@ -689,8 +691,9 @@ module lk_defect_core
         mask_q[32'(engine_profile)-FIRST_FREE] <= engine_mask;
       end
 
-      // Launch a selection once the region's table row is read
-      launch_q <= select_start;
+      // Launch a selection once the region's table row is read, two cycles after the lookup
+      read_q   <= select_start;
+      launch_q <= read_q;
       if (select_start) begin
         select_pc_q <= select_pc;
         select_region_q <= select_region;

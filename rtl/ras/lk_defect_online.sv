@@ -96,6 +96,7 @@ module lk_defect_online
   typedef enum logic [4:0] {
     ST_IDLE,
     ST_LOOKUP,
+    ST_LOOKUP_READ,
     ST_LOOKUP_WAIT,
     ST_LOAD,
     ST_LOAD_WAIT,
@@ -267,7 +268,9 @@ module lk_defect_online
         end
 
         // Read the region's entry
-        ST_LOOKUP: state_q <= ST_LOOKUP_WAIT;
+        ST_LOOKUP: state_q <= ST_LOOKUP_READ;
+
+        ST_LOOKUP_READ: state_q <= ST_LOOKUP_WAIT;
 
         ST_LOOKUP_WAIT: begin
           old_profile_q <= lookup_profile_i;
