@@ -3,8 +3,8 @@ SCHED_DIR  := $(BUILD)/sched
 SCHED_RTL  := rtl/pkg/lk_pkg.sv rtl/common/lk_ram_1r1w.sv rtl/pc/lk_sched_pkg.sv \
   $(filter-out rtl/pc/lk_sched_pkg.sv,$(wildcard rtl/pc/lk_sched*.sv)) rtl/pc/lk_timing.sv \
   dv/sched/tb_sched_top.sv
-SCHED_CXX  := dv/sched/tb_sched.cpp dv/tb/timing_check.cpp
-SCHED_DEPS := $(SCHED_RTL) $(SCHED_CXX) $(wildcard dv/sched/*.h) dv/tb/timing_check.h dv/tb/common.h \
+SCHED_CXX  := dv/sched/tb_sched.cpp dv/tb/timing_check.cpp dv/tb/fcov.cpp
+SCHED_DEPS := $(SCHED_RTL) $(SCHED_CXX) $(wildcard dv/sched/*.h) dv/tb/timing_check.h dv/tb/fcov.h dv/tb/common.h \
   rtl/common/lk_assert.svh
 SCHED_SEED ?= 1
 
