@@ -447,10 +447,12 @@ void Env::power_up() {
     eval_half();
   }
 
-  // Assertions see the random power-up state until rst_ni falls
+  // Assertions see the random power-up state until rst_ni falls. Clear the finish flag that their $stop set
+  // as well, because Verilator ignores every later $stop while it is set, and no assertion would fail a test.
   if (context_->gotError()) {
     std::printf("env: RTL assertion messages above came before the first reset and are not counted\n");
     context_->gotError(false);
+    context_->gotFinish(false);
   }
 }
 
