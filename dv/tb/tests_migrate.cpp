@@ -794,12 +794,12 @@ TB_TEST(dr14_scrub_ahead_of_migration, kReducedOnly, 2000000,
   std::printf("dr14: worst host wait %.1f%% of its completion bound\n", 100 * worst);
 }
 
-// Retries of uncorrectable demand reads while every maintenance entry is taken
+// Retries of uncorrectable demand reads while maintenance holds the PC's maintenance entries
 TB_TEST(dr14_retry_during_march, kReducedOnly, 2000000,
         "demand reads whose first PHY read is uncorrectable, each read again from its entry and returning its data "
-        "within the completion bound, while a march of another region, a migration and the patrol scrubber hold "
-        "the maintenance entries of the PC") {
-  constexpr int kRounds = 16;
+        "within the completion bound, first while a march of another region and the patrol scrubber hold the "
+        "maintenance entries of the PC, then while a migration and the scrubber hold them") {
+  constexpr int kRounds = 8;
   constexpr int kMarchBlocks = 256;
   setup(env);
   Migrations migrations(env);
@@ -817,9 +817,6 @@ TB_TEST(dr14_retry_during_march, kReducedOnly, 2000000,
   load->seed = rng.next();
   attach_load(env, load);
   env.run(5000);
-
-  // Migration first, because MIGRATE is refused while a march runs
-  migrations.order(0, migrating, 1);
 
   // March C- over the first blocks of another region, raw in the stack models
   static const uint32_t elements[6][3] = {{0, 1, LK_MARCH_W0},
@@ -848,9 +845,8 @@ TB_TEST(dr14_retry_during_march, kReducedOnly, 2000000,
   migrations.write(LK_RAS_SCRUB_INTERVAL, 1, "SCRUB_INTERVAL");
   env.run(2000);
 
-  // Demand reads with one uncorrectable PHY read each
-  int reached = 0;
-  for (int round = 0; round < kRounds; round++) {
+  // Send one demand read with one uncorrectable PHY read, and tell whether the maintenance still ran
+  auto demand_read = [&](int round, const char* phase, const std::function<bool()>& busy) {
     const uint64_t line = walk_line(env, 0, demand, int(rng.range(0, kRegionLines - 1)));
     const DramAddr d = dram_of(env, line);
     const int64_t writes = env.pc(0).writes_to(d.key());
@@ -859,30 +855,41 @@ TB_TEST(dr14_retry_during_march, kReducedOnly, 2000000,
     env.run(kPhyWl + 1);
     const int word = int(rng.range(0, 1));
     env.pc(0).add_transient(d.key(), {256 * word + int(rng.range(0, 127)), 256 * word + 128 + int(rng.range(0, 127))}, 1);
-    const bool march_busy = env.apb_read(LK_DEFECT_MARCH_STATUS) & LK_DEFECT_MARCH_STATUS_BUSY_MASK;
-    const bool migration_busy = migrations.busy();
+    const bool running = busy();
     const int64_t sent = env.cycle();
     TxnPtr r = read_okay(env, round % kPorts, 10, line);
     wait_done(env, r, 20000);
     const ReadCount count = reads_since(env, d.key(), sent);
-    std::printf("progress: cycle %lld: demand read %d done after %lld cycles, %d PHY reads, march %s, migration "
-                "at line %d\n",
-                (long long)env.cycle(), round, (long long)(r->done_cycle - r->addr_cycle), count.reads,
-                march_busy ? "running" : "done", migrations.line());
+    std::printf("progress: cycle %lld: demand read %d done after %lld cycles, %d PHY reads, %s %s\n",
+                (long long)env.cycle(), round, (long long)(r->done_cycle - r->addr_cycle), count.reads, phase,
+                running ? "running" : "done");
     std::fflush(stdout);
     check(count.reads == 2, "a demand read with one failing PHY read was not read exactly twice");
-    reached += march_busy && migration_busy;
     env.run(int(rng.range(200, 2000)));
-  }
-  std::printf("dr14: %d of %d demand reads retried while the march and the migration ran\n", reached, kRounds);
-  check(reached >= kRounds / 2, "fewer than half the retries met the march and the migration running together");
+    return running;
+  };
 
-  // End of the march, the scrubs and the migration
-  env.wait([&] { return (env.apb_read(LK_DEFECT_MARCH_STATUS) & LK_DEFECT_MARCH_STATUS_BUSY_MASK) == 0; }, 1500000,
-           "MARCH_STATUS.BUSY to clear");
+  // Retry during the march
+  auto march_busy = [&env] { return (env.apb_read(LK_DEFECT_MARCH_STATUS) & LK_DEFECT_MARCH_STATUS_BUSY_MASK) != 0; };
+  int during_march = 0;
+  for (int round = 0; round < kRounds; round++) during_march += demand_read(round, "march", march_busy);
+  env.wait([&] { return !march_busy(); }, 1500000, "MARCH_STATUS.BUSY to clear");
   for (int pc = 0; pc < kPcs; pc++) env.pc(pc).set_raw(false);
   std::printf("dr14: march of %d blocks took %u cycles\n", kMarchBlocks, env.apb_read(LK_DEFECT_MARCH_CYCLES));
   expect_register(env, LK_DEFECT_MARCH_FAIL_WORDS, ~0u, 0, "MARCH_FAIL_WORDS");
+
+  // Retry during a migration, which MARCH_START refuses to run beside
+  migrations.order(0, migrating, 1);
+  env.run(2000);
+  int during_migration = 0;
+  for (int round = kRounds; round < 2 * kRounds; round++)
+    during_migration += demand_read(round, "migration", [&migrations] { return migrations.busy(); });
+  std::printf("dr14: %d of %d demand reads retried during the march, %d of %d during the migration\n", during_march,
+              kRounds, during_migration, kRounds);
+  check(during_march >= kRounds / 2, "fewer than half the retries of the first phase met the march running");
+  check(during_migration >= kRounds / 2, "fewer than half the retries of the second phase met the migration running");
+
+  // End of the scrubs and the migration
   migrations.write(LK_RAS_SCRUB_INTERVAL, 0, "SCRUB_INTERVAL");
   migrations.finish(1500000);
   detach_all(env);
