@@ -651,13 +651,16 @@ only names the request.
 
 The scrub side of each PC presents a request only when its previous one, patrol or targeted, has had its
 response, so slot 7 names exactly one request at any time and its response is matched on kind and the
-whole tag. A retried read takes no slot, because the scheduler repeats it from its own entry.
+whole tag. A migration line takes the lowest of slots 0 to 5 that no line in flight holds and frees it
+when its WR issues, so no two lines share a number. A retried read takes neither a slot nor a
+maintenance entry, because the scheduler repeats it from its own entry. No march or migration traffic can
+therefore keep a retry out of the queue.
 
 The defect unit never runs its maintenance traffic beside a migration, because the register chapter
 refuses the commands that start it while a migration runs and the unit takes no record until the
-release. During a migration the eight requesters therefore hold at most one entry each of the 8
-maintenance entries of ``lk_sched``, except that a scrub that corrected its line keeps its entry until
-its write-back issues, after its response. A following scrub can then find every entry taken, and the PC
+release. During a migration the six lines and the scrub side therefore hold at most one entry each of
+the 8 maintenance entries of ``lk_sched``, except that a scrub that corrected its line keeps its entry
+until its write-back issues, after its response. A following scrub can then find every entry taken, and the PC
 holds it at its port until an entry completes. No maintenance entry needs the port to complete, so the
 wait is bounded.
 

@@ -642,8 +642,7 @@ tag, and ``SCRUB_COUNT`` then counts it.
 
 Scrub requests use maintenance slot 7 (``buf_idx`` 39). Their tag carries the slot in bits 5 to 3, 0 in
 bit 2 and a sequence number in bits 1 and 0. Slot 7 has one request outstanding at a time, so a patrol
-scrub also waits while a targeted scrub or verify read of its PC awaits its response. The arbitration of
-the maintenance port is given under Maintenance slots.
+scrub also waits while a targeted scrub or verify read of its PC awaits its response.
 
 Persistent errors
 ~~~~~~~~~~~~~~~~~
@@ -732,33 +731,8 @@ Maintenance slots
 ~~~~~~~~~~~~~~~~~
 
 Bits 5 to 3 of a maintenance request's tag name its requester, and the PC returns the tag with every
-response:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Slot
-     - Requester
-     - Outstanding per PC
-   * - 0 to 5
-     - Migration lines, one slot per line in flight
-     - 6
-   * - 6
-     - Defect unit (march, fill and list transfers)
-     - any
-   * - 7
-     - Scrub side: patrol scrub (bit 2 clear), targeted scrub or verify read (bit 2 set)
-     - 1
-
-A retried read takes no slot, because it is repeated from its own queue entry with its own tag. The
-defect unit's requests never overlap a migration. The PC has 8 maintenance entries, and a scrub that
-corrected its line keeps its entry until its write-back issues. When all 8 are taken the PC holds the
-next maintenance request at its port until one completes, and no maintenance entry waits for the port to
-complete.
-
-Each PC's maintenance port takes one request at a time. A defect-unit request for the PC goes first. The
-migrator and the scrub side then take turns when both are waiting. A request that has been presented to a
-PC stays there, unchanged, until the PC takes it.
+response. Which requester owns each slot number, how many requests each can have outstanding and how
+the maintenance port is shared are given once, in the microarchitecture chapter (RAS unit).
 
 Defect window
 -------------
