@@ -14,12 +14,13 @@ Every port is synchronous to ``clk_i`` (480 MHz, 2.083 ns). There is one clock d
 so the logic leaves reset at the second rising edge of ``clk_i`` after ``rst_ni`` rises. In this section,
 cycle 1 is the clock cycle that starts at that edge. Every unit leaves reset at the same edge.
 
-A reset clears the whole block. Every queued and outstanding transaction is lost, an APB transfer in
-progress is abandoned, and the registers return to their reset values. The stack contents are not
-touched, but the controller issues nothing while in reset, so refresh stops for the length of the reset.
-A write whose B was returned before the reset is lost as well if it had not reached the stack, and every
-byte that it covers then reads back its old or its new value. The reset also returns every region to
-profile 0 and drops the check columns that the cache held dirty, so before you give a region a degraded
+A reset clears the whole block, and it does not keep the memory contents. Every queued and outstanding
+transaction is lost, an APB transfer in progress is abandoned, and the registers return to their reset
+values. The controller issues nothing while in reset, so refresh stops for the length of the reset, and
+the PHY's init sequence that follows may reset the stack. After a reset you must treat every line as
+undefined, including lines whose write returned its B before the reset, and write the data that you need
+again. The reset also returns every region to profile 0, clears the profiles, the region table and the
+slot pools, and drops the check columns that the cache held dirty, so before you give a region a degraded
 profile again you must zero fill it and its slot (see the Inline ECC chapter, Connection in the
 pseudo-channel).
 After power-up the outputs are defined from the first falling edge of ``rst_ni`` or the first rising edge
@@ -62,8 +63,11 @@ of ``clk_i`` with ``rst_ni`` low, whichever comes first.
 
 A reset can leave the stack in power-down or self-refresh, or with banks open. The PHY's init sequence
 (from ``phy_init_req_o`` to ``phy_init_done_i``) must return the stack to the idle state with every bank
-precharged, because the PC then issues MRS and REFAB without PDX, SRX or PREA. Requests accepted before
-the init sequence ends wait in the queues.
+precharged, because the PC then issues MRS and REFAB without PDX, SRX or PREA. The controller works the
+same whether the PHY leaves self-refresh with the contents kept or resets the stack. A PC enters
+self-refresh only with no dirty check column, so a stack that keeps its contents through the reset holds
+check bits that match its data, but the controller makes no use of that. Requests accepted before the
+init sequence ends wait in the queues.
 
 Top-level ports
 ---------------
@@ -351,10 +355,19 @@ carried into self-refresh. A request that arrives before PDE or SRE issues cance
 already issued stays). Writes to ``POWER_CFG``, ``PD_IDLE`` and ``SR_IDLE`` act at the next entry, so
 clearing an enable does not wake a PC.
 
-A host request reaches its PC at the earliest two cycles after its AR or AW handshake, and the PC's
-decision to issue PDE or SRE reaches the row slot four cycles later. A request whose handshake comes 6 or
-more cycles before the PDE or SRE would reach the row slot therefore cancels the entry. With a handshake
-5 or fewer cycles before it, the PDE or SRE issues and the request waits for the exit.
+A host request reaches its PC at the earliest two cycles after its AR or AW handshake. The PC decides to
+issue PDE or SRE from its state of one cycle, and the command reaches the row slot six cycles after that
+cycle. A request whose handshake comes 8 or more cycles before the PDE or SRE would reach the row slot
+therefore cancels the entry. With a handshake 7 or fewer cycles before it, the PDE or SRE issues and the
+request waits for the exit.
+
+A PC enters self-refresh only with no dirty check column. Once it has been idle for ``CCOL_IDLE`` cycles
+it writes back every dirty check column, and it goes on doing so until a host or maintenance request
+arrives. When no request arrives, the writeback of the last dirty check column of a PC reaches the PHY
+within ``CCOL_IDLE`` + ``CMD_DELAY`` + RL + 8,448 cycles of the PC's last data column at the PHY
+(``CCOL_IDLE`` + 8,461 with the default set). The 8,448 cycles are the completion bound of a single-beat write, which
+covers each writeback. A PC whose idle count reaches ``SR_IDLE`` with dirty check columns waits for the
+writebacks and then for ``SR_IDLE`` idle cycles more before its SRE.
 
 .. list-table::
    :header-rows: 1
@@ -637,6 +650,14 @@ Requests to the same line follow the table above.
      - the request waits until that column's writeback has issued, and the writeback turns the scheduler to
        writes after at most four plain reads. The wait adds to the latency and stays within the completion
        bound
+   * - Requests of lines that share a column, arriving back to back
+     - their lookups are accepted in consecutive cycles, and the later ones hit the column that the first
+       one allocated. The column is filled once, and each line returns its own data
+   * - Request of a line whose column's slot is being invalidated (a selection, an assignment or a
+       migration gave the region another slot while the request was on its way)
+     - the request waits in the intake until the invalidate is accepted, and the requests behind it in
+       that PC wait with it. It is then served from a new fill. The wait adds to the latency and stays
+       within the completion bound
    * - Reset while columns are cached dirty
      - the cached columns are lost. Lines of degraded regions written since their column was last written
        back decode against stale check bits once their region is given a degraded profile again, which is

@@ -45,6 +45,7 @@ module lk_pc_ccol
   logic maint_owner_d;
   logic source_valid;
   logic fire;
+  logic host_fire;
   logic fire_q;
   logic fire_maint_q;
   cb_line_t fire_line_q;
@@ -85,9 +86,11 @@ module lk_pc_ccol
   assign lookup_nofill_o = maint_owner_q && maint_nofill_i;
 
   // Report an accepted lookup to its source one cycle later, so that the tag compare ends in a flop and
-  // not in the scheduler's enqueue. The source still presents the request in that cycle, so mask it.
-  assign lookup_valid_o = source_valid && !(fire_q && fire_maint_q == maint_owner_q);
+  // not in the scheduler's enqueue. The host intake moves on to its next lookup in that cycle, but the
+  // maintenance intake still presents the accepted one, so mask it.
+  assign lookup_valid_o = source_valid && !(fire_q && fire_maint_q && maint_owner_q);
   assign fire = lookup_valid_o && lookup_ready_i;
+  assign host_fire = fire && !maint_owner_q;
   assign host_fire_o = fire_q && !fire_maint_q;
   assign maint_fire_o = fire_q && fire_maint_q;
   assign fire_line_o = fire_line_q;
@@ -117,7 +120,7 @@ module lk_pc_ccol
   end
 
   `LK_ASSERT_KNOWN(OwnerKnown, maint_owner_q)
-  `LK_ASSERT(HostHeld, host_valid_i && !host_fire_o |=> host_valid_i && $stable(host_addr_i))
+  `LK_ASSERT(HostHeld, host_valid_i && !host_fire |=> host_valid_i && $stable(host_addr_i))
   `LK_ASSERT(MaintHeld, maint_valid_i && !maint_fire_o |=> maint_valid_i && $stable(maint_addr_i))
   `LK_ASSERT(FireReported, fire |=> host_fire_o || maint_fire_o)
   `LK_ASSERT(HostClass, host_valid_i |-> host_class_i != 2'd0)

@@ -55,6 +55,10 @@ module lk_pc_host_in
   localparam int unsigned CREDIT_W = $clog2(HOST_IN_DEPTH + HOST_SLOTS + 1);
   localparam int unsigned SLOT_FIELD_W = ROW_W - 2;
   localparam int unsigned SETTLE_W = QUEUE_COUNT_W + 1;
+  // Two entries let one lookup be accepted per cycle while the previous acceptance is still on its way back
+  localparam int unsigned LOOK_DEPTH = 2;
+  localparam int unsigned LOOK_IDX_W = $clog2(LOOK_DEPTH);
+  localparam int unsigned LOOK_COUNT_W = $clog2(LOOK_DEPTH + 1);
 
   // A request with the check column that its lookup names
   typedef struct packed {
@@ -63,6 +67,7 @@ module lk_pc_host_in
   } intake_t;
 
   typedef logic [QUEUE_PTR_W-1:0] queue_ptr_t;
+  typedef logic [LOOK_IDX_W-1:0] look_idx_t;
 
   logic                               in_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -100,10 +105,29 @@ module lk_pc_host_in
   logic                               next_direct;
   logic                               next_taken;
 
-  logic                               look_valid_q;
-  intake_t                            look_q;
-  logic                               look_pinned_q;
-  cb_line_t                           look_line_q;
+  // Lookup window, entry 0 the oldest
+  logic          [    LOOK_DEPTH-1:0] look_valid_q;
+  logic          [    LOOK_DEPTH-1:0] look_needs_q;
+  logic          [    LOOK_DEPTH-1:0] look_pinned_q;
+  logic          [    LOOK_DEPTH-1:0] look_migrated_q;
+  intake_t       [    LOOK_DEPTH-1:0] look_q;
+  cb_line_t      [    LOOK_DEPTH-1:0] look_line_q;
+  logic          [    LOOK_DEPTH-1:0] look_valid_d;
+  logic          [    LOOK_DEPTH-1:0] look_needs_d;
+  logic          [    LOOK_DEPTH-1:0] look_pinned_d;
+  logic          [    LOOK_DEPTH-1:0] look_migrated_d;
+  intake_t       [    LOOK_DEPTH-1:0] look_d;
+  cb_line_t      [    LOOK_DEPTH-1:0] look_line_d;
+  logic          [    LOOK_DEPTH-1:0] look_pinned_now;
+  logic          [    LOOK_DEPTH-1:0] look_present;
+  logic          [    LOOK_DEPTH-1:0] look_held;
+  look_idx_t                          present_idx;
+  look_idx_t                          present_q;
+  look_idx_t                          load_idx;
+  logic          [  LOOK_COUNT_W-1:0] look_count;
+  logic          [  LOOK_COUNT_W-1:0] look_kept;
+  logic                               look_empty;
+  logic                               look_head_ok;
   logic                               look_leave;
   logic                               look_load;
 
@@ -113,8 +137,7 @@ module lk_pc_host_in
   slot_class_t                        new_class;
   logic          [         ROW_W-1:0] new_slot_row;
   intake_t                            bound;
-  logic                               look_migrated_q;
-  logic          [LINE_IN_REGION_W:0] look_line;
+  logic          [    LOOK_DEPTH-1:0] look_hold;
   logic                               exit_now;
   logic          [      SETTLE_W-1:0] resident;
   logic                               settle_load;
@@ -122,6 +145,11 @@ module lk_pc_host_in
   logic          [      SETTLE_W-1:0] settle_count_q;
 
   logic          [      CREDIT_W-1:0] credit_q;
+
+  // Line of an address within its region
+  function automatic logic [LINE_IN_REGION_W:0] region_line(input pc_addr_t addr);
+    return {1'b0, addr.row[REGION_ROW_LSB-1:0], addr.sid, addr.bg, addr.ba, addr.col};
+  endfunction
 
   // Clear the region table after reset. Entries not yet cleared read as profile 0.
   assign sweep_done  = sweep_q[REGION_W];
@@ -193,37 +221,63 @@ module lk_pc_host_in
   assign wds_wr_valid_o = host_wdata_valid_i;
   assign wds_wr_slot_o = in_slot_q;
 
-  // The oldest request not yet in the lookup register
+  // The oldest request not yet in the lookup window
   assign queue_empty = (queue_count_q == '0);
   assign next = queue_empty ? in_entry : queue_q[queue_rptr_q];
   assign next_valid = in_valid_q || !queue_empty;
   assign next_lookup = (bound.req.ccol.cls != 2'd0);
 
-  // A request of a degraded region waits in the lookup register until its check column is pinned. The
-  // requests behind it queue, so that they enter the scheduler in arrival order.
-  assign look_leave = look_valid_q && sched_valid_o && sched_ready_i;
-  assign look_load = next_valid && next_lookup && (!look_valid_q || look_leave);
-  assign next_direct = !look_valid_q && next_valid && !next_lookup;
+  // Mark the entry whose lookup the port accepted in the last cycle
+  always_comb begin
+    for (int unsigned entry = 0; entry < LOOK_DEPTH; entry++) begin
+      look_pinned_now[entry] = look_pinned_q[entry] || (lookup_fire_i && present_q == look_idx_t'(entry));
+      look_held[entry] = look_valid_q[entry] && (!look_needs_q[entry] || look_pinned_now[entry]);
+    end
+  end
+
+  // Present the oldest entry still without its line, once every entry ahead of it is held
+  always_comb begin
+    automatic logic ahead_held = 1'b1;
+    look_present = '0;
+    present_idx  = '0;
+    for (int unsigned entry = 0; entry < LOOK_DEPTH; entry++) begin
+      look_present[entry] = ahead_held && look_valid_q[entry] && look_needs_q[entry] &&
+          !look_pinned_now[entry];
+      if (look_present[entry]) present_idx = look_idx_t'(entry);
+      ahead_held &= look_held[entry];
+    end
+  end
+
+  assign lookup_valid_o = |look_present;
+  assign lookup_addr_o  = look_q[present_idx].column;
+  assign lookup_class_o = look_q[present_idx].req.ccol.cls;
+
+  // A degraded request waits in the window until its check column is pinned, and the requests behind it
+  // follow it through the window in arrival order. A class-0 request goes straight to the scheduler only
+  // when the window is empty.
+  always_comb begin
+    look_count = '0;
+    for (int unsigned entry = 0; entry < LOOK_DEPTH; entry++) begin
+      look_count += LOOK_COUNT_W'(look_valid_q[entry]);
+    end
+  end
+
+  assign look_empty = !look_valid_q[0];
+  assign look_head_ok = look_held[0];
+  assign look_leave = look_head_ok && sched_ready_i;
+  assign look_kept = look_count - LOOK_COUNT_W'(look_leave);
+  assign load_idx = look_idx_t'(look_kept);
+  assign next_direct = look_empty && next_valid && !next_lookup;
+  assign look_load = next_valid && !next_direct && (look_kept < LOOK_COUNT_W'(LOOK_DEPTH));
   assign next_taken = look_load || (next_direct && sched_ready_i);
   assign queue_push = in_valid_q && !(queue_empty && next_taken);
   assign queue_pop = !queue_empty && next_taken;
-
-  assign lookup_valid_o = look_valid_q && !look_pinned_q;
-  assign lookup_addr_o = look_q.column;
-  assign lookup_class_o = look_q.req.ccol.cls;
 
   // Bind a request of a migrating region to the new profile and slot when the PC has taken its line's
   // migration entry, in an earlier cycle or in this one. A request leaves this point in queue order,
   // so it always meets the migration entry of its line on the right side.
   assign next_region = next.req.addr.row[ROW_W-1:REGION_ROW_LSB];
-  assign next_line = {
-    1'b0,
-    next.req.addr.row[REGION_ROW_LSB-1:0],
-    next.req.addr.sid,
-    next.req.addr.bg,
-    next.req.addr.ba,
-    next.req.addr.col
-  };
+  assign next_line = region_line(next.req.addr);
   assign migrated = migr_i.active && (next_region == migr_i.region) &&
       ((next_line < migr_i.next_line) || (migr_enq_i && next_line == migr_i.next_line));
   assign new_class = slot_class_i[migr_i.new_profile];
@@ -244,35 +298,67 @@ module lk_pc_host_in
     end
   end
 
+  // Send the head with its line, from the acceptance register in the cycle after the lookup
   always_comb begin
-    if (look_valid_q) begin
-      sched_valid_o = look_pinned_q || lookup_fire_i;
-      sched_req_o = look_q.req;
-      sched_req_o.ccol.pinned = 1'b1;
-      sched_req_o.ccol.line = look_pinned_q ? look_line_q : lookup_line_i;
+    if (!look_empty) begin
+      sched_valid_o = look_head_ok;
+      sched_req_o   = look_q[0].req;
+      if (look_needs_q[0]) begin
+        sched_req_o.ccol.pinned = 1'b1;
+        sched_req_o.ccol.line   = look_pinned_q[0] ? look_line_q[0] : lookup_line_i;
+      end
     end else begin
       sched_valid_o = next_direct;
       sched_req_o   = bound.req;
     end
   end
 
-  // Stop the migrator at a line whose old-bound request still waits here for its check column
-  assign look_line = {
-    1'b0,
-    look_q.req.addr.row[REGION_ROW_LSB-1:0],
-    look_q.req.addr.sid,
-    look_q.req.addr.bg,
-    look_q.req.addr.ba,
-    look_q.req.addr.col
-  };
-  assign migr_hold_o = migr_i.active && look_valid_q && !look_migrated_q &&
-      (look_q.req.addr.row[ROW_W-1:REGION_ROW_LSB] == migr_i.region) &&
-      (look_line == migr_i.next_line);
+  // Update the window, shift out the head and append the next request
+  always_comb begin
+    look_valid_d    = look_valid_q;
+    look_needs_d    = look_needs_q;
+    look_pinned_d   = look_pinned_now;
+    look_migrated_d = look_migrated_q;
+    look_d          = look_q;
+    look_line_d     = look_line_q;
+    if (lookup_fire_i) look_line_d[present_q] = lookup_line_i;
+
+    if (look_leave) begin
+      for (int unsigned entry = 0; entry + 1 < LOOK_DEPTH; entry++) begin
+        look_valid_d[entry]    = look_valid_d[entry+1];
+        look_needs_d[entry]    = look_needs_d[entry+1];
+        look_pinned_d[entry]   = look_pinned_d[entry+1];
+        look_migrated_d[entry] = look_migrated_d[entry+1];
+        look_d[entry]          = look_d[entry+1];
+        look_line_d[entry]     = look_line_d[entry+1];
+      end
+      look_valid_d[LOOK_DEPTH-1] = 1'b0;
+    end
+
+    if (look_load) begin
+      look_valid_d[load_idx]    = 1'b1;
+      look_needs_d[load_idx]    = next_lookup;
+      look_pinned_d[load_idx]   = 1'b0;
+      look_migrated_d[load_idx] = migrated;
+      look_d[load_idx]          = bound;
+    end
+  end
+
+  // Stop the migrator at a line whose old-bound request still waits in the window
+  always_comb begin
+    for (int unsigned entry = 0; entry < LOOK_DEPTH; entry++) begin
+      look_hold[entry] = look_valid_q[entry] && !look_migrated_q[entry] &&
+          (look_q[entry].req.addr.row[ROW_W-1:REGION_ROW_LSB] == migr_i.region) &&
+          (region_line(look_q[entry].req.addr) == migr_i.next_line);
+    end
+  end
+
+  assign migr_hold_o = migr_i.active && (|look_hold);
 
   // Count the requests that read the region table up to its write at the switch, until they have
   // left for the scheduler
   assign exit_now = look_leave || (next_direct && sched_ready_i);
-  assign resident = SETTLE_W'(in_valid_q) + SETTLE_W'(queue_count_q) + SETTLE_W'(look_valid_q) +
+  assign resident = SETTLE_W'(in_valid_q) + SETTLE_W'(queue_count_q) + SETTLE_W'(look_count) +
       SETTLE_W'(host_req_valid_i);
   assign settle_load = region_wr_valid_i && migr_i.active && (region_wr_idx_i == migr_i.region) &&
       (migr_i.next_line == (LINE_IN_REGION_W + 1)'(1 << LINE_IN_REGION_W));
@@ -304,9 +390,11 @@ module lk_pc_host_in
       queue_wptr_q    <= '0;
       queue_rptr_q    <= '0;
       queue_count_q   <= '0;
-      look_valid_q    <= 1'b0;
-      look_pinned_q   <= 1'b0;
-      look_migrated_q <= 1'b0;
+      look_valid_q    <= '0;
+      look_needs_q    <= '0;
+      look_pinned_q   <= '0;
+      look_migrated_q <= '0;
+      present_q       <= '0;
       credit_q        <= '0;
     end else begin
       in_valid_q <= host_req_valid_i;
@@ -317,21 +405,17 @@ module lk_pc_host_in
       if (queue_pop) begin
         queue_rptr_q <= (queue_rptr_q == queue_ptr_t'(QUEUE_DEPTH - 1)) ? '0 : queue_rptr_q + 1'b1;
       end
-      queue_count_q <= queue_count_q + QUEUE_COUNT_W'(queue_push) - QUEUE_COUNT_W'(queue_pop);
-      if (look_load) begin
-        look_valid_q <= 1'b1;
-        look_pinned_q <= 1'b0;
-        look_migrated_q <= migrated;
-      end else if (look_leave) begin
-        look_valid_q <= 1'b0;
-      end else if (lookup_valid_o && lookup_fire_i) begin
-        look_pinned_q <= 1'b1;
-      end
-      credit_q <= credit_q + CREDIT_W'(host_free_i) - CREDIT_W'(credit_q != '0);
+      queue_count_q   <= queue_count_q + QUEUE_COUNT_W'(queue_push) - QUEUE_COUNT_W'(queue_pop);
+      look_valid_q    <= look_valid_d;
+      look_needs_q    <= look_needs_d;
+      look_pinned_q   <= look_pinned_d;
+      look_migrated_q <= look_migrated_d;
+      present_q       <= (look_leave && present_idx != '0) ? present_idx - 1'b1 : present_idx;
+      credit_q        <= credit_q + CREDIT_W'(host_free_i) - CREDIT_W'(credit_q != '0);
     end
   end
 
-  // Descriptor register, queue entries and the lookup register
+  // Descriptor register, queue entries and the lookup window
   always_ff @(posedge clk_i) begin
     if (host_req_valid_i) begin
       in_req_q <= host_req_i;
@@ -339,12 +423,12 @@ module lk_pc_host_in
       in_cleared_q <= sweep_done || (host_req_i.addr.row[ROW_W-1:REGION_ROW_LSB] < sweep_q[REGION_W-1:0]);
     end
     if (queue_push) queue_q[queue_wptr_q] <= in_entry;
-    if (look_load) look_q <= bound;
-    if (lookup_valid_o && lookup_fire_i) look_line_q <= lookup_line_i;
+    look_q      <= look_d;
+    look_line_q <= look_line_d;
   end
 
   assign sweep_done_o = sweep_done;
-  assign empty_o      = !in_valid_q && queue_empty && !look_valid_q;
+  assign empty_o      = !in_valid_q && queue_empty && look_empty;
   assign pending_o    = host_req_valid_i || !empty_o;
 
   `LK_ASSERT_KNOWN(ReqValidKnown, host_req_valid_i)
@@ -355,11 +439,17 @@ module lk_pc_host_in
   `LK_ASSERT(QueueNotFull, queue_push |-> queue_count_q < QUEUE_COUNT_W'(QUEUE_DEPTH))
   `LK_ASSERT(RegionWriteAfterSweep, region_wr_valid_i |-> sweep_done)
   `LK_ASSERT(CreditBounded, credit_q <= CREDIT_W'(HOST_IN_DEPTH + HOST_SLOTS))
-  `LK_ASSERT(LookupBeforeEnqueue, look_leave |-> look_pinned_q || lookup_fire_i)
-  `LK_ASSERT(NoLookupWhilePinned, look_pinned_q |-> !lookup_fire_i || !lookup_valid_o)
-  `LK_ASSERT(HeldLineNotMigrated, migr_hold_o |-> !migr_enq_i)
+  `LK_ASSERT(WindowInOrder, look_valid_q[LOOK_DEPTH-1] |-> look_valid_q[0])
   `LK_ASSERT(
-      OldBoundAheadOfPointer,
-      migr_i.active && look_valid_q && !look_migrated_q && look_q.req.addr.row[ROW_W-1:REGION_ROW_LSB] == migr_i.region |-> look_line >= migr_i.next_line)
-  `LK_ASSERT(SettleCountBounded, settle_count_q <= SETTLE_W'(QUEUE_DEPTH + 3))
+      FireOnPresented,
+      lookup_fire_i |-> look_valid_q[present_q] && look_needs_q[present_q] && !look_pinned_q[present_q])
+  `LK_ASSERT(HeadLeavesPinned, look_leave && look_needs_q[0] |-> look_pinned_now[0])
+  `LK_ASSERT(HeldLineNotMigrated, migr_hold_o |-> !migr_enq_i)
+  for (genvar entry = 0; entry < LOOK_DEPTH; entry++) begin : g_look_check
+    `LK_ASSERT(OldBoundAheadOfPointer,
+               migr_i.active && look_valid_q[entry] && !look_migrated_q[entry] && look_q[entry].req.addr.row[ROW_W-1:REGION_ROW_LSB] == migr_i.region |-> region_line(
+                   look_q[entry].req.addr
+               ) >= migr_i.next_line)
+  end
+  `LK_ASSERT(SettleCountBounded, settle_count_q <= SETTLE_W'(QUEUE_DEPTH + 2 + LOOK_DEPTH))
 endmodule
