@@ -164,6 +164,20 @@ void read_all(Env& env, const std::map<uint64_t, Line>& data, const char* what) 
   std::printf("progress: %d of %zu lines read back wrong (%s)\n", wrong, reads.size(), what);
 }
 
+// Write every line whole with the data of the map
+void write_back(Env& env, const std::map<uint64_t, Line>& data) {
+  std::printf("progress: cycle %lld: writing %zu lines back\n", (long long)env.cycle(), data.size());
+  int k = 0;
+  for (const auto& [line, value] : data) {
+    TxnPtr t = make_write(env.map(), env.rng(), k % kPorts, 100 + k % 4, line, 0, 6, kIncr, Strobe::kFull);
+    t->wdata[0] = value;
+    t->expect_resp = {kOkay};
+    env.port(k % kPorts).submit(t);
+    k++;
+  }
+  run_traffic(env, 40 * int64_t(data.size()) + 20000);
+}
+
 // Random single-beat reads and writes, partial ones included, over a set of lines
 void attach_lines(Env& env, const std::vector<uint64_t>& lines, int64_t count, double write_fraction) {
   for (int p = 0; p < kPorts; p++) {
@@ -426,9 +440,9 @@ TB_TEST(idle_writeback, kReducedOnly, 3000000,
 
 // Reset while every PC is in self-refresh
 TB_TEST(reset_in_self_refresh, kReducedOnly, 3000000,
-        "degraded lines of two classes are written, every PC enters self-refresh with no dirty check column, the "
-        "controller is reset, software installs the same profiles, regions and slots, and every line reads back "
-        "as written with OKAY") {
+        "degraded lines of two classes are written, every PC enters self-refresh with no dirty check column and "
+        "the controller is reset; every line reads back as written under profile 0, and after software installs "
+        "the profiles, zero fills the regions and their slots and writes the lines back, under their profiles") {
   env.map_cfg.carve_k = kCarveK;
   env.start();
   Rng& rng = env.rng();
@@ -480,9 +494,24 @@ TB_TEST(reset_in_self_refresh, kReducedOnly, 3000000,
   env.wait([&env] { return !env.logic_in_reset(); }, 16, "reset release");
   env.wait([&env] { return env.init_done(); }, 4000, "init sequence of every PC");
   env.apply_map(env.map_cfg);
+
+  // Read the lines under profile 0, which the reset gives every region
+  for (int pc = 0; pc < kPcs; pc++) {
+    env.pc(pc).set_region(first, ols::profile0_mask(), 0);
+    env.pc(pc).set_region(second, ols::profile0_mask(), 0);
+  }
+  read_all(env, data, "lines under profile 0 after the reset in self-refresh");
+
+  // Install the profiles again, zero fill, then write the data back
+  // The check columns lost nothing, but a degraded profile is given again only after a zero fill.
   regions.reset(new Regions(env));
   install(*regions);
-  read_all(env, data, "lines after the reset in self-refresh");
+  zero_fill(env, first);
+  zero_fill(env, second);
+  write_back(env, data);
+  read_all(env, data, "lines written back after the zero fill");
+  env.wait_ccol_clean("idle writeback after the lines were written back");
+  read_all(env, data, "lines after the idle writeback");
 }
 
 }  // namespace tb
