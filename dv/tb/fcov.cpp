@@ -70,6 +70,8 @@ const char* const kPositions[] = {"first", "middle", "last"};
 const char* const kKinds[] = {"read", "partial_write", "maintenance_read"};
 const char* const kOutcomes[] = {"clean", "corrected", "uncorrectable", "poisoned"};
 const char* const kCcolEvents[] = {"fill", "writeback", "read_hit", "read_after_fill", "write_hit", "write_after_fill"};
+// Events over all classes
+const char* const kCcolPlainEvents[] = {"fill_poisoned", "held_read", "reclaim"};
 const char* const kRelations[] = {"behind_migrator", "on_migrator_line", "ahead_of_migrator"};
 
 std::string cat(std::initializer_list<std::string> parts) {
@@ -136,6 +138,7 @@ Fcov::Fcov() {
   for (int c = 1; c < 4; c++)
     for (const char* event : kCcolEvents) declare(cat({"ccol", "class" + std::to_string(c), event}));
   declare("ccol.fill_repeated");
+  for (const char* event : kCcolPlainEvents) declare(cat({"ccol", event}));
 
   // Migration binding
   for (const char* dir : {"read", "write"})

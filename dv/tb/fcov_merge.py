@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Merge the functional coverage bins of every top-level test result in a build folder."""
 
+import collections
+import csv
 import glob
 import os
 import sys
@@ -19,11 +21,23 @@ def read_bins(path):
     return bins
 
 
+def read_unhit(path):
+    # Bins that no test is expected to hit, each with its reason
+    listed = {}
+    with open(path) as handle:
+        for row in csv.DictReader(handle):
+            if not row["bin"] or row["bin"].startswith("#"):
+                continue
+            listed[row["bin"]] = (row.get("reason") or "").strip()
+    return listed
+
+
 def main():
-    if len(sys.argv) != 2:
-        print("usage: fcov_merge.py BUILD_DIR")
+    if len(sys.argv) not in (2, 3):
+        print("usage: fcov_merge.py BUILD_DIR [UNHIT_LIST]")
         return 2
     build = sys.argv[1]
+    listed = read_unhit(sys.argv[2]) if len(sys.argv) == 3 else {}
 
     # Every result with a status must have its coverage file
     results = sorted(glob.glob(os.path.join(build, "tb_*", "results", "*.status")))
@@ -39,7 +53,7 @@ def main():
         try:
             bins = read_bins(path)
         except (OSError, ValueError) as error:
-            problems.append(str(error))
+            problems.append(f"missing or unreadable coverage file: {error}")
             continue
         for name, count in bins.items():
             if name not in merged:
@@ -47,16 +61,37 @@ def main():
                 order.append(name)
             merged[name] += count
 
-    # Print every bin, then the ones that no test hit
+    # Print every bin, then the hits per group and the bins that no test hit
     width = max((len(name) for name in order), default=0)
     for name in order:
         print(f"{name:<{width}} {merged[name]}")
+    groups = collections.OrderedDict()
+    for name in order:
+        row = groups.setdefault(name.split(".")[0], [0, 0])
+        row[0] += merged[name] > 0
+        row[1] += 1
+    print(f"{'group':<16} {'hit':>5} {'bins':>5}")
+    for group, (hit, total) in groups.items():
+        print(f"{group:<16} {hit:>5} {total:>5}")
     missed = [name for name in order if merged[name] == 0]
     print(f"fcov: {len(order) - len(missed)} of {len(order)} bins hit, {len(missed)} missed")
     for name in missed:
-        print(f"missed: {name}")
+        reason = listed.get(name)
+        print(f"missed: {name}" + (f" (listed: {reason})" if reason else " (not listed)"))
+
+    # A listed bin needs a reason and must still exist; a bin that a test now hits is only reported
+    for name, reason in listed.items():
+        if name not in merged:
+            problems.append(f"listed bin {name} is not declared")
+        elif not reason:
+            problems.append(f"listed bin {name} gives no reason")
+        elif merged[name] > 0:
+            print(f"fcov: listed bin {name} was hit {merged[name]} times and can leave the list")
+    unlisted = [name for name in missed if name not in listed]
+    if len(sys.argv) == 3 and unlisted:
+        problems.append(f"{len(unlisted)} missed bins are not listed with a reason")
     for problem in problems:
-        print(f"FAIL: missing or unreadable coverage file: {problem}")
+        print(f"FAIL: {problem}")
     return 1 if problems else 0
 
 

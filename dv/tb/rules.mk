@@ -6,7 +6,7 @@ TB_CXX_SRC := $(addprefix dv/tb/,tb_main.cpp env.cpp tests.cpp tests_power.cpp t
 TB_MODEL_SRC := $(addprefix dv/tb/,selftest.cpp timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp fcov.cpp) \
   dv/model/ols_codec.cpp
 TB_DEPS := $(wildcard dv/tb/*.h dv/tb/*.cpp dv/model/*.h dv/model/*.cpp rtl/*.f rtl/*/*.sv rtl/*/*.svh) \
-  sw/lk_hbmc_regs.h
+  sw/lk_hbmc_regs.h dv/coverage/coverage.h
 TB_CFLAGS := -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/sw
 TB_BUILD_JOBS ?= 4
 TB_VFLAGS := --cc --exe --hierarchical --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
@@ -232,7 +232,8 @@ tb-boot-rates: $(TB_REDUCED)
 	    { echo "FAIL: boot_rate_$$rate ended with status $$status (failure, crash or time-out)"; failed=1; }; \
 	done; exit $$failed
 
-# Functional coverage: merge the bins of every test result of this build folder
+# Functional coverage: merge the bins of every test result of this build folder. Every bin that no test
+# hits must be listed with its reason.
 .PHONY: fcov
 fcov:
-	@python3 dv/tb/fcov_merge.py $(BUILD)
+	@python3 dv/tb/fcov_merge.py $(BUILD) dv/coverage/fcov_unhit.csv

@@ -5,6 +5,7 @@
 #include <string>
 
 #include "../coverage/coverage.h"
+#include "fcov.h"
 #include "tests.h"
 
 using namespace tb;
@@ -63,6 +64,10 @@ int main(int argc, char** argv) {
   } catch (const StopTest& stop) {
     std::printf("test %s stopped at cycle %lld: %s\n", test->name, (long long)env.cycle(), stop.reason.c_str());
   }
+
+  // Count the fills that failed twice, from the stack models
+  for (int pc = 0; pc < kPcs; pc++) Fcov::get().hit("ccol.fill_poisoned", env.pc(pc).ccol_failed_fills());
+
   const int status = env.finish(test->name);
   lk::write_coverage("tb-" + std::string(test->name) + "-s" + std::to_string(seed));
   return status;
