@@ -106,8 +106,10 @@ def load_points(merged):
 
 
 def load_exclusions(path):
-    # Each row names one source line by its text; every point that starts there leaves the totals
+    # Each row names one source line by its text; every point that starts there leaves the totals. A row
+    # without text names a file that holds no coverage point at all, such as a module of wiring only.
     excluded = {}
+    pointless = {}
     problems = []
     with open(path) as handle:
         rows = [row for row in csv.DictReader(handle) if row["file"] and not row["file"].startswith("#")]
@@ -119,13 +121,16 @@ def load_exclusions(path):
         if not os.path.exists(source):
             problems.append(f"{row['file']}: file of an exclusion is gone")
             continue
+        if not row["text"].strip():
+            pointless[row["file"]] = row["reason"]
+            continue
         with open(source) as handle:
             matches = [number for number, text in enumerate(handle, 1) if text.strip() == row["text"].strip()]
         if len(matches) != 1:
             problems.append(f"{row['file']}: '{row['text']}' occurs {len(matches)} times, not once")
             continue
         excluded[(row["file"], matches[0])] = row["reason"]
-    return excluded, problems
+    return excluded, pointless, problems
 
 
 def load_units(path):
@@ -175,7 +180,7 @@ def main():
     points, spans = load_points(merged)
     if not points:
         fail("the merged file holds no RTL points")
-    excluded, problems = load_exclusions(args.exclusions)
+    excluded, pointless, problems = load_exclusions(args.exclusions)
     units = load_units(args.units)
 
     # Drop excluded points, with the source lines that they cover
@@ -220,7 +225,10 @@ def main():
         sources = [text.strip() for text in handle if text.strip().startswith("rtl/")]
     seen = {key[0] for key in points} | {path for path, _ in dropped_lines}
     missing = [path for path in sources if path.endswith(".sv") and not path.endswith("_pkg.sv")
-               and path not in seen]
+               and path not in seen and path not in pointless]
+    for path in sorted(pointless):
+        if path in seen:
+            problems.append(f"{path} is listed as holding no coverage point, but it holds some")
 
     lines = ["| Unit | Lines hit / lines | Lines | Branches hit / branches | Branches |",
              "| --- | --- | --- | --- | --- |"]
@@ -256,7 +264,8 @@ def main():
               f"{percent(row[2], row[3]):>6.1f}{mark}")
     print(f"{'all RTL':<10} {total[0]:>10} {total[1]:>7} {percent(total[0], total[1]):>6.1f}   {total[2]:>12} "
           f"{total[3]:>8} {percent(total[2], total[3]):>6.1f}")
-    print(f"coverage: {len(excluded)} exclusions applied, list in {args.exclusions}")
+    print(f"coverage: {len(excluded)} line exclusions applied and {len(pointless)} files without points, list in "
+          f"{args.exclusions}")
     print(f"coverage: table in {args.out}/table.md, uncovered lines in {args.out}/uncovered.txt")
 
     # Fail below the target for the whole RTL, on a source that no bench built, or on a bad exclusion
