@@ -496,6 +496,7 @@ TB_TEST(reset_in_self_refresh, kReducedOnly, 3000000,
   env.apply_map(env.map_cfg);
 
   // Read the lines under profile 0, which the reset gives every region
+  // The stack model keeps its contents through the init sequence, as a PHY that leaves self-refresh does.
   for (int pc = 0; pc < kPcs; pc++) {
     env.pc(pc).set_region(first, ols::profile0_mask(), 0);
     env.pc(pc).set_region(second, ols::profile0_mask(), 0);
