@@ -16,22 +16,33 @@ if row is None:
     sys.exit(f"equiv: no row {ident}")
 proof = next((r for r in csv.DictReader(open(f"{root}/dv/mutants/equivalent.csv")) if r["id"] == ident), {})
 lines = open(f"{root}/{row['file']}").readlines()
-index = int(row["line"]) - 1
-if index >= len(lines) or lines[index].strip() != row["old"]:
-    # Follow a line that moved, when its text is still there exactly once
-    matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
-    if len(matches) != 1:
-        sys.exit(f"equiv: the line of {ident} is gone from {row['file']}")
-    index = matches[0]
+sys.path.insert(0, f"{root}/dv/mutants")
+from run import locate
+index = locate(row, lines)
+if index is None:
+    sys.exit(f"equiv: the line of {ident} is gone from {row['file']} or found more than once")
 open(f"{work}/gold.sv", "w").writelines(lines)
 indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
 lines[index] = indent + row["new"] + "\n"
 open(f"{work}/gate.sv", "w").writelines(lines)
 unmatched = proof.get("unmatched") or os.environ.get("EQUIV_UNMATCHED", "")
 open(f"{work}/unmatched.txt", "w").write("\n".join(unmatched.split()) + "\n")
-open(f"{work}/row.txt", "w").write(f"{row['file']} {index + 1} {os.path.basename(row['file'])[:-3]}\n")
+
+# Mark a line that only simulation reads, inside an `ifndef SYNTHESIS branch or the `else of an `ifdef SYNTHESIS
+branches = []
+for text in lines[:index]:
+    words = text.split()
+    if words and words[0] in ("`ifdef", "`ifndef"):
+        branches.append([words[1:2] == ["SYNTHESIS"], words[0] == "`ifdef"])
+    elif words and words[0] == "`else" and branches:
+        branches[-1][1] = not branches[-1][1]
+    elif words and words[0] == "`endif" and branches:
+        branches.pop()
+checker = any(synthesis and not when_defined for synthesis, when_defined in branches)
+region = "checker" if checker else "design"
+open(f"{work}/row.txt", "w").write(f"{row['file']} {index + 1} {os.path.basename(row['file'])[:-3]} {region}\n")
 PY
-read -r file line top < "$work/row.txt"
+read -r file line top region < "$work/row.txt"
 others=$(grep -v '^+' "$root/rtl/lk_hbmc_src.f" | grep -v "^$file\$" | sed "s|^|$root/|" | tr '\n' ' ')
 
 # Take the register-file macro as a black box. Gold and gate keep the same instances, and a macro whose
@@ -45,8 +56,59 @@ module fakeregfile_64x64 (
 endmodule
 V
 
+# Elaborate both sides without source locations, which name each side's own file
+for side in gold gate; do
+  yosys -q -p "read_slang -D SYNTHESIS $others $work/macro.v $work/$side.sv --top $top -I $root/rtl/common
+    hierarchy -top $top; proc; write_rtlil $work/$side.full.il; opt_clean -purge
+    attrmap -remove src; attrmap -modattr -remove src; rename $top netlist; write_rtlil $work/$side.il" \
+    >"$work/$side.netlist.log" 2>&1 || { echo "equiv: $id $side does not elaborate"; exit 1; }
+done
+
+# Refuse a design line that the elaboration does not reach, such as one in a generate branch that the
+# default parameters leave out, because neither comparison below would then see the fault. A line inside a
+# procedural block counts as reached when the block is, because a block's flops carry only its first line.
+if [ "$region" = design ] && ! python3 - "$work/gold.full.il" "$work/gold.sv" "$line" <<'PY'
+import re, sys
+netlist, source, line = open(sys.argv[1]).read(), open(sys.argv[2]).readlines(), int(sys.argv[3])
+reached = set()
+for first, last in re.findall(r"gold\.sv:(\d+)\.\d+(?:-(\d+)\.\d+)?", netlist):
+    reached.update(range(int(first), int(last or first) + 1))
+if line in reached:
+    sys.exit(0)
+
+# Walk out through the enclosing lines, which have less indentation, to the procedural block, and take
+# it as reached when its first line or any line of its body is
+depth = len(source[line - 1]) - len(source[line - 1].lstrip())
+for number in range(line - 1, 0, -1):
+    text = source[number - 1]
+    if not text.strip() or text.lstrip().startswith("//"):
+        continue
+    indent = len(text) - len(text.lstrip())
+    if indent < depth:
+        depth = indent
+        if text.lstrip().startswith("always"):
+            last = number
+            while last < len(source) and (not source[last].strip() or
+                                          len(source[last]) - len(source[last].lstrip()) > indent):
+                last += 1
+            sys.exit(0 if reached & set(range(number, last + 2)) else 1)
+sys.exit(1)
+PY
+then
+  echo "equiv: $id NOT proved, line $line of $file is not elaborated with the module's default parameters"
+  exit 1
+fi
+
+# Take the two sides as equivalent when their netlists after removing unread logic are the same. That
+# holds for a line that only simulation reads and for logic that reaches only an assertion.
+if cmp -s "$work/gold.il" "$work/gate.il"; then
+  echo "equiv: $id proved, the elaborated netlists are the same ($region line)"
+  exit 0
+fi
+
 # Compare the two modules with Yosys's sequential equivalence passes. A register named in unmatched.txt
-# gets no equivalence point of its own, so only what it drives has to match.
+# gets no equivalence point of its own, so only what it drives has to match. Merge the logic that is the
+# same on both sides first, which leaves the SAT proofs to the cone of the fault.
 echo "equiv: $id $file:$line ($top), unmatched: $(tr '\n' ' ' < "$work/unmatched.txt")"
 cat > "$work/equiv.ys" <<YS
 read_slang -D SYNTHESIS $others $work/macro.v $work/gold.sv --top $top -I $root/rtl/common
@@ -61,6 +123,7 @@ proc; opt_clean; memory_map; opt -fast
 async2sync
 equiv_make -blacklist $work/unmatched.txt gold gate equiv
 hierarchy -top equiv
+equiv_struct
 equiv_simple -seq 3
 equiv_induct -seq 3
 equiv_status -assert
