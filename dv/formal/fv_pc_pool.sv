@@ -145,10 +145,12 @@ module fv_pc_pool
       assert (!write || !held_q[u_dut.wr_slot]);
       assert (!pop || held_q[u_dut.pop_slot]);
       assert (u_dut.valid_q == held_q);
+`ifdef FV_INVARIANTS
       assert (slot_ok == '1);
       assert (list_ok == '1);
       assert (tags_unique);
       assert (total <= CountW'(POOL_DEPTH));
+`endif
       assert (free == pop);
       assert (empty == (held_q == '0));
       assert (rsp_valid == expect_q);

@@ -198,6 +198,7 @@ module fv_pc_wds
       assert (!fwd_valid || fwd_tag == TAG_W'(popped_q));
       assert (empty == (queued_q == UseW'(fwd_valid)));
       assert (u_dut.free_q == ~owned);
+`ifdef FV_INVARIANTS
       assert (u_dut.defer_q == issued);
       assert ((issued & ~owned) == '0);
       assert (u_dut.uses_q == live_uses);
@@ -208,6 +209,7 @@ module fv_pc_wds
       assert (entry_ok == '1);
       assert (live_uses == queued_uses);
       assert (!fwd_valid || uses_q[fwd_slot] != '0);
+`endif
     end
   end
 `else

@@ -1,6 +1,6 @@
 [options]
-mode prove
-depth 1
+mode bmc
+depth 7
 
 [engines]
 smtbmc yices

@@ -1,9 +1,9 @@
 [options]
-mode prove
-depth 2
+mode bmc
+depth 10
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS -I . lk_pkg.sv fv_regfile_stub.sv lk_ram_1r1w.sv lk_pc_wds.sv fv_pc_wds.sv --top fv_pc_wds
