@@ -873,6 +873,10 @@ TB_TEST(dr14_retry_during_march, kReducedOnly, 2000000,
   auto march_busy = [&env] { return (env.apb_read(LK_DEFECT_MARCH_STATUS) & LK_DEFECT_MARCH_STATUS_BUSY_MASK) != 0; };
   int during_march = 0;
   for (int round = 0; round < kRounds; round++) during_march += demand_read(round, "march", march_busy);
+
+  // Stop the host load while the march ends. Under that load the model runs about five times slower, and no
+  // retry is checked in this part.
+  detach_all(env);
   env.wait([&] { return !march_busy(); }, 1500000, "MARCH_STATUS.BUSY to clear");
   for (int pc = 0; pc < kPcs; pc++) env.pc(pc).set_raw(false);
   std::printf("dr14: march of %d blocks took %u cycles\n", kMarchBlocks, env.apb_read(LK_DEFECT_MARCH_CYCLES));
@@ -880,6 +884,7 @@ TB_TEST(dr14_retry_during_march, kReducedOnly, 2000000,
 
   // Retry during a migration, which MARCH_START refuses to run beside
   migrations.order(0, migrating, 1);
+  attach_load(env, load);
   env.run(2000);
   int during_migration = 0;
   for (int round = kRounds; round < 2 * kRounds; round++)
@@ -889,10 +894,10 @@ TB_TEST(dr14_retry_during_march, kReducedOnly, 2000000,
   check(during_march >= kRounds / 2, "fewer than half the retries of the first phase met the march running");
   check(during_migration >= kRounds / 2, "fewer than half the retries of the second phase met the migration running");
 
-  // End of the scrubs and the migration
+  // Walk the rest of the region without the host load, for the same reason
+  detach_all(env);
   migrations.write(LK_RAS_SCRUB_INTERVAL, 0, "SCRUB_INTERVAL");
   migrations.finish(1500000);
-  detach_all(env);
   env.drain();
   expect_register(env, LK_RAS_MIGRATE_POISON, ~0u, 0, "MIGRATE_POISON");
   double worst = 0;
