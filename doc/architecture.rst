@@ -471,12 +471,29 @@ Refresh
 ``lk_refresh`` requests REFpb, REFab and the precharges that they need as auxiliary row commands, and it
 masks new ACTs and column commands to the banks that it is about to refresh (``block_bank_o``).
 
+The requests of ``lk_refresh``, ``lk_power`` and the timing apply, ``hold_i`` and ``block_bank_i`` are
+driven from flops of those units through the PC's priority mux (power, then refresh, then the timing
+apply), so no path runs from the queue state to the scheduler's input stage within one cycle. The PC
+registers which unit it presented, and ``aux_ready_o`` in cycle n + 1 answers that unit's request of
+cycle n, whatever the unit presents in cycle n + 1. From the answer until a taken command is on
+``row_cmd_o`` (for a PRE, or until its bank is closed), ``lk_refresh`` keeps its next request off that
+command's bank, off its whole SID for a REFPB, and off every bank for a PREA or REFAB. A staged command
+still leaves its bank ready in ``tim_status_t``, and a second request to it would wait in the stage for
+tRFCpb. A request to another SID can be presented in the cycle of the answer, so refresh commands still
+reach the stage every other cycle.
+
 Each bank has an owed count (0 to 15). An accumulator adds 64 x R in every cycle outside self-refresh,
 and each time it reaches tREFI it drops by tREFI and deals one refresh to the next bank in turn (0, 1, and
 so on to 63, then 0 again). Every bank is therefore dealt one refresh per tREFI / R cycles, and each dealt
 refresh adds one to its owed count. A REFPB to the bank, and every REFAB, pays one owed refresh. Clearing
 ``REFRESH_CFG.ENABLE`` clears the counts and the accumulator. The debt of the interface chapter never
 exceeds the owed count plus one, so the PC meets the limit of 9 by treating a bank that owes 8 as urgent.
+
+When ``REFRESH_CFG.ALL_BANK`` is set, every count is raised to the highest count of any bank. The search
+over the 64 counts has a pipeline stage of its own, so it uses the highest count of the cycle before. A
+refresh dealt in that cycle can leave its bank one above the others, which the round-robin dealing
+produces anyway, and a REFPB paid in that cycle can raise the other banks one count too high, which costs
+one more REFAB before the PC is idle. Neither lets a bank's count fall below what the bank owes.
 
 In per-bank mode a bank is blocked when any of these holds:
 
@@ -540,7 +557,10 @@ An entry starts once the count has reached ``PD_IDLE`` and the PC is quiet: no h
 arriving, no refresh owed or needed, no pull-in for a PHY update. The PC issues PREA if a bank is open and
 then PDE. When the count reaches ``SR_IDLE``, a PC in power-down issues PDX, waits tXP and enters
 self-refresh the same way with SRE, carrying what it owes. ``block_o`` holds the queue from the start of an
-entry until the PC is active again. A request that arrives before PDE or SRE issues cancels the entry.
+entry until the PC is active again. A request that arrives before PDE or SRE is presented cancels the
+entry. ``lk_power`` registers the cancel, so a request that arrives in the cycle in which PREA, PDE or SRE
+is presented does not withdraw it. The unit leaves the entry only in a cycle in which it presents nothing,
+after the answer to its last request, so a command that the scheduler took is always followed through.
 
 The PC leaves power-down when a request arrives, the refresh credit runs short, a refresh is urgent, a
 pull-in is asked for or a timing apply is pending. PDX is issued at least tXP after PDE, and the PC is
@@ -653,8 +673,8 @@ The scrub side of each PC presents a request only when its previous one, patrol 
 response, so slot 7 names exactly one request at any time and its response is matched on kind and the
 whole tag. A migration line takes the lowest of slots 0 to 5 that no line in flight holds and frees it
 when its WR issues, so no two lines share a number. A retried read takes neither a slot nor a
-maintenance entry, because the scheduler repeats it from its own entry. No march or migration traffic can
-therefore keep a retry out of the queue.
+maintenance entry, because the scheduler repeats it from its own entry, so no march or migration traffic
+can keep a retry out of the queue.
 
 The defect unit never runs its maintenance traffic beside a migration, because the register chapter
 refuses the commands that start it while a migration runs and the unit takes no record until the

@@ -155,6 +155,23 @@ function automatic bit can_act(int b, longint t);
   return 1;
 endfunction
 
+// Name the first rule that keeps an ACT from bank b in cycle t
+function automatic string act_rule(int b, longint t);
+  int s;
+  int g;
+  s = sid_of(b);
+  g = group_of(b);
+  if (low_power()) return "power-down or self-refresh";
+  if (bank_open[b]) return "bank open";
+  if (t < any_ready()) return "tRFCab, tXP or tXS";
+  if (t < pre_at[b] + t_rp) return $sformatf("tRP after PRE at %0d", pre_at[b]);
+  if (t < act_at[b] + t_rc) return $sformatf("tRC after ACT at %0d", act_at[b]);
+  if (t < refpb_at[b] + t_rfcpb) return $sformatf("tRFCpb after REFPB at %0d", refpb_at[b]);
+  if (t < sid_refpb_at[s] + t_rrefd) return $sformatf("tRREFD after REFPB at %0d", sid_refpb_at[s]);
+  if (t < group_act_at[g] + t_rrd_l) return $sformatf("tRRD_L after ACT at %0d", group_act_at[g]);
+  return $sformatf("tRRD_S after ACT at %0d", sid_act_at[s]);
+endfunction
+
 function automatic longint earliest_pre(int b);
   longint t;
   t = maxl(act_at[b] + t_ras, rd_at[b] + t_rtp);
@@ -278,7 +295,7 @@ function automatic void model_step(row_cmd_t row, col_cmd_t col);
   unique case (row.cmd)
     ROW_NOP: ;
     ROW_ACT: begin
-      if (!can_act(b, t)) model_error($sformatf("illegal ACT bank %0d", b));
+      if (!can_act(b, t)) model_error($sformatf("illegal ACT bank %0d (%s)", b, act_rule(b, t)));
       bank_open[b] = 1;
       act_at[b] = t;
       sid_act_at[sid_of(b)] = t;
@@ -365,4 +382,29 @@ function automatic void model_step(row_cmd_t row, col_cmd_t col);
     end
   end
   cycle_now++;
+endfunction
+
+// Clash of an auxiliary command with the commands in the output registers, as in the scheduler's stage
+function automatic bit aux_clash(aux_row_t a, row_cmd_t row, col_cmd_t col);
+  bit same_sid;
+  same_sid = sid_of(int'(row.bank)) == sid_of(int'(a.bank));
+  if (!(a.cmd inside {ROW_PRE, ROW_REFPB})) return row.cmd != ROW_NOP || col.cmd != COL_NOP;
+  return !(row.cmd inside {ROW_NOP, ROW_ACT, ROW_PRE, ROW_REFPB}) ||
+      (row.cmd inside {ROW_ACT, ROW_REFPB} && same_sid) || (row.cmd != ROW_NOP && row.bank == a.bank) ||
+      (col.cmd != COL_NOP && col.bank == a.bank);
+endfunction
+
+// Readiness of a staged auxiliary command
+function automatic bit aux_ok(aux_row_t a, tim_status_t st);
+  unique case (a.cmd)
+    ROW_PRE:   return st.pre_ok[a.bank];
+    ROW_REFPB: return st.refpb_ok[a.bank];
+    ROW_PREA:  return st.prea_ok;
+    ROW_REFAB: return st.refab_ok;
+    ROW_PDE:   return st.pde_ok;
+    ROW_PDX:   return st.pdx_ok;
+    ROW_SRE:   return st.sre_ok;
+    ROW_SRX:   return st.srx_ok;
+    default:   return 1;
+  endcase
 endfunction

@@ -27,6 +27,10 @@ module tb_power;
   logic               block;
   power_state_e       state;
   logic               hold;
+  logic               hold_q;
+  logic               stage_valid;
+  aux_row_t           stage;
+  logic               ack_q;
   row_cmd_t           row_q;
   col_cmd_t           col_q;
 
@@ -74,7 +78,7 @@ lk_power u_dut (
 
   // Hold the queue as lk_pc does, except in the cycles that lk_power requests a command
   assign hold = block && !req_valid;
-  assign req_ready = !hold;
+  assign req_ready = ack_q;
   assign wake = arrive || race_q;
   assign queue_empty = (work == 0);
 
@@ -85,16 +89,23 @@ lk_power u_dut (
     return rng;
   endfunction
 
-  // Stand in for the scheduler: serve queued work with ACT and RD, leave rows open
+  // Stand in for the scheduler: stage each request and answer it a cycle later, and serve queued
+  // work with ACT and RD, leaving rows open
   always @(posedge clk) begin
     row_cmd_t row_n;
     col_cmd_t col_n;
+    bit take;
+    bit fire;
     int b;
     if (!rst_n) begin
-      row_q  <= '{cmd: ROW_NOP, bank: '0, row: '0};
-      col_q  <= '{cmd: COL_NOP, bank: '0, col: '0};
-      tim_q  <= '0;
-      race_q <= 0;
+      row_q       <= '{cmd: ROW_NOP, bank: '0, row: '0};
+      col_q       <= '{cmd: COL_NOP, bank: '0, col: '0};
+      tim_q       <= '0;
+      race_q      <= 0;
+      hold_q      <= 1;
+      stage_valid <= 0;
+      stage       <= '{cmd: ROW_NOP, bank: '0, row: '0};
+      ack_q       <= 0;
     end else begin
       model_step(row_q, col_q);
       if (row_q.cmd == ROW_PDE) begin
@@ -117,7 +128,15 @@ lk_power u_dut (
 
       row_n = '{cmd: ROW_NOP, bank: '0, row: '0};
       col_n = '{cmd: COL_NOP, bank: '0, col: '0};
-      if (req_valid && req_ready) row_n = '{cmd: req.cmd, bank: req.bank, row: req.row};
+
+      // Fire the staged command, then take a new request into an empty stage
+      fire = stage_valid && !hold_q && !aux_clash(stage, row_q, col_q) && aux_ok(stage, tim_q);
+      if (fire) row_n = '{cmd: stage.cmd, bank: stage.bank, row: stage.row};
+      take = req_valid && !stage_valid && !aux_clash(req, row_q, col_q);
+      ack_q <= take;
+      if (take) stage <= req;
+      stage_valid <= take || (stage_valid && !fire);
+      hold_q <= hold;
 
       // A request arrives in the cycle that SRE sits in the command register
       race_q <= arrive_on_sre && (row_n.cmd == ROW_SRE);
@@ -133,7 +152,7 @@ lk_power u_dut (
         arrivals++;
       end
 
-      if (!hold && work > 0) begin
+      if (!hold_q && !stage_valid && work > 0) begin
         b = int'(rand_next() % 8);
         if (!block && bank_open[b] && can_col(b, 0, cycle_now)) begin
           col_n = '{cmd: COL_RD, bank: bank_t'(b), col: '0};

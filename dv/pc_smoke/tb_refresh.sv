@@ -36,6 +36,10 @@ module tb_refresh;
   logic                         req_valid;
   aux_row_t                     req;
   logic                         req_ready;
+  logic                         hold_q;
+  logic                         stage_valid;
+  aux_row_t                     stage;
+  logic                         ack_q;
   logic         [NUM_BANKS-1:0] block;
   logic                         urgent;
   logic                         need;
@@ -75,7 +79,7 @@ lk_refresh u_dut (
   initial clk = 0;
   always #1 clk = ~clk;
 
-  assign req_ready = !hold;
+  assign req_ready = ack_q;
 
   function automatic int unsigned rand_next();
     rng ^= rng << 13;
@@ -97,11 +101,18 @@ lk_refresh u_dut (
   always @(posedge clk) begin
     row_cmd_t row_n;
     col_cmd_t col_n;
+    bit take;
+    bit fire;
+    bit drop;
     int b;
     if (!rst_n) begin
-      row_q <= '{cmd: ROW_NOP, bank: '0, row: '0};
-      col_q <= '{cmd: COL_NOP, bank: '0, col: '0};
-      tim_q <= '0;
+      row_q       <= '{cmd: ROW_NOP, bank: '0, row: '0};
+      col_q       <= '{cmd: COL_NOP, bank: '0, col: '0};
+      tim_q       <= '0;
+      hold_q      <= 1;
+      stage_valid <= 0;
+      stage       <= '{cmd: ROW_NOP, bank: '0, row: '0};
+      ack_q       <= 0;
     end else begin
       model_step(row_q, col_q);
 
@@ -112,28 +123,40 @@ lk_refresh u_dut (
 
       row_n = '{cmd: ROW_NOP, bank: '0, row: '0};
       col_n = '{cmd: COL_NOP, bank: '0, col: '0};
-      if (req_valid && req_ready) begin
-        row_n = '{cmd: req.cmd, bank: req.bank, row: req.row};
-        if (req.cmd == ROW_REFPB && block_start[req.bank] != NEVER) begin
-          if (int'(cycle_now - block_start[req.bank]) > urgent_latency_max)
-            urgent_latency_max = int'(cycle_now - block_start[req.bank]);
-          block_start[req.bank] = NEVER;
+
+      // Fire or retire the staged command, then take a new request into an empty stage
+      fire = stage_valid && !hold_q && !aux_clash(stage, row_q, col_q) && aux_ok(stage, tim_q);
+      drop = stage_valid && !hold_q && !aux_clash(stage, row_q, col_q) && stage.cmd == ROW_PRE &&
+          !tim_q.open[stage.bank];
+      if (fire) begin
+        row_n = '{cmd: stage.cmd, bank: stage.bank, row: stage.row};
+        if (stage.cmd == ROW_REFPB && block_start[stage.bank] != NEVER) begin
+          if (int'(cycle_now - block_start[stage.bank]) > urgent_latency_max)
+            urgent_latency_max = int'(cycle_now - block_start[stage.bank]);
+          block_start[stage.bank] = NEVER;
         end
-        if (req.cmd == ROW_REFAB) begin
+        if (stage.cmd == ROW_REFAB) begin
           for (int k = 0; k < NUM_BANKS; k++) block_start[k] = NEVER;
         end
       end
+      take = req_valid && !stage_valid && !aux_clash(req, row_q, col_q);
+      ack_q <= take;
+      if (take) stage <= req;
+      stage_valid <= take || (stage_valid && !fire && !drop);
+      hold_q <= hold;
 
-      if (!hold && traffic != TRAFFIC_NONE) begin
+      // Keep own commands off the staged command's bank, and off every bank for a whole-slot one
+      if (!hold_q && traffic != TRAFFIC_NONE &&
+          !(stage_valid && !(stage.cmd inside {ROW_PRE, ROW_REFPB}))) begin
         if (traffic == TRAFFIC_STREAK) b = streak_bank;
         else b = pick_pending();
-        if (b >= 0 && !block[b] && bank_open[b]) begin
+        if (b >= 0 && !block[b] && bank_open[b] && !(stage_valid && int'(stage.bank) == b)) begin
           bit write;
           write = (traffic == TRAFFIC_RANDOM) && ((rand_next() & 1) != 0);
           if (can_col(b, write, cycle_now))
             col_n = '{cmd: write ? COL_WR : COL_RD, bank: bank_t'(b), col: '0};
         end
-        if (row_n.cmd == ROW_NOP) begin
+        if (row_n.cmd == ROW_NOP && !stage_valid) begin
           if (traffic == TRAFFIC_STREAK) b = streak_bank;
           else b = pick_pending();
           if (b >= 0 && !(col_n.cmd != COL_NOP && int'(col_n.bank) == b)) begin

@@ -145,7 +145,9 @@ module lk_pc
   logic                                           sel_pwr;
   logic                                           sel_ref;
   logic                                           sel_app;
-  logic                                           aux_take;
+  logic                                           sel_pwr_q;
+  logic                                           sel_ref_q;
+  logic                                           sel_app_q;
 
   // Check-column lookup, cache and slot path
   slot_class_t               [  NUM_PROFILES-1:0] profile_class;
@@ -464,16 +466,31 @@ module lk_pc
   assign hold = phy_hold || (pwr_block && !pwr_req_valid);
   assign block_bank = ref_block | {NUM_BANKS{app_block_all || (pwr_block && pwr_req_valid)}};
 
-  // Give the row slot to power, then refresh, then the timing apply
+  // Give the row slot to power, then refresh, then the timing apply. Every request and hold_i
+  // comes from flops of its unit, so nothing from the queue reaches the scheduler's input stage
+  // in the same cycle.
   assign sel_pwr = pwr_req_valid;
   assign sel_ref = !pwr_req_valid && ref_req_valid;
   assign sel_app = !pwr_req_valid && !ref_req_valid && app_req_valid;
   assign aux_valid = (sel_pwr || sel_ref || sel_app) && !hold;
   assign aux = sel_pwr ? pwr_req : sel_ref ? ref_req : app_req;
-  assign aux_take = aux_valid && aux_ready;
-  assign pwr_req_ready = aux_take && sel_pwr;
-  assign ref_req_ready = aux_take && sel_ref;
-  assign app_req_ready = aux_take && sel_app;
+
+  // Return the answer to the unit whose request was presented in the cycle before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_pwr_q <= 1'b0;
+      sel_ref_q <= 1'b0;
+      sel_app_q <= 1'b0;
+    end else begin
+      sel_pwr_q <= aux_valid && sel_pwr;
+      sel_ref_q <= aux_valid && sel_ref;
+      sel_app_q <= aux_valid && sel_app;
+    end
+  end
+
+  assign pwr_req_ready = aux_ready && sel_pwr_q;
+  assign ref_req_ready = aux_ready && sel_ref_q;
+  assign app_req_ready = aux_ready && sel_app_q;
 
   // Refresh. A timing apply waits for every timer to expire, so only urgent or pulled-in
   // refreshes go out while it runs.
@@ -843,9 +860,9 @@ module lk_pc
   `LK_ASSERT_KNOWN(HoldKnown, hold)
   `LK_ASSERT_KNOWN(AuxValidKnown, aux_valid)
   `LK_ASSERT(PoolWriteSingle, !(dec_pool_valid && fwd_valid))
-  `LK_ASSERT(AuxIssued, aux_take |=> row_cmd.cmd == $past(aux.cmd) && row_cmd.bank == $past
-                        (aux.bank))
-  `LK_ASSERT(NothingWhileHeld, hold |=> row_cmd.cmd == ROW_NOP && col_cmd.cmd == COL_NOP)
+  `LK_ASSERT(AnswerAfterRequest, aux_ready |-> $past(aux_valid))
+  // The scheduler registers hold_i, so a hold stops the commands of the cycle after next
+  `LK_ASSERT(NothingWhileHeld, $past(hold, 2) |-> row_cmd.cmd == ROW_NOP && col_cmd.cmd == COL_NOP)
   `LK_ASSERT(BlockedBankNoColumn, col_cmd.cmd != COL_NOP |-> !(|($past(block_bank)
                                   & (NUM_BANKS'(1) << col_cmd.bank))))
   `LK_ASSERT(BlockedBankNoActivate, row_cmd.cmd == ROW_ACT |-> !(|($past(block_bank)

@@ -62,7 +62,9 @@ module lk_pc_apply
 
   // A safe point: every bank precharged and no read in flight
   assign safe = tim_i.idle && reads_idle_i;
-  assign take = req_valid_o && req_ready_i;
+
+  // The scheduler answers a request one cycle after it was presented
+  assign take = req_ready_i;
 
   // Precharge all banks once the blocked queue has drained its reads
   assign req_valid_o = (state_q == ST_FORCE) && (settle_q == '0) && reads_idle_i && (|tim_i.open) &&
@@ -141,4 +143,5 @@ module lk_pc_apply
   `LK_ASSERT_KNOWN(AckKnown, apply_ack_o)
   `LK_ASSERT(LoadHeldOrBeforeInit, apply_ack_o |-> !init_started_i || quiesce_ack_i)
   `LK_ASSERT(PrechargeWhileBlocked, req_valid_o |-> block_all_o)
+  `LK_ASSERT(TakeAfterRequest, take |-> $past(req_valid_o))
 endmodule

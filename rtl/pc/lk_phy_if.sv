@@ -85,6 +85,7 @@ module lk_phy_if
 
   upd_e                      upd_d;
   upd_e                      upd_q;
+  logic                      held_q;
   logic                      any_req;
   logic                      upd_ack_q;
   logic                      quiesce_ack_q;
@@ -164,7 +165,8 @@ module lk_phy_if
         if (!any_req) upd_d = UPD_IDLE;
         else if (refresh_ready_i) upd_d = UPD_HOLD;
       end
-      UPD_HOLD: if (pipe_empty) upd_d = UPD_ACK;
+      // The scheduler registers the hold, so the pipe is judged from the hold's second cycle
+      UPD_HOLD: if (pipe_empty && held_q) upd_d = UPD_ACK;
       UPD_ACK:  if (!any_req) upd_d = UPD_IDLE;
       default:  upd_d = UPD_IDLE;
     endcase
@@ -200,6 +202,7 @@ module lk_phy_if
       rd_valid_q    <= 1'b0;
       flight_q      <= '0;
       upd_q         <= UPD_IDLE;
+      held_q        <= 1'b0;
       upd_ack_q     <= 1'b0;
       quiesce_ack_q <= 1'b0;
     end else begin
@@ -217,6 +220,7 @@ module lk_phy_if
       rd_valid_q    <= phy_rvalid_i;
       flight_q      <= flight_q + FLIGHT_W'(read_issued) - FLIGHT_W'(phy_rvalid_i);
       upd_q         <= upd_d;
+      held_q        <= (upd_q == UPD_HOLD);
       upd_ack_q     <= (upd_d == UPD_ACK) && phy_upd_req_i;
       quiesce_ack_q <= (upd_d == UPD_ACK) && quiesce_req_i;
     end

@@ -49,9 +49,12 @@ module lk_power
   logic     [WAIT_W-1:0] wait_q;
   logic                  to_sr_d;
   logic                  to_sr_q;
+  logic                  stop_q;
+  row_cmd_e              sent_q;
 
   logic                  quiet;
   logic                  leave;
+  logic                  cancel;
   logic                  pd_due;
   logic                  sr_due;
   logic                  waited;
@@ -63,14 +66,20 @@ module lk_power
   assign pd_due = cfg_i.pd_enable && (idle_q >= IDLE_W'(cfg_i.pd_idle));
   assign sr_due = cfg_i.sr_enable && (idle_q >= cfg_i.sr_idle);
   assign waited = (wait_q == '0);
-  assign take   = req_valid_o && req_ready_i;
+
+  // The scheduler answers a request one cycle after it was presented
+  assign take   = req_ready_i;
+
+  // Cancel an entry on a request. The request sees the cancel a cycle late, so that no path runs
+  // from the queue state to the row slot.
+  assign cancel = leave;
 
   // Pick the command that the current state asks for
   always_comb begin
     cmd = ROW_NOP;
     unique case (state_q)
       ST_ENTER: begin
-        if (waited && !leave) begin
+        if (waited && !stop_q) begin
           if (|tim_i.open) cmd = tim_i.prea_ok ? ROW_PREA : ROW_NOP;
           else if (to_sr_q) cmd = tim_i.sre_ok ? ROW_SRE : ROW_NOP;
           else cmd = tim_i.pde_ok ? ROW_PDE : ROW_NOP;
@@ -106,17 +115,18 @@ module lk_power
           wait_d  = SETTLE;
         end
       end
+      // Leave on a cancel only with no request awaiting its answer
       ST_ENTER: begin
         if (take) begin
           wait_d = SETTLE;
-          if (cmd == ROW_PDE) begin
+          if (sent_q == ROW_PDE) begin
             state_d = ST_PDN;
             wait_d  = WAIT_W'(timing_i.xp);
-          end else if (cmd == ROW_SRE) begin
+          end else if (sent_q == ROW_SRE) begin
             state_d = ST_SREF;
             wait_d  = WAIT_W'(T_CKESR);
           end
-        end else if (leave) begin
+        end else if (cancel && !req_valid_o) begin
           state_d = ST_ACTIVE;
         end
       end
@@ -179,11 +189,15 @@ module lk_power
       idle_q  <= '0;
       wait_q  <= '0;
       to_sr_q <= 1'b0;
+      stop_q  <= 1'b0;
+      sent_q  <= ROW_NOP;
     end else begin
       state_q <= state_d;
       idle_q  <= idle_d;
       wait_q  <= wait_d;
       to_sr_q <= to_sr_d;
+      stop_q  <= cancel;
+      if (req_valid_o && !take) sent_q <= cmd;
     end
   end
 
@@ -193,6 +207,7 @@ module lk_power
   `LK_ASSERT(
       ExitOnlyFromLowPower,
       req_valid_o && req_o.cmd inside {ROW_PDX, ROW_SRX} |-> state_o inside {PWR_PDN, PWR_SREF})
+  `LK_ASSERT(TakeAfterRequest, take |-> $past(req_valid_o))
   `LK_ASSERT(EntryWithBanksClosed,
              req_valid_o && req_o.cmd inside {ROW_PDE, ROW_SRE} |-> !(|tim_i.open))
 endmodule

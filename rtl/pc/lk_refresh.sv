@@ -67,6 +67,7 @@ module lk_refresh
   debt_t     [NUM_BANKS-1:0] debt_d;
   debt_t     [NUM_BANKS-1:0] debt_q;
   debt_t                     highest;
+  debt_t                     highest_q;
   ref_mode_e                 mode_q;
   logic                      to_all_bank;
   debt_t                     level_d;
@@ -117,6 +118,14 @@ module lk_refresh
   logic                      take_q;
   row_cmd_e                  take_cmd_q;
   bank_t                     take_bank_q;
+  row_cmd_e                  sent_cmd_q;
+  bank_t                     sent_bank_q;
+  logic                      flight_q;
+  row_cmd_e                  flight_cmd_q;
+  bank_t                     flight_bank_q;
+  logic                      issue_seen;
+  logic      [NUM_BANKS-1:0] flight_banks;
+  logic                      flight_global;
   logic                      req_valid_d;
   logic                      req_valid_q;
   aux_row_t                  req_d;
@@ -133,6 +142,11 @@ module lk_refresh
     end
   endfunction
 
+  // Bank vector of one SID
+  function automatic logic [NUM_BANKS-1:0] sid_banks(input logic [SID_W-1:0] sid);
+    for (int b = 0; b < NUM_BANKS; b++) sid_banks[b] = (b / BANKS_PER_SID) == int'(sid);
+  endfunction
+
   // Bank vector of a row command
   function automatic logic [NUM_BANKS-1:0] cmd_banks(input row_cmd_e cmd, input bank_t bank);
     cmd_banks = '0;
@@ -145,7 +159,8 @@ module lk_refresh
   assign counting = cfg_i.enable && started_q && !self_refresh_i;
   assign allowed  = cfg_i.enable && enable_i;
   assign per_bank = (cfg_i.mode == REF_PER_BANK);
-  assign take     = req_valid_o && req_ready_i;
+  // The scheduler answers a request one cycle after it was presented
+  assign take     = req_ready_i;
 
   // Count owed refreshes: one per tREFI/(64 R) cycles, dealt to the banks in turn
   always_comb begin
@@ -182,7 +197,9 @@ module lk_refresh
   end
 
   // Raise every bank to the highest debt when all-bank refresh is switched on. A REFAB pays one
-  // refresh of every bank, so banks left apart by per-bank refresh would never all owe together.
+  // refresh of every bank, so banks left apart by per-bank refresh would never all owe together. The
+  // search has its own stage, so the highest debt is one cycle old and can miss the refresh dealt
+  // or paid in the cycle before the switch.
   assign to_all_bank = cfg_i.enable && !per_bank && (mode_q == REF_PER_BANK);
 
   // Update the debt of every bank
@@ -192,7 +209,8 @@ module lk_refresh
     debt_t next;
 
     assign inc = tick && (event_bank_q == bank_t'(b));
-    assign dec = take && ((req_q.cmd == ROW_REFAB) || (req_q.cmd == ROW_REFPB && req_q.bank == bank_t'(b)));
+    assign dec = take && ((sent_cmd_q == ROW_REFAB) ||
+                          (sent_cmd_q == ROW_REFPB && sent_bank_q == bank_t'(b)));
 
     always_comb begin
       next = debt_q[b];
@@ -201,7 +219,7 @@ module lk_refresh
 
       debt_d[b] = next;
       if (!cfg_i.enable) debt_d[b] = '0;
-      else if (to_all_bank && highest > next) debt_d[b] = highest;
+      else if (to_all_bank && highest_q > next) debt_d[b] = highest_q;
     end
 
     assign urgent[b]    = (debt_q[b] >= DEBT_LIMIT);
@@ -267,7 +285,7 @@ module lk_refresh
   assign want_all = (&due) && !(|bank_pending_i);
   assign active = per_bank ? (force_bank | want_bank) : {NUM_BANKS{force_all || want_all}};
 
-  assign keep_now = take ? cmd_banks(req_q.cmd, req_q.bank) : '0;
+  assign keep_now = take ? cmd_banks(sent_cmd_q, sent_bank_q) : '0;
   assign keep_last = take_q ? cmd_banks(take_cmd_q, take_bank_q) : '0;
   assign block_d = allowed ? (active | keep_now | keep_last) : '0;
   assign settled = block_q & block_prev_q;
@@ -284,8 +302,9 @@ module lk_refresh
   end
 
   // Per-bank candidates: precharge an open bank, then refresh it once closed
-  assign cand_pre = settled & active & tim_i.open & tim_i.pre_ok & ~touched;
-  assign cand_ref = settled & active & ~tim_i.open & tim_i.refpb_ok & ~touched & ~sid_refreshed;
+  assign cand_pre = settled & active & tim_i.open & tim_i.pre_ok & ~touched & ~flight_banks;
+  assign cand_ref = settled & active & ~tim_i.open & tim_i.refpb_ok & ~touched & ~sid_refreshed &
+      ~flight_banks;
   assign cand = cand_pre | cand_ref;
   // Serve urgent banks first, then pulled-in banks, then idle ones
   assign cand_urgent = cand & urgent;
@@ -294,11 +313,41 @@ module lk_refresh
   assign cand_any = |cand;
   assign pick = first_bank(cand_pick);
 
+  // Follow a taken command until it reaches row_cmd_o, because the stage can hold it for a cycle
+  // or more and its bank still looks ready meanwhile. A staged PRE whose bank was closed by other
+  // means is retired without issue.
+  always_comb begin
+    issue_seen = 1'b0;
+    if (flight_cmd_q inside {ROW_PREA, ROW_REFAB}) issue_seen = (issued_i.cmd == flight_cmd_q);
+    else
+      issue_seen = (issued_i.cmd == flight_cmd_q && issued_i.bank == flight_bank_q) ||
+          (flight_cmd_q == ROW_PRE && !tim_i.open[flight_bank_q]);
+  end
+
+  // Keep the next request off the banks of a command in flight, and off its whole SID for a REFPB,
+  // whose tRREFD would hold the stage. A global command in flight stops every request.
+  always_comb begin
+    flight_banks  = '0;
+    flight_global = 1'b0;
+    if (take) begin
+      flight_banks  = cmd_banks(sent_cmd_q, sent_bank_q);
+      flight_global = sent_cmd_q inside {ROW_PREA, ROW_REFAB};
+      if (sent_cmd_q == ROW_REFPB)
+        flight_banks = flight_banks | sid_banks(sent_bank_q[BANK_W-1-:SID_W]);
+    end
+    if (flight_q && !issue_seen) begin
+      flight_banks  = flight_banks | cmd_banks(flight_cmd_q, flight_bank_q);
+      flight_global = flight_global || (flight_cmd_q inside {ROW_PREA, ROW_REFAB});
+      if (flight_cmd_q == ROW_REFPB)
+        flight_banks = flight_banks | sid_banks(flight_bank_q[BANK_W-1-:SID_W]);
+    end
+  end
+
   // Register the next request
   always_comb begin
     req_valid_d = 1'b0;
     req_d = '{cmd: ROW_NOP, bank: '0, row: '0};
-    if (allowed && !take && !issued_global) begin
+    if (allowed && !flight_global && !issued_global) begin
       if (per_bank) begin
         if (cand_any) begin
           req_valid_d = 1'b1;
@@ -336,23 +385,29 @@ module lk_refresh
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q    <= 1'b0;
-      mode_q       <= REF_PER_BANK;
-      acc_q        <= '0;
-      event_bank_q <= '0;
-      debt_q       <= '0;
-      level_q      <= '0;
-      credit_ok_q  <= 1'b1;
-      block_q      <= '0;
-      block_prev_q <= '0;
-      req_valid_q  <= 1'b0;
-      req_q        <= '{cmd: ROW_NOP, bank: '0, row: '0};
-      take_q       <= 1'b0;
-      take_cmd_q   <= ROW_NOP;
-      take_bank_q  <= '0;
-      defer_q      <= 1'b0;
-      defer_seen_q <= 1'b0;
-      defer_left_q <= '0;
+      started_q     <= 1'b0;
+      mode_q        <= REF_PER_BANK;
+      acc_q         <= '0;
+      event_bank_q  <= '0;
+      debt_q        <= '0;
+      level_q       <= '0;
+      credit_ok_q   <= 1'b1;
+      block_q       <= '0;
+      block_prev_q  <= '0;
+      req_valid_q   <= 1'b0;
+      req_q         <= '{cmd: ROW_NOP, bank: '0, row: '0};
+      take_q        <= 1'b0;
+      take_cmd_q    <= ROW_NOP;
+      take_bank_q   <= '0;
+      sent_cmd_q    <= ROW_NOP;
+      sent_bank_q   <= '0;
+      flight_q      <= 1'b0;
+      flight_cmd_q  <= ROW_NOP;
+      flight_bank_q <= '0;
+      highest_q     <= '0;
+      defer_q       <= 1'b0;
+      defer_seen_q  <= 1'b0;
+      defer_left_q  <= '0;
     end else begin
       started_q    <= started_q || enable_i;
       mode_q       <= cfg_i.mode;
@@ -366,8 +421,18 @@ module lk_refresh
       req_valid_q  <= req_valid_d;
       req_q        <= req_d;
       take_q       <= take;
-      take_cmd_q   <= req_q.cmd;
-      take_bank_q  <= req_q.bank;
+      take_cmd_q   <= sent_cmd_q;
+      take_bank_q  <= sent_bank_q;
+      if (req_valid_o) begin
+        sent_cmd_q  <= req_q.cmd;
+        sent_bank_q <= req_q.bank;
+      end
+      flight_q <= take || (flight_q && !issue_seen);
+      if (take) begin
+        flight_cmd_q  <= sent_cmd_q;
+        flight_bank_q <= sent_bank_q;
+      end
+      highest_q    <= highest;
       defer_q      <= defer_d;
       defer_seen_q <= defer_seen_d;
       defer_left_q <= defer_left_d;
@@ -383,4 +448,5 @@ module lk_refresh
              req_valid_o |-> req_o.cmd inside {ROW_PRE, ROW_REFPB, ROW_PREA, ROW_REFAB})
   `LK_ASSERT(NoRequestWhileSelfRefresh, self_refresh_i |-> !req_valid_o)
   `LK_ASSERT(HoldBackWithinWindow, defer_q |-> defer_left_q != '0)
+  `LK_ASSERT(TakeAfterRequest, take |-> $past(req_valid_o))
 endmodule
