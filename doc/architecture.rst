@@ -562,6 +562,12 @@ entry. ``lk_power`` registers the cancel, so a request that arrives in the cycle
 is presented does not withdraw it. The unit leaves the entry only in a cycle in which it presents nothing,
 after the answer to its last request, so a command that the scheduler took is always followed through.
 
+Self-refresh also needs clean check columns. ``lk_power`` counts ``SR_IDLE`` as reached only while the
+check-column cache reports ``flush_done_o`` and ``idle_o`` high, and an entry towards SRE is cancelled when
+either falls. A PC that has been idle for ``CCOL_IDLE`` cycles raises ``flush_i`` of its cache and keeps
+it up until a host or maintenance request arrives. The flush's own writebacks clear the idle count, so
+SRE follows the last writeback by at least ``SR_IDLE`` cycles.
+
 The PC leaves power-down when a request arrives, the refresh credit runs short, a refresh is urgent, a
 pull-in is asked for or a timing apply is pending. PDX is issued at least tXP after PDE, and the PC is
 active tXP after PDX. After a refresh exit the idle count is still past ``PD_IDLE``, so the PC enters
@@ -673,8 +679,8 @@ The scrub side of each PC presents a request only when its previous one, patrol 
 response, so slot 7 names exactly one request at any time and its response is matched on kind and the
 whole tag. A migration line takes the lowest of slots 0 to 5 that no line in flight holds and frees it
 when its WR issues, so no two lines share a number. A retried read takes neither a slot nor a
-maintenance entry, because the scheduler repeats it from its own entry, so no march or migration traffic
-can keep a retry out of the queue.
+maintenance entry, because the scheduler repeats it from its own entry. No march or migration traffic can
+therefore keep a retry out of the queue.
 
 The defect unit never runs its maintenance traffic beside a migration, because the register chapter
 refuses the commands that start it while a migration runs and the unit takes no record until the

@@ -20,6 +20,7 @@ module tb_power;
   logic               enable;
   logic               wake;
   logic               queue_empty;
+  logic               clean;
   tim_status_t        tim_q;
   logic               req_valid;
   aux_row_t           req;
@@ -65,6 +66,7 @@ lk_power u_dut (
       .enable_i     (enable),
       .wake_i       (wake),
       .queue_empty_i(queue_empty),
+      .ccol_clean_i (clean),
       .tim_i        (tim_q),
       .req_valid_o  (req_valid),
       .req_o        (req),
@@ -183,6 +185,7 @@ lk_power u_dut (
     @(negedge clk);
     rst_n = 0;
     enable = 1;
+    clean = 1;
     arrive = 0;
     arrive_on_sre = 0;
     work = 0;
@@ -278,6 +281,18 @@ lk_power u_dut (
           $sformatf(
           "violations %0d, SRE %0d, served after %0d cycles", model_errors, sre_count, sr_race_wait
           ));
+
+    $display("power: self-refresh waits for clean check columns");
+    restart();
+    clean = 0;
+    arrive_once();
+    repeat (int'(SR_IDLE) + 2000) @(negedge clk);
+    check("no_self_refresh_while_dirty", model_errors == 0 && sre_count == 0 && pde_count >= 1, $sformatf(
+          "violations %0d, SRE %0d, PDE %0d", model_errors, sre_count, pde_count));
+    clean = 1;
+    repeat (200) @(negedge clk);
+    check("self_refresh_once_clean", model_errors == 0 && sre_count == 1 && state == PWR_SREF, $sformatf(
+          "violations %0d, SRE %0d, state %0d", model_errors, sre_count, state));
 
     $display("power: enable dropped while powered down");
     restart();

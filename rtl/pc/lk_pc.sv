@@ -148,6 +148,9 @@ module lk_pc
   logic                                           sel_pwr_q;
   logic                                           sel_ref_q;
   logic                                           sel_app_q;
+  logic                                           ccol_clean;
+  logic                      [              15:0] flush_count_q;
+  logic                                           flush_q;
 
   // Check-column lookup, cache and slot path
   slot_class_t               [  NUM_PROFILES-1:0] profile_class;
@@ -182,9 +185,8 @@ module lk_pc
   /* verilator lint_off UNUSEDSIGNAL */
   // Whether a lookup hit serves only the cache's own bench
   logic                                           lookup_hit;
-  // The flush runs only from the cache's own bench until a safe point asks for it
-  logic                                           cb_flush_done;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           cb_flush_done;
   logic                                           cb_req_valid;
   sched_req_t                                     cb_req;
   logic                      [      CB_LINES-1:0] cb_read_ok;
@@ -290,6 +292,21 @@ module lk_pc
       if (init_start_i) init_started_q <= 1'b1;
       idle_q <= sched_empty && !sched_inflight && host_empty && pool_empty && wds_empty && rd_empty &&
           cb_idle && slot_idle;
+    end
+  end
+
+  // Write back dirty check columns once the PC has been idle for CCOL_IDLE cycles, and keep the
+  // flush up through its own writebacks until a host or maintenance request arrives
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_count_q <= '0;
+      flush_q       <= 1'b0;
+    end else if (!phy_init_done || host_req_valid_i || maint_req_valid_i) begin
+      flush_count_q <= '0;
+      flush_q       <= 1'b0;
+    end else if (!flush_q) begin
+      flush_count_q <= idle_q ? flush_count_q + 1'b1 : '0;
+      flush_q       <= idle_q && (flush_count_q >= power_cfg_i.ccol_idle);
     end
   end
 
@@ -524,6 +541,7 @@ module lk_pc
       phy_pull_in;
   assign pwr_queue_empty = sched_empty && !sched_inflight && host_empty && wds_empty && rd_empty &&
       cb_idle && slot_idle;
+  assign ccol_clean = cb_flush_done && cb_idle;
 
   lk_power u_power (
       .clk_i        (clk_i),
@@ -533,6 +551,7 @@ module lk_pc
       .enable_i     (pwr_enable),
       .wake_i       (pwr_wake),
       .queue_empty_i(pwr_queue_empty),
+      .ccol_clean_i (ccol_clean),
       .tim_i        (tim),
       .req_valid_o  (pwr_req_valid),
       .req_o        (pwr_req),
@@ -769,7 +788,7 @@ module lk_pc
       .wb_read_data_o    (wb_read_data),
       .unpin_valid_i     (cb_unpin_valid),
       .unpin_line_i      (cb_unpin_line),
-      .flush_i           (1'b0),
+      .flush_i           (flush_q),
       .flush_done_o      (cb_flush_done),
       .idle_o            (cb_idle)
   );

@@ -7,13 +7,15 @@ module lk_power
     // The assertions' disable iff samples the reset that clears every flop asynchronously
     input  logic         rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  power_cfg_t   cfg_i,
     /* verilator lint_off UNUSEDSIGNAL */
+    // The check-column idle time serves the PC's flush
+    input  power_cfg_t   cfg_i,
     // Only tXP and tXS of the timing set, and the open banks and power readiness bits, are used
     input  timing_t      timing_i,
     input  logic         enable_i,
     input  logic         wake_i,
     input  logic         queue_empty_i,
+    input  logic         ccol_clean_i,
     input  tim_status_t  tim_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic         req_valid_o,
@@ -64,15 +66,15 @@ module lk_power
   assign quiet  = enable_i && queue_empty_i && !wake_i;
   assign leave  = !quiet;
   assign pd_due = cfg_i.pd_enable && (idle_q >= IDLE_W'(cfg_i.pd_idle));
-  assign sr_due = cfg_i.sr_enable && (idle_q >= cfg_i.sr_idle);
+  assign sr_due = cfg_i.sr_enable && (idle_q >= cfg_i.sr_idle) && ccol_clean_i;
   assign waited = (wait_q == '0);
 
   // The scheduler answers a request one cycle after it was presented
   assign take   = req_ready_i;
 
-  // Cancel an entry on a request. The request sees the cancel a cycle late, so that no path runs
-  // from the queue state to the row slot.
-  assign cancel = leave;
+  // Cancel an entry on a request, and a self-refresh entry also on a dirty check column. The
+  // request sees the cancel a cycle late, so that no path runs from the queue state to the row slot.
+  assign cancel = leave || (to_sr_q && !ccol_clean_i);
 
   // Pick the command that the current state asks for
   always_comb begin
@@ -208,6 +210,7 @@ module lk_power
       ExitOnlyFromLowPower,
       req_valid_o && req_o.cmd inside {ROW_PDX, ROW_SRX} |-> state_o inside {PWR_PDN, PWR_SREF})
   `LK_ASSERT(TakeAfterRequest, take |-> $past(req_valid_o))
+  `LK_ASSERT(SelfRefreshClean, req_valid_o && req_o.cmd == ROW_SRE |-> $past(ccol_clean_i))
   `LK_ASSERT(EntryWithBanksClosed,
              req_valid_o && req_o.cmd inside {ROW_PDE, ROW_SRE} |-> !(|tim_i.open))
 endmodule
