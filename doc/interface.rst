@@ -14,15 +14,17 @@ Every port is synchronous to ``clk_i`` (480 MHz, 2.083 ns). There is one clock d
 so the logic leaves reset at the second rising edge of ``clk_i`` after ``rst_ni`` rises. In this section,
 cycle 1 is the clock cycle that starts at that edge. Every unit leaves reset at the same edge.
 
-A reset clears the whole block, and it does not keep the memory contents. Every queued and outstanding
-transaction is lost, an APB transfer in progress is abandoned, and the registers return to their reset
-values. The controller issues nothing while in reset, so refresh stops for the length of the reset, and
-the PHY's init sequence that follows may reset the stack. After a reset you must treat every line as
-undefined, including lines whose write returned its B before the reset, and write the data that you need
-again. The reset also returns every region to profile 0, clears the profiles, the region table and the
-slot pools, and drops the check columns that the cache held dirty, so before you give a region a degraded
-profile again you must zero fill it and its slot (see the Inline ECC chapter, Connection in the
-pseudo-channel).
+A reset clears the whole block. Every queued and outstanding transaction is lost, an APB transfer in
+progress is abandoned, and the registers return to their reset values. The controller does not keep the
+memory contents across a reset. It issues nothing while in reset, so refresh stops for the length of the
+reset, and whether the stack keeps its contents through the PHY's init sequence depends on the PHY (a
+self-refresh exit keeps them, a reset of the stack does not). Unless your PHY keeps them, you must treat
+every line as undefined after a reset and write the data that you need again. Even when it does, a write
+whose B was returned before the reset is lost if it had not reached the stack, and every byte that it
+covers then reads back its old or its new value. The reset also returns every region to profile 0,
+clears the profiles, the region table and the slot pools, and drops the check columns that the cache held
+dirty, so before you give a region a degraded profile again you must zero fill it and its slot (see the
+Inline ECC chapter, Connection in the pseudo-channel).
 After power-up the outputs are defined from the first falling edge of ``rst_ni`` or the first rising edge
 of ``clk_i`` with ``rst_ni`` low, whichever comes first.
 
@@ -63,11 +65,9 @@ of ``clk_i`` with ``rst_ni`` low, whichever comes first.
 
 A reset can leave the stack in power-down or self-refresh, or with banks open. The PHY's init sequence
 (from ``phy_init_req_o`` to ``phy_init_done_i``) must return the stack to the idle state with every bank
-precharged, because the PC then issues MRS and REFAB without PDX, SRX or PREA. The controller works the
-same whether the PHY leaves self-refresh with the contents kept or resets the stack. A PC enters
-self-refresh only with no dirty check column, so a stack that keeps its contents through the reset holds
-check bits that match its data, but the controller makes no use of that. Requests accepted before the
-init sequence ends wait in the queues.
+precharged, because the PC then issues MRS and REFAB without PDX, SRX or PREA. A PC enters self-refresh
+only with no dirty check column, so a stack that keeps its contents through a reset in self-refresh holds
+check bits that match its data. Requests accepted before the init sequence ends wait in the queues.
 
 Top-level ports
 ---------------
@@ -365,8 +365,8 @@ A PC enters self-refresh only with no dirty check column. Once it has been idle 
 it writes back every dirty check column, and it goes on doing so until a host or maintenance request
 arrives. When no request arrives, the writeback of the last dirty check column of a PC reaches the PHY
 within ``CCOL_IDLE`` + ``CMD_DELAY`` + RL + 8,448 cycles of the PC's last data column at the PHY
-(``CCOL_IDLE`` + 8,461 with the default set). The 8,448 cycles are the completion bound of a single-beat write, which
-covers each writeback. A PC whose idle count reaches ``SR_IDLE`` with dirty check columns waits for the
+(``CCOL_IDLE`` + 8,461 with the default set). The 8,448 cycles are the completion bound of a
+single-beat write, which covers each writeback. A PC whose idle count reaches ``SR_IDLE`` with dirty check columns waits for the
 writebacks and then for ``SR_IDLE`` idle cycles more before its SRE.
 
 .. list-table::
