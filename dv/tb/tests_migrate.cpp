@@ -327,8 +327,9 @@ TB_TEST(migrate_burst_slverr, kReducedOnly, 3000000,
 
 // Reset during a migration
 TB_TEST(migrate_reset, kReducedOnly, 3000000,
-        "a reset partway through a migration under traffic; afterwards no migration is active, the region is on "
-        "profile 0 with its data readable, and a new migration of the region completes") {
+        "a reset partway through a migration under traffic and a read of the region presented in the first cycle "
+        "after it; afterwards no migration is active, the region is on profile 0 with its data readable, and a new "
+        "migration of the region completes") {
   setup(env);
   Rng& rng = env.rng();
   const ols::Rows128 mask = random_mask(rng, int(rng.range(8, 60)));
@@ -354,9 +355,18 @@ TB_TEST(migrate_reset, kReducedOnly, 3000000,
   }
 
   env.apply_reset(8);
+
+  // Present a read of a touched line in the first cycle after the reset, and let it finish before the map
+  const uint64_t first_line = *follow->touched.begin();
+  const int64_t presented = env.cycle();
+  TxnPtr first = read_okay(env, 0, 2, first_line);
   env.wait([&env] { return !env.logic_in_reset(); }, 16, "reset release");
   env.wait([&env] { return env.init_done(); }, 4000, "init sequence of every PC");
+  wait_done(env, first, 20000);
+  std::printf("progress: cycle %lld: read presented at cycle %lld after the reset, handshake at %lld, done at %lld\n",
+              (long long)env.cycle(), (long long)presented, (long long)first->addr_cycle, (long long)first->done_cycle);
   env.apply_map(env.map_cfg);
+
   // Reset puts every region back on profile 0
   for (int pc = 0; pc < kPcs; pc++) {
     env.pc(pc).set_region(follow->region, ols::profile0_mask(), 0);
