@@ -10,6 +10,8 @@
 #include <numeric>
 #include <set>
 
+#include <unistd.h>
+
 #include "lk_hbmc_regs.h"
 #include "ols_codec.h"
 #include "reg_spec.h"
@@ -1319,7 +1321,18 @@ uint32_t expect_reg(Env& env, uint32_t addr, uint32_t expected, const std::strin
 }
 
 std::string repo_file(const std::string& relative) {
-  const std::string self = __FILE__;
+  std::string self = __FILE__;
+
+  // Resolve a relative source path against the build folder, which holds the executable
+  // ccache with a base directory compiles the sources under relative paths from that folder.
+  if (!self.empty() && self[0] != '/') {
+    char exe[4096];
+    const ssize_t length = readlink("/proc/self/exe", exe, sizeof(exe) - 1);
+    if (length > 0) {
+      const std::string path(exe, size_t(length));
+      self = path.substr(0, path.rfind('/') + 1) + self;
+    }
+  }
   const std::string tail = "dv/tb/tests.cpp";
   const size_t at = self.rfind(tail);
   return (at == std::string::npos ? std::string("./") : self.substr(0, at)) + relative;
