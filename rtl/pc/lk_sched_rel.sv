@@ -7,9 +7,9 @@ module lk_sched_rel
     input  logic                                        rst_ni,
     input  logic                                        alloc_i,
     input  logic     [    ENTRY_W-1:0]                  alloc_idx_i,
-    input  pc_addr_t                                    alloc_addr_i,
-    // Reads the bank fields of the entries
+    // Read only for their bank fields
     /* verilator lint_off UNUSEDSIGNAL */
+    input  pc_addr_t                                    alloc_addr_i,
     input  entry_t   [SCHED_DEPTH-1:0]                  entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic     [SCHED_DEPTH-1:0]                  alloc_bank_eq_o,
@@ -53,8 +53,13 @@ module lk_sched_rel
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) rel_q <= '{default: REL_NONE};
-    else rel_q <= rel_d;
+    if (!rst_ni) begin
+      for (int i = 0; i < SCHED_DEPTH; i++) begin
+        for (int j = 0; j < SCHED_DEPTH; j++) rel_q[i][j] <= REL_NONE;
+      end
+    end else begin
+      rel_q <= rel_d;
+    end
   end
 
   // Expand to the full matrices, without the diagonal
