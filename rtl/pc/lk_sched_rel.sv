@@ -53,13 +53,8 @@ module lk_sched_rel
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < SCHED_DEPTH; i++) begin
-        for (int j = 0; j < SCHED_DEPTH; j++) rel_q[i][j] <= REL_NONE;
-      end
-    end else begin
-      rel_q <= rel_d;
-    end
+    if (!rst_ni) rel_q <= '0;
+    else rel_q <= rel_d;
   end
 
   // Expand to the full matrices, without the diagonal
