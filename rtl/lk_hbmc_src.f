@@ -36,11 +36,13 @@ rtl/front/lk_xbar_voq.sv
 rtl/pc/lk_pc.sv
 rtl/pc/lk_pc_apply.sv
 rtl/pc/lk_pc_ccol.sv
+rtl/pc/lk_pc_check.sv
 rtl/pc/lk_pc_col.sv
 rtl/pc/lk_pc_host_in.sv
 rtl/pc/lk_pc_merge.sv
 rtl/pc/lk_pc_pool.sv
 rtl/pc/lk_pc_rd.sv
+rtl/pc/lk_pc_row.sv
 rtl/pc/lk_pc_slot.sv
 rtl/pc/lk_pc_wds.sv
 rtl/pc/lk_phy_if.sv

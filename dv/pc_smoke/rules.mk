@@ -14,7 +14,8 @@ PC_SMOKE_SRC_pc := rtl/pkg/lk_pkg.sv rtl/pc/lk_sched_pkg.sv $(wildcard rtl/ecc/l
   $(filter-out %_pkg.sv,$(wildcard rtl/pc/lk_sched*.sv)) rtl/pc/lk_refresh.sv rtl/pc/lk_power.sv \
   rtl/pc/lk_phy_if.sv rtl/pc/lk_pc_host_in.sv rtl/pc/lk_pc_wds.sv rtl/pc/lk_pc_merge.sv \
   rtl/pc/lk_pc_col.sv rtl/pc/lk_pc_rd.sv rtl/pc/lk_pc_pool.sv rtl/pc/lk_pc_apply.sv \
-  rtl/pc/lk_pc_ccol.sv rtl/pc/lk_pc_slot.sv rtl/pc/lk_pc.sv dv/pc_smoke/tb_pc.sv
+  rtl/pc/lk_pc_ccol.sv rtl/pc/lk_pc_slot.sv rtl/pc/lk_pc_check.sv rtl/pc/lk_pc_row.sv rtl/pc/lk_pc.sv \
+  dv/pc_smoke/tb_pc.sv
 
 TEST_TARGETS += test-pc-smoke
 PC_SMOKE_BINS := $(foreach b,$(PC_SMOKE_BENCHES),$(PC_SMOKE_BUILD)/$(b)/tb_$(b))

@@ -46,14 +46,11 @@ module lk_pc
     input  region_entry_t                  region_wr_i,
     input  migr_state_t                    migr_i,
     output logic                           migr_done_o,
-    output logic          [       TAG_W-1:0] migr_done_tag_o,
+    output logic          [     TAG_W-1:0] migr_done_tag_o,
     output logic                           migr_done_poison_o,
     output logic                           migr_settled_o,
     input  logic                           ccol_inval_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Slot numbers past the row range cannot lie inside the carve-out
     input  logic          [          15:0] ccol_inval_slot_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  slot_class_t                    ccol_inval_class_i,
     output logic                           ccol_inval_ready_o,
     output logic                           ecc_event_valid_o,
@@ -109,23 +106,9 @@ module lk_pc
   lk_sched_pkg::bank_ready_t                      tim_early;
   timing_t                                        timing;
 
-  // Refresh, power, PHY interface and timing apply
-  logic                                           ref_enable;
-  logic                      [     NUM_BANKS-1:0] ref_pending;
+  // Auxiliary row control and PHY interface
   logic                                           ref_credit_ok;
-  logic                                           ref_req_valid;
-  aux_row_t                                       ref_req;
-  logic                                           ref_req_ready;
-  logic                      [     NUM_BANKS-1:0] ref_block;
-  logic                                           ref_urgent;
-  logic                                           ref_need;
-  logic                                           pwr_enable;
-  logic                                           pwr_wake;
   logic                                           pwr_queue_empty;
-  logic                                           pwr_req_valid;
-  aux_row_t                                       pwr_req;
-  logic                                           pwr_req_ready;
-  logic                                           pwr_block;
   power_state_e                                   pwr_state;
   logic                                           phy_init_done;
   logic                                           phy_rvalid;
@@ -137,22 +120,9 @@ module lk_pc
   logic                      [    AXI_DATA_W-1:0] rd_data;
   logic                      [    SIDEBAND_W-1:0] rd_sb;
   logic                                           init_started_q;
-  logic                                           app_block_all;
-  logic                                           app_req_valid;
-  aux_row_t                                       app_req;
-  logic                                           app_req_ready;
-  logic                                           app_busy;
-  logic                                           sel_pwr;
-  logic                                           sel_ref;
-  logic                                           sel_app;
-  logic                                           sel_pwr_q;
-  logic                                           sel_ref_q;
-  logic                                           sel_app_q;
   logic                                           ccol_clean;
-  logic                      [              15:0] flush_count_q;
-  logic                                           flush_q;
 
-  // Check-column lookup, cache and slot path
+  // Check-column side
   slot_class_t               [  NUM_PROFILES-1:0] profile_class;
   logic                      [         ROW_W-1:0] carve_row;
   logic                                           host_lookup_valid;
@@ -164,53 +134,28 @@ module lk_pc
   slot_class_t                                    maint_lookup_class;
   logic                                           maint_lookup_fire;
   logic                                           maint_lookup_nofill;
-  logic                                           lookup_nofill;
   logic                                           maint_region_re;
   region_t                                        maint_region_idx;
   region_entry_t                                  maint_region;
-  logic                                           lookup_valid;
-  pc_addr_t                                       lookup_addr;
-  slot_class_t                                    lookup_class;
-  logic                                           lookup_ready;
-  cb_line_t                                       lookup_line;
   cb_line_t                                       fire_line;
   ccol_ref_t                                      migr_ccol;
   col_info_t                                      col_info_write;
-  logic                                           migr_unpin_q;
-  cb_line_t                                       migr_unpin_line_q;
-  logic                      [CB_UNPIN_PORTS-1:0] slot_unpin_valid;
-  cb_line_t                  [CB_UNPIN_PORTS-1:0] slot_unpin_line;
   logic                                           cb_wb_wait;
-  logic                      [         ROW_W-1:0] inval_row;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Whether a lookup hit serves only the cache's own bench
-  logic                                           lookup_hit;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                           cb_flush_done;
   logic                                           cb_req_valid;
   sched_req_t                                     cb_req;
   logic                      [      CB_LINES-1:0] cb_read_ok;
   logic                      [      CB_LINES-1:0] cb_write_ok;
-  logic                                           fill_issue_valid;
   logic                                           fill_valid;
   cb_line_t                                       fill_line;
   logic                                           fill_retry;
   logic                                           fill_ue;
   logic                      [CCOL_PAYLOAD_W-1:0] fill_data;
-  logic                                           access_valid;
-  logic                                           access_write;
-  cb_line_t                                       access_line;
-  cb_slot_t                                       access_slot;
-  cb_slot_data_t                                  access_wdata;
-  logic                                           access_poison;
   logic                                           access_held;
   cb_slot_data_t                                  access_rdata;
   logic                                           access_poison_out;
-  logic                                           wb_read_valid;
   logic                      [CCOL_PAYLOAD_W-1:0] wb_read_data;
-  logic                      [CB_UNPIN_PORTS-1:0] cb_unpin_valid;
-  cb_line_t                  [CB_UNPIN_PORTS-1:0] cb_unpin_line;
   logic                                           cb_idle;
+  logic                                           request;
   logic                                           slot_idle;
 
   // Datapath
@@ -292,21 +237,6 @@ module lk_pc
       if (init_start_i) init_started_q <= 1'b1;
       idle_q <= sched_empty && !sched_inflight && host_empty && pool_empty && wds_empty && rd_empty &&
           cb_idle && slot_idle;
-    end
-  end
-
-  // Write back dirty check columns once the PC has been idle for CCOL_IDLE cycles, and keep the
-  // flush up through its own writebacks until a host or maintenance request arrives
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_count_q <= '0;
-      flush_q       <= 1'b0;
-    end else if (!phy_init_done || host_req_valid_i || maint_req_valid_i) begin
-      flush_count_q <= '0;
-      flush_q       <= 1'b0;
-    end else if (!flush_q) begin
-      flush_count_q <= idle_q ? flush_count_q + 1'b1 : '0;
-      flush_q       <= idle_q && (flush_count_q >= power_cfg_i.ccol_idle);
     end
   end
 
@@ -479,108 +409,41 @@ module lk_pc
       .early_o  (tim_early)
   );
 
-  // Hold the queue while the stack is powered down, except for the cycles that lk_power requests
-  assign hold = phy_hold || (pwr_block && !pwr_req_valid);
-  assign block_bank = ref_block | {NUM_BANKS{app_block_all || (pwr_block && pwr_req_valid)}};
-
-  // Give the row slot to power, then refresh, then the timing apply. Every request and hold_i
-  // comes from flops of its unit, so nothing from the queue reaches the scheduler's input stage
-  // in the same cycle.
-  assign sel_pwr = pwr_req_valid;
-  assign sel_ref = !pwr_req_valid && ref_req_valid;
-  assign sel_app = !pwr_req_valid && !ref_req_valid && app_req_valid;
-  assign aux_valid = (sel_pwr || sel_ref || sel_app) && !hold;
-  assign aux = sel_pwr ? pwr_req : sel_ref ? ref_req : app_req;
-
-  // Return the answer to the unit whose request was presented in the cycle before
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sel_pwr_q <= 1'b0;
-      sel_ref_q <= 1'b0;
-      sel_app_q <= 1'b0;
-    end else begin
-      sel_pwr_q <= aux_valid && sel_pwr;
-      sel_ref_q <= aux_valid && sel_ref;
-      sel_app_q <= aux_valid && sel_app;
-    end
-  end
-
-  assign pwr_req_ready = aux_ready && sel_pwr_q;
-  assign ref_req_ready = aux_ready && sel_ref_q;
-  assign app_req_ready = aux_ready && sel_app_q;
-
-  // Refresh. A timing apply waits for every timer to expire, so only urgent or pulled-in
-  // refreshes go out while it runs.
-  assign ref_enable = phy_init_done && !pwr_block;
-  assign ref_pending = bank_pending | {NUM_BANKS{app_busy}};
-
-  lk_refresh u_refresh (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cfg_i         (refresh_cfg_i),
-      .timing_i      (timing),
-      .temp_i        (temp_i),
-      .enable_i      (ref_enable),
-      .self_refresh_i(pwr_state == PWR_SREF),
-      .tim_i         (tim),
-      .bank_pending_i(ref_pending),
-      .issued_i      (row_cmd),
-      .pull_in_i     (phy_pull_in),
-      .credit_ok_o   (ref_credit_ok),
-      .req_valid_o   (ref_req_valid),
-      .req_o         (ref_req),
-      .req_ready_i   (ref_req_ready),
-      .block_bank_o  (ref_block),
-      .urgent_o      (ref_urgent),
-      .need_o        (ref_need)
-  );
-
-  // Power
-  assign pwr_enable = phy_init_done && !app_busy;
-  assign pwr_wake = host_pending || maint_req_valid_i || cb_req_valid || ref_need || ref_urgent ||
-      phy_pull_in;
+  // Auxiliary row commands from refresh, power and the timing apply
+  assign request = host_pending || maint_req_valid_i || cb_req_valid;
   assign pwr_queue_empty = sched_empty && !sched_inflight && host_empty && wds_empty && rd_empty &&
       cb_idle && slot_idle;
-  assign ccol_clean = cb_flush_done && cb_idle;
 
-  lk_power u_power (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (power_cfg_i),
-      .timing_i     (timing),
-      .enable_i     (pwr_enable),
-      .wake_i       (pwr_wake),
-      .queue_empty_i(pwr_queue_empty),
-      .ccol_clean_i (ccol_clean),
-      .tim_i        (tim),
-      .req_valid_o  (pwr_req_valid),
-      .req_o        (pwr_req),
-      .req_ready_i  (pwr_req_ready),
-      .block_o      (pwr_block),
-      .state_o      (pwr_state)
-  );
-
-  // Timing set
-  lk_pc_apply u_apply (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .shadow_i      (timing_shadow_i),
-      .apply_req_i   (timing_apply_req_i),
-      .apply_ack_o   (timing_apply_ack_o),
-      .timing_o      (timing),
-      .init_started_i(init_started_q),
-      .init_done_i   (phy_init_done),
-      .tim_i         (tim),
-      .issued_i      (row_cmd),
-      .reads_idle_i  (!sched_inflight && rd_empty && slot_idle),
-      .power_active_i(pwr_state == PWR_ACTIVE && !pwr_block),
-      .quiesce_req_o (quiesce_req),
-      .quiesce_ack_i (quiesce_ack),
-      .block_all_o   (app_block_all),
-      .req_valid_o   (app_req_valid),
-      .req_o         (app_req),
-      .req_ready_i   (app_req_ready),
-      .busy_o        (app_busy)
+  lk_pc_row u_row (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .refresh_cfg_i     (refresh_cfg_i),
+      .power_cfg_i       (power_cfg_i),
+      .timing_shadow_i   (timing_shadow_i),
+      .timing_apply_req_i(timing_apply_req_i),
+      .timing_apply_ack_o(timing_apply_ack_o),
+      .timing_o          (timing),
+      .temp_i            (temp_i),
+      .init_started_i    (init_started_q),
+      .init_done_i       (phy_init_done),
+      .tim_i             (tim),
+      .issued_i          (row_cmd),
+      .bank_pending_i    (bank_pending),
+      .reads_idle_i      (!sched_inflight && rd_empty && slot_idle),
+      .queue_empty_i     (pwr_queue_empty),
+      .request_i         (request),
+      .ccol_clean_i      (ccol_clean),
+      .phy_hold_i        (phy_hold),
+      .pull_in_i         (phy_pull_in),
+      .credit_ok_o       (ref_credit_ok),
+      .quiesce_req_o     (quiesce_req),
+      .quiesce_ack_i     (quiesce_ack),
+      .aux_valid_o       (aux_valid),
+      .aux_o             (aux),
+      .aux_ready_i       (aux_ready),
+      .block_bank_o      (block_bank),
+      .hold_o            (hold),
+      .power_state_o     (pwr_state)
   );
 
   // Drop read returns that arrive before the init sequence ends. They belong to reads issued before
@@ -692,128 +555,60 @@ module lk_pc
       .empty_o          (rd_empty)
   );
 
-  // Check-column lookup for the host and maintenance intakes
-  lk_pc_ccol u_ccol (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .profile_mask_i(ecc_cfg_i.masks),
-      .map_cfg_i     (map_cfg_i),
-      .slot_class_o  (profile_class),
-      .carve_row_o   (carve_row),
-      .host_valid_i  (host_lookup_valid),
-      .host_addr_i   (host_lookup_addr),
-      .host_class_i  (host_lookup_class),
-      .host_fire_o   (host_lookup_fire),
-      .maint_valid_i (maint_lookup_valid),
-      .maint_addr_i  (maint_lookup_addr),
-      .maint_class_i (maint_lookup_class),
-      .maint_nofill_i(maint_lookup_nofill),
-      .maint_fire_o  (maint_lookup_fire),
-      .fire_line_o   (fire_line),
-      .lookup_valid_o(lookup_valid),
-      .lookup_addr_o (lookup_addr),
-      .lookup_class_o(lookup_class),
-      .lookup_nofill_o(lookup_nofill),
-      .lookup_ready_i(lookup_ready),
-      .lookup_line_i (lookup_line)
-  );
-
-  // Send a migration's write to the column of its new slot
-  always_comb begin
-    col_info_write = col_info;
-    if (col_info.kind == REQ_MIGRATE && col_cmd.cmd inside {COL_WR, COL_WRA})
-      col_info_write.ccol = migr_ccol;
-  end
-
-  // Release the new column a cycle after the WR, beside the scheduler's release of the old one
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) migr_unpin_q <= 1'b0;
-    else
-      migr_unpin_q <= col_info_write.kind == REQ_MIGRATE && col_cmd.cmd inside {COL_WR, COL_WRA} &&
-        col_info_write.ccol.pinned;
-  end
-
-  always_ff @(posedge clk_i) begin
-    migr_unpin_line_q <= col_info_write.ccol.line;
-  end
-
-  assign slot_unpin_valid = {migr_unpin_q, ccol_unpin_valid};
-  assign slot_unpin_line = {migr_unpin_line_q, ccol_unpin_line};
-
-  // First row of a slot to invalidate
-  assign inval_row = carve_row + {ccol_inval_slot_i[ROW_W-3:0], 2'b00};
-
-  // Report fill reads and writeback writes at their column issue
-  assign fill_issue_valid = col_cmd.cmd inside {COL_RD, COL_RDA} && col_info.kind == REQ_CB_FILL;
-  assign wb_read_valid = col_cmd.cmd inside {COL_WR, COL_WRA} && col_info.kind == REQ_CB_WB;
-
-  lk_cbcache u_cbcache (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .lookup_valid_i    (lookup_valid),
-      .lookup_addr_i     (lookup_addr),
-      .lookup_class_i    (lookup_class),
-      .lookup_nofill_i   (lookup_nofill),
-      .lookup_ready_o    (lookup_ready),
-      .lookup_line_o     (lookup_line),
-      .lookup_hit_o      (lookup_hit),
-      .cb_req_valid_o    (cb_req_valid),
-      .cb_req_o          (cb_req),
-      .cb_req_ready_i    (sched_cb_ready),
-      .wb_wait_o         (cb_wb_wait),
-      .inval_valid_i     (ccol_inval_valid_i),
-      .inval_row_i       (inval_row),
-      .inval_class_i     (ccol_inval_class_i),
-      .inval_ready_o     (ccol_inval_ready_o),
-      .read_ok_o         (cb_read_ok),
-      .write_ok_o        (cb_write_ok),
-      .fill_issue_valid_i(fill_issue_valid),
-      .fill_issue_line_i (cb_line_t'(col_info.tag)),
-      .fill_valid_i      (fill_valid),
-      .fill_line_i       (fill_line),
-      .fill_retry_i      (fill_retry),
-      .fill_ue_i         (fill_ue),
-      .fill_data_i       (fill_data),
-      .access_valid_i    (access_valid),
-      .access_write_i    (access_write),
-      .access_line_i     (access_line),
-      .access_slot_i     (access_slot),
-      .access_wdata_i    (access_wdata),
-      .access_poison_i   (access_poison),
-      .access_held_o     (access_held),
-      .access_rdata_o    (access_rdata),
-      .access_poison_o   (access_poison_out),
-      .wb_read_valid_i   (wb_read_valid),
-      .wb_read_line_i    (cb_line_t'(col_info.tag)),
-      .wb_read_data_o    (wb_read_data),
-      .unpin_valid_i     (cb_unpin_valid),
-      .unpin_line_i      (cb_unpin_line),
-      .flush_i           (flush_q),
-      .flush_done_o      (cb_flush_done),
-      .idle_o            (cb_idle)
-  );
-
-  // Slot reads, slot writes and pin releases at depth CMD_DELAY + RL after their column command
-  lk_pc_slot u_slot (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .rl_i           (timing.rl),
-      .col_cmd_i      (col_cmd),
-      .col_info_i     (col_info_write),
-      .enc_user_i     (enc_user_out),
-      .enc_valid_i    (enc_valid_out),
-      .enc_slot_i     (enc_slot_out),
-      .unpin_valid_i  (slot_unpin_valid),
-      .unpin_line_i   (slot_unpin_line),
-      .access_valid_o (access_valid),
-      .access_write_o (access_write),
-      .access_line_o  (access_line),
-      .access_slot_o  (access_slot),
-      .access_wdata_o (access_wdata),
-      .access_poison_o(access_poison),
-      .unpin_valid_o  (cb_unpin_valid),
-      .unpin_line_o   (cb_unpin_line),
-      .idle_o         (slot_idle)
+  // Check-column lookup, cache, slot accesses and idle writeback
+  lk_pc_check u_check (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .profile_mask_i     (ecc_cfg_i.masks),
+      .map_cfg_i          (map_cfg_i),
+      .ccol_idle_i        (power_cfg_i.ccol_idle),
+      .rl_i               (timing.rl),
+      .init_done_i        (phy_init_done),
+      .pc_idle_i          (idle_q),
+      .request_i          (host_req_valid_i || maint_req_valid_i),
+      .slot_class_o       (profile_class),
+      .carve_row_o        (carve_row),
+      .host_valid_i       (host_lookup_valid),
+      .host_addr_i        (host_lookup_addr),
+      .host_class_i       (host_lookup_class),
+      .host_fire_o        (host_lookup_fire),
+      .maint_valid_i      (maint_lookup_valid),
+      .maint_addr_i       (maint_lookup_addr),
+      .maint_class_i      (maint_lookup_class),
+      .maint_nofill_i     (maint_lookup_nofill),
+      .maint_fire_o       (maint_lookup_fire),
+      .fire_line_o        (fire_line),
+      .cb_req_valid_o     (cb_req_valid),
+      .cb_req_o           (cb_req),
+      .cb_req_ready_i     (sched_cb_ready),
+      .wb_wait_o          (cb_wb_wait),
+      .read_ok_o          (cb_read_ok),
+      .write_ok_o         (cb_write_ok),
+      .inval_valid_i      (ccol_inval_valid_i),
+      .inval_slot_i       (ccol_inval_slot_i),
+      .inval_class_i      (ccol_inval_class_i),
+      .inval_ready_o      (ccol_inval_ready_o),
+      .col_cmd_i          (col_cmd),
+      .col_info_i         (col_info),
+      .migr_ccol_i        (migr_ccol),
+      .col_info_write_o   (col_info_write),
+      .sched_unpin_valid_i(ccol_unpin_valid),
+      .sched_unpin_line_i (ccol_unpin_line),
+      .enc_valid_i        (enc_valid_out),
+      .enc_slot_i         (enc_slot_out),
+      .enc_user_i         (enc_user_out),
+      .fill_valid_i       (fill_valid),
+      .fill_line_i        (fill_line),
+      .fill_retry_i       (fill_retry),
+      .fill_ue_i          (fill_ue),
+      .fill_data_i        (fill_data),
+      .access_held_o      (access_held),
+      .access_rdata_o     (access_rdata),
+      .access_poison_o    (access_poison_out),
+      .wb_read_data_o     (wb_read_data),
+      .cache_idle_o       (cb_idle),
+      .slot_idle_o        (slot_idle),
+      .clean_o            (ccol_clean)
   );
 
   lk_ols_codec #(
@@ -876,10 +671,7 @@ module lk_pc
   assign idle_o        = idle_q;
   assign power_state_o = pwr_state;
 
-  `LK_ASSERT_KNOWN(HoldKnown, hold)
-  `LK_ASSERT_KNOWN(AuxValidKnown, aux_valid)
   `LK_ASSERT(PoolWriteSingle, !(dec_pool_valid && fwd_valid))
-  `LK_ASSERT(AnswerAfterRequest, aux_ready |-> $past(aux_valid))
   // The scheduler registers hold_i, so a hold stops the commands of the cycle after next
   `LK_ASSERT(NothingWhileHeld, $past(hold, 2) |-> row_cmd.cmd == ROW_NOP && col_cmd.cmd == COL_NOP)
   `LK_ASSERT(BlockedBankNoColumn, col_cmd.cmd != COL_NOP |-> !(|($past(block_bank)
