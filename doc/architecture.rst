@@ -320,12 +320,6 @@ command closes in this cycle, and it rechecks the winner against the status. A c
 the first cycle in which its timing allows it. The row pick is built the same way per SID. A column
 command carries auto-precharge when no other queued entry hits its row.
 
-Whether two entries share a SID, a group or a bank changes only when one of them is allocated. The new
-entry's bank is therefore compared with every entry once, in its handshake cycle, and each pair keeps the
-result (none, same SID, same group or same bank) until one of its entries is allocated again. The first
-level reads these registered relations instead of comparing addresses, and the same-line compare of
-`Hazards and completion`_ reuses the bank part of the compare.
-
 A row is opened or precharged only for an entry that could take its column command in the current direction:
 resolved, waiting on no other entry, not held back by an urgent older entry of its bank, and for a write
 holding its data and owing no forward. An entry that waits on an older entry of its line therefore never

@@ -56,7 +56,6 @@ rtl/pc/lk_sched_enq.sv
 rtl/pc/lk_sched_entry.sv
 rtl/pc/lk_sched_hazard.sv
 rtl/pc/lk_sched_pick.sv
-rtl/pc/lk_sched_rel.sv
 rtl/pc/lk_sched_select.sv
 rtl/pc/lk_timing.sv
 rtl/ras/lk_defect.sv

@@ -4,7 +4,7 @@ SCHED_SMOKE_JOBS ?= 4
 SCHED_SMOKE_SRC := rtl/pkg/lk_pkg.sv rtl/common/lk_ram_1r1w.sv rtl/pc/lk_sched_pkg.sv rtl/pc/lk_timing.sv \
   rtl/pc/lk_sched_entry.sv rtl/pc/lk_sched_age.sv rtl/pc/lk_sched_enq.sv rtl/pc/lk_sched_hazard.sv \
   rtl/pc/lk_sched_bank.sv rtl/pc/lk_sched_dir.sv rtl/pc/lk_sched_select.sv rtl/pc/lk_sched_pick.sv \
-  rtl/pc/lk_sched_rel.sv rtl/pc/lk_sched.sv dv/sched_smoke/sched_smoke_tb.sv
+  rtl/pc/lk_sched.sv dv/sched_smoke/sched_smoke_tb.sv
 
 TEST_TARGETS += test-sched-smoke
 

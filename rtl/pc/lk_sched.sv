@@ -65,10 +65,6 @@ module lk_sched
   bank_t      [SCHED_DEPTH-1:0]                  entry_bank;
   logic       [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] older;
   logic       [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] order;
-  logic       [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] same_sid;
-  logic       [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] same_group;
-  logic       [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] same_bank;
-  logic       [SCHED_DEPTH-1:0]                  alloc_bank_eq;
 
   logic                                          alloc;
   logic       [    ENTRY_W-1:0]                  alloc_idx;
@@ -86,7 +82,7 @@ module lk_sched
   logic [SCHED_DEPTH-1:0] col_sel, row_sel;
   logic [SCHED_DEPTH-1:0] shared;
   logic [SCHED_DEPTH-1:0] write_ready, read_ready;
-  logic [SCHED_DEPTH-1:0] held, maint_first;
+  logic [SCHED_DEPTH-1:0] maint_block, maint_first;
   logic  [NUM_BANKS-1:0]            bank_open;
   logic  [NUM_BANKS-1:0][ROW_W-1:0] bank_row;
   logic                             urgent;
@@ -202,37 +198,22 @@ module lk_sched
       .order_o    (order)
   );
 
-  // Bank relations, written once per entry when it is allocated
-  lk_sched_rel u_rel (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .alloc_i        (alloc),
-      .alloc_idx_i    (alloc_idx),
-      .alloc_addr_i   (alloc_req.addr),
-      .entry_i        (entry),
-      .alloc_bank_eq_o(alloc_bank_eq),
-      .same_sid_o     (same_sid),
-      .same_group_o   (same_group),
-      .same_bank_o    (same_bank)
-  );
-
   lk_sched_hazard u_hazard (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .alloc_i        (alloc),
-      .alloc_idx_i    (alloc_idx),
-      .alloc_kind_i   (alloc_req.kind),
-      .alloc_addr_i   (alloc_req.addr),
-      .alloc_bank_eq_i(alloc_bank_eq),
-      .entry_i        (entry),
-      .complete_i     (complete),
-      .buf_valid_i    (buf_ready_valid_i),
-      .buf_idx_i      (buf_ready_idx_i),
-      .resolve_o      (resolve),
-      .resolve_idx_o  (resolve_idx),
-      .resolve_bank_o (resolve_bank),
-      .target_o       (target),
-      .resolve_info_o (resolve_info)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_i       (alloc),
+      .alloc_idx_i   (alloc_idx),
+      .alloc_kind_i  (alloc_req.kind),
+      .alloc_addr_i  (alloc_req.addr),
+      .entry_i       (entry),
+      .complete_i    (complete),
+      .buf_valid_i   (buf_ready_valid_i),
+      .buf_idx_i     (buf_ready_idx_i),
+      .resolve_o     (resolve),
+      .resolve_idx_o (resolve_idx),
+      .resolve_bank_o(resolve_bank),
+      .target_o      (target),
+      .resolve_info_o(resolve_info)
   );
 
   lk_sched_bank u_bank (
@@ -259,7 +240,7 @@ module lk_sched
       .entry_i      (entry),
       .write_ready_i(write_ready),
       .read_ready_i (read_ready),
-      .held_i       (held),
+      .maint_block_i(maint_block),
       .wb_wait_i    (cb_wb_wait_i),
       .urgent_o     (urgent),
       .urgent_idx_o (urgent_idx),
@@ -274,9 +255,6 @@ module lk_sched
       .entry_i      (entry),
       .older_i      (older),
       .order_i      (order),
-      .same_sid_i   (same_sid),
-      .same_group_i (same_group),
-      .same_bank_i  (same_bank),
       .act_ok_i     (tim_early_i.act_ok),
       .pre_ok_i     (tim_early_i.pre_ok),
       .rd_ok_i      (tim_early_i.rd_ok),
@@ -293,7 +271,7 @@ module lk_sched
       .shared_o     (shared),
       .write_ready_o(write_ready),
       .read_ready_o (read_ready),
-      .held_o       (held),
+      .maint_block_o(maint_block),
       .maint_first_o(maint_first)
   );
 

@@ -13,7 +13,7 @@ module lk_sched_dir
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic   [SCHED_DEPTH-1:0] write_ready_i,
     input  logic   [SCHED_DEPTH-1:0] read_ready_i,
-    input  logic   [SCHED_DEPTH-1:0] held_i,
+    input  logic   [SCHED_DEPTH-1:0] maint_block_i,
     input  logic                     wb_wait_i,
     output logic                     urgent_o,
     output logic   [    ENTRY_W-1:0] urgent_idx_o,
@@ -78,7 +78,8 @@ module lk_sched_dir
       logic held;
       logic waited;
       logic counted;
-      held = held_i[i];
+      held = (head_q.urgent && head_q.bank == bank_of(entry_i[i].addr) &&
+              head_q.idx != ENTRY_W'(i)) || maint_block_i[i];
       waited = entry_i[i].blocking || (wb_wait_i && entry_i[i].kind == REQ_CB_WB);
       counted = kind_host(entry_i[i].kind) || entry_i[i].maint_aged;
       host_writes_d = host_writes_d + CNT_W'(write_ready_i[i] && counted);

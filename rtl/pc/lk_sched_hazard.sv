@@ -9,7 +9,6 @@ module lk_sched_hazard
     input  logic      [    ENTRY_W-1:0] alloc_idx_i,
     input  req_kind_e                   alloc_kind_i,
     input  pc_addr_t                    alloc_addr_i,
-    input  logic      [SCHED_DEPTH-1:0] alloc_bank_eq_i,
     // Reads the line, chain and write fields of the entries
     /* verilator lint_off UNUSEDSIGNAL */
     input  entry_t    [SCHED_DEPTH-1:0] entry_i,
@@ -39,11 +38,10 @@ module lk_sched_hazard
   logic [    MERGE_W-1:0] dep_buf;
   logic                   forward;
 
-  // Compare the new line with every entry, reusing the bank compare of the relations
+  // Compare the new line with every entry
   always_comb begin
     for (int i = 0; i < SCHED_DEPTH; i++) begin
-      match_d[i] = entry_i[i].valid && alloc_bank_eq_i[i] && entry_i[i].addr.row == alloc_addr_i.row
-          && entry_i[i].addr.col == alloc_addr_i.col;
+      match_d[i] = entry_i[i].valid && entry_i[i].addr == alloc_addr_i;
     end
   end
 

@@ -73,7 +73,6 @@ module lk_sched_pick
   logic [SCHED_DEPTH-1:0] col_live, col_win;
   logic [SCHED_DEPTH-1:0] row_live, row_win;
   logic [SCHED_DEPTH-1:0] col_ready;
-  logic [NUM_BANKS-1:0] rd_go, wr_go;
   logic ccd_s_1_d, ccd_s_2_d, ccd_l_2_d, wtr_s_1_d, wtr_s_2_d, wtr_l_2_d, rtw_1_d, rtw_2_d;
   logic ccd_s_1, ccd_s_2, ccd_l_2, wtr_s_1, wtr_s_2, wtr_l_2, rtw_1, rtw_2;
 
@@ -100,17 +99,15 @@ module lk_sched_pick
   // Tell whether an auxiliary command may not issue beside the commands in the output registers. It
   // takes whole commands and reads only their codes and banks.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic aux_clash(input aux_row_t request, input row_cmd_t row_out,
-                                     input col_cmd_t col_out);
-    logic row_busy, col_busy, stop, same_sid, same_bank;
-    row_busy  = row_out.cmd != ROW_NOP;
-    col_busy  = col_out.cmd != COL_NOP;
-    stop      = row_stop(row_out.cmd);
-    same_sid  = row_out.bank[BANK_W-1-:SID_W] == request.bank[BANK_W-1-:SID_W];
-    same_bank = row_out.bank == request.bank;
-    if (!(request.cmd inside {ROW_PRE, ROW_REFPB})) return row_busy || col_busy;
-    return stop || (row_out.cmd inside {ROW_ACT, ROW_REFPB} && same_sid) || (row_busy && same_bank)
-        || (col_busy && col_out.bank == request.bank);
+  function automatic logic aux_clash(input aux_row_t aux, input row_cmd_t row, input col_cmd_t col);
+    logic col_busy;
+    col_busy = col.cmd != COL_NOP;
+    if (!(aux.cmd inside {ROW_PRE, ROW_REFPB})) return row.cmd != ROW_NOP || col_busy;
+    return row_stop(
+        row.cmd
+    ) || (row.cmd inside {ROW_ACT, ROW_REFPB} &&
+          row.bank[BANK_W-1-:SID_W] == aux.bank[BANK_W-1-:SID_W]) ||
+        (row.cmd != ROW_NOP && row.bank == aux.bank) || (col_busy && col.bank == aux.bank);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -201,10 +198,6 @@ module lk_sched_pick
       && !aux_conflict;
   assign aux_ready_o = aux_ack_q;
 
-  // Combine the bank flags before the lookup of each entry
-  assign rd_go = tim_i.rd_ok & ~block_bank_i;
-  assign wr_go = tim_i.wr_ok & ~block_bank_i;
-
   // Mask the column candidates that this cycle's commands have made illegal
   always_comb begin
     for (int i = 0; i < SCHED_DEPTH; i++) begin
@@ -235,8 +228,8 @@ module lk_sched_pick
 
       // Look up the bank status before the pick, not after it
       if (is_forward) col_ready[i] = 1'b1;
-      else if (entry_i[i].phase == PH_READ) col_ready[i] = rd_go[bank];
-      else col_ready[i] = wr_go[bank];
+      else if (entry_i[i].phase == PH_READ) col_ready[i] = tim_i.rd_ok[bank] && !block_bank_i[bank];
+      else col_ready[i] = tim_i.wr_ok[bank] && !block_bank_i[bank];
     end
   end
 

@@ -13,14 +13,6 @@ package lk_sched_pkg;
     PH_FORWARD   = 2'd3
   } phase_e;
 
-  // Bank relation of two entries, each level implying those below it
-  typedef enum logic [1:0] {
-    REL_NONE  = 2'd0,
-    REL_SID   = 2'd1,
-    REL_GROUP = 2'd2,
-    REL_BANK  = 2'd3
-  } rel_e;
-
   // Entry state as seen by the rest of the scheduler
   typedef struct packed {
     logic                   valid;

@@ -11,9 +11,6 @@ module lk_sched_select
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic   [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] older_i,
     input  logic   [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] order_i,
-    input  logic   [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] same_sid_i,
-    input  logic   [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] same_group_i,
-    input  logic   [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] same_bank_i,
     input  logic   [  NUM_BANKS-1:0]                  act_ok_i,
     input  logic   [  NUM_BANKS-1:0]                  pre_ok_i,
     input  logic   [  NUM_BANKS-1:0]                  rd_ok_i,
@@ -30,7 +27,7 @@ module lk_sched_select
     output logic   [SCHED_DEPTH-1:0]                  shared_o,
     output logic   [SCHED_DEPTH-1:0]                  write_ready_o,
     output logic   [SCHED_DEPTH-1:0]                  read_ready_o,
-    output logic   [SCHED_DEPTH-1:0]                  held_o,
+    output logic   [SCHED_DEPTH-1:0]                  maint_block_o,
     output logic   [SCHED_DEPTH-1:0]                  maint_first_o
 );
   logic [SCHED_DEPTH-1:0] col_ok, fwd_ok, row_need, is_fwd;
@@ -44,6 +41,7 @@ module lk_sched_select
   logic [SCHED_DEPTH-1:0] maint_urgent;
   logic [SCHED_DEPTH-1:0] maint_block_d, maint_block_q;
   logic [SCHED_DEPTH-1:0] maint_urgent_q;
+  logic [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] same_sid, same_group, same_bank;
   logic [NUM_BANKS-1:0] rd_ready, wr_ready, act_ready, pre_ready;
 
   // Combine the bank flags first, so that each entry looks up four of them
@@ -67,7 +65,6 @@ module lk_sched_select
       urgent_block = (urgent_i && urgent_bank_i == bank && urgent_idx_i != ENTRY_W'(i))
           || maint_block_q[i];
       maint_urgent[i] = read_pend && entry_i[i].maint_aged;
-      held_o[i] = urgent_block;
 
       // Column command ready now
       col_ok[i] = entry_i[i].hit && !urgent_block
@@ -99,6 +96,25 @@ module lk_sched_select
 
   assign col_set = col_ok | fwd_ok;
 
+  // Compare the banks of every pair of entries once
+  for (genvar i = 0; i < SCHED_DEPTH; i++) begin : g_pair
+    for (genvar j = 0; j < SCHED_DEPTH; j++) begin : g_with
+      if (j > i) begin : g_upper
+        assign same_sid[i][j]   = entry_i[i].addr.sid == entry_i[j].addr.sid;
+        assign same_group[i][j] = same_sid[i][j] && entry_i[i].addr.bg == entry_i[j].addr.bg;
+        assign same_bank[i][j]  = same_group[i][j] && entry_i[i].addr.ba == entry_i[j].addr.ba;
+      end else if (j < i) begin : g_lower
+        assign same_sid[i][j]   = same_sid[j][i];
+        assign same_group[i][j] = same_group[j][i];
+        assign same_bank[i][j]  = same_bank[j][i];
+      end else begin : g_self
+        assign same_sid[i][j]   = 1'b0;
+        assign same_group[i][j] = 1'b0;
+        assign same_bank[i][j]  = 1'b0;
+      end
+    end
+  end
+
   // Keep the first column candidate of each group in pick order, forwards forming a group of their own
   for (genvar i = 0; i < SCHED_DEPTH; i++) begin : g_col
     always_comb begin
@@ -106,7 +122,7 @@ module lk_sched_select
       beaten = 1'b0;
       for (int j = 0; j < SCHED_DEPTH; j++) begin
         logic same_key;
-        same_key = is_fwd[i] ? is_fwd[j] : !is_fwd[j] && same_group_i[i][j];
+        same_key = is_fwd[i] ? is_fwd[j] : !is_fwd[j] && same_group[i][j];
         beaten   = beaten | (col_set[j] && order_i[i][j] && same_key);
       end
       col_sel_d[i] = col_set[i] && !beaten;
@@ -116,22 +132,22 @@ module lk_sched_select
   // Look for eligible hits and for other users of the row in the same bank
   always_comb begin
     for (int i = 0; i < SCHED_DEPTH; i++) begin
-      eligible_d[i] = |(eligible_hit & same_bank_i[i]);
-      shared_d[i]   = |(row_user & same_bank_i[i]);
+      eligible_d[i] = |(eligible_hit & same_bank[i]);
+      shared_d[i]   = |(row_user & same_bank[i]);
     end
   end
 
   // Hold back younger entries of the bank of a maintenance read past its cap
   always_comb begin
     for (int i = 0; i < SCHED_DEPTH; i++) begin
-      maint_block_d[i] = |(maint_urgent & same_bank_i[i] & older_i[i]);
+      maint_block_d[i] = |(maint_urgent & same_bank[i] & older_i[i]);
     end
   end
 
   // Keep the first row candidate of each SID in pick order
   always_comb begin
     for (int i = 0; i < SCHED_DEPTH; i++) begin
-      row_sel_d[i] = row_ok[i] && !(|(row_ok & order_i[i] & same_sid_i[i]));
+      row_sel_d[i] = row_ok[i] && !(|(row_ok & order_i[i] & same_sid[i]));
     end
   end
 
@@ -156,5 +172,6 @@ module lk_sched_select
   assign col_sel_o = col_sel_q;
   assign row_sel_o = row_sel_q;
   assign shared_o = shared_q;
+  assign maint_block_o = maint_block_q;
   assign maint_first_o = maint_urgent_q;
 endmodule
