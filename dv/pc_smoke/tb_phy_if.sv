@@ -89,6 +89,16 @@ module tb_phy_if;
   initial clk = 0;
   always #1 clk = ~clk;
 
+  // Fail a run that waits forever on a handshake
+  localparam int unsigned WATCHDOG_CYCLES = 100_000;
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL watchdog (no finish after %0d cycles)", WATCHDOG_CYCLES);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_phy_if: watchdog");
+  end
+
   function automatic int unsigned rand_next();
     rng ^= rng << 13;
     rng ^= rng >> 17;
