@@ -99,13 +99,15 @@ elab-reduced:
 	@mkdir -p $(BUILD)/elab
 	@syn/elab_check.sh $(REDUCED_F) $(BUILD)/elab/reduced
 
-# One target per mutant row that runs in CI
-MUTANT_IDS = $(shell python3 dv/mutants/run.py --list)
+# One target per mutant row of the listed units. CI runs the units of ci_units.txt, and
+# `make mutants MUTANT_UNITS=dv/mutants/all_units.txt` runs every row of the table.
+MUTANT_UNITS ?= dv/mutants/ci_units.txt
+MUTANT_IDS = $(shell python3 dv/mutants/run.py --units $(MUTANT_UNITS) --list)
 MUTANT_STEPS = $(addprefix mutant-,$(MUTANT_IDS))
 
 # MUTANT_REVISION names a commit to copy instead of the working tree
 mutant-%:
-	@python3 dv/mutants/run.py --work $(abspath $(BUILD))/mutants --only $* \
+	@python3 dv/mutants/run.py --units $(MUTANT_UNITS) --work $(abspath $(BUILD))/mutants --only $* \
 	  $(if $(MUTANT_REVISION),--revision $(MUTANT_REVISION))
 
 # Equivalence proofs of the rows in equivalent.csv, which a mutant run also uses in place of the test
