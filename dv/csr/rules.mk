@@ -14,10 +14,12 @@ TEST_TARGETS += test-csr
 
 test-csr-build: $(foreach n,$(CSR_BUILDS),$(CSR_BUILD)/$(n)/Vtb_csr_top)
 
+# Line coverage keeps the switch network's stage vector from being split, which Verilator reports as a
+# circular path (UNOPTFLAT), so the bench does not stop on that warning
 $(CSR_BUILD)/%/Vtb_csr_top: $(CSR_SOURCES)
 	@mkdir -p $(@D)
 	@echo "csr: building $*x$*"
-	@$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
+	@$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique -Wno-UNOPTFLAT \
 	  --top-module tb_csr_top -GNUM_PORTS=$* -GNUM_PCS=$* \
 	  +incdir+rtl/common -Mdir $(@D) -o Vtb_csr_top \
 	  $(BENCH_CXX_OPT) -CFLAGS "-std=c++17 -I$(CURDIR) -DTB_NUM_PCS=$* -DTB_NUM_PORTS=$*" \
