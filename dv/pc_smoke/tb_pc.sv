@@ -359,7 +359,7 @@ lk_pc u_dut (
       if (u_dut.col_cmd.cmd inside {COL_RD, COL_RDA} && u_dut.col_info.kind == REQ_CB_FILL)
         fills_seen++;
       if (u_dut.rd_done_valid && u_dut.rd_done.held) replays_seen++;
-      if (u_dut.lookup_valid && !u_dut.lookup_ready) lookup_wait++;
+      if (u_dut.u_check.lookup_valid && !u_dut.u_check.lookup_ready) lookup_wait++;
       else lookup_wait = 0;
       if (lookup_wait > lookup_wait_max) lookup_wait_max = lookup_wait;
 
