@@ -339,6 +339,8 @@ void Env::enter_reset() {
 void Env::step() {
   const ResetPhase fall = fall_phase_;
   fall_phase_ = kNoFall;
+  // A first fall with or after the rising edge leaves that edge's assertions on the power-up state
+  const bool power_up_edge = !powered_ && (fall == kWithRisingEdge || fall == kHighHalf);
 
   // An early fall idles the inputs for the whole cycle, a late one lets this cycle's transfers run
   if (fall == kWithFallingEdge || fall == kLowHalf) enter_reset();
@@ -380,6 +382,11 @@ void Env::step() {
   if ((cycle_ & 255) == 0)
     for (auto& m : masters_) m->check_bound(cycle_);
 
+  if (power_up_edge && context_->gotError()) {
+    std::printf("env: RTL assertion messages above came at the edge where rst_ni fell and are not counted\n");
+    context_->gotError(false);
+    context_->gotFinish(false);
+  }
   if (context_->gotError()) {
     TB_FAIL("cycle %lld: RTL assertion failed (message above)", (long long)cycle_);
     throw StopTest{"RTL assertion"};
