@@ -12,10 +12,7 @@
 #include "addr_model.h"
 #include "bits.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
 #include "../coverage/coverage.h"
-#endif
 
 namespace {
 

@@ -8,10 +8,7 @@
 #include "Vlk_xbar.h"
 #include "bits.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
 #include "../coverage/coverage.h"
-#endif
 
 namespace {
 
