@@ -99,15 +99,17 @@ module lk_sched_pick
   // Tell whether an auxiliary command may not issue beside the commands in the output registers. It
   // takes whole commands and reads only their codes and banks.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic aux_clash(input aux_row_t aux, input row_cmd_t row, input col_cmd_t col);
-    logic col_busy;
-    col_busy = col.cmd != COL_NOP;
-    if (!(aux.cmd inside {ROW_PRE, ROW_REFPB})) return row.cmd != ROW_NOP || col_busy;
-    return row_stop(
-        row.cmd
-    ) || (row.cmd inside {ROW_ACT, ROW_REFPB} &&
-          row.bank[BANK_W-1-:SID_W] == aux.bank[BANK_W-1-:SID_W]) ||
-        (row.cmd != ROW_NOP && row.bank == aux.bank) || (col_busy && col.bank == aux.bank);
+  function automatic logic aux_clash(input aux_row_t pending, input row_cmd_t row_out,
+                                     input col_cmd_t col_out);
+    logic row_busy, col_busy, stop, same_sid, same_bank;
+    row_busy  = row_out.cmd != ROW_NOP;
+    col_busy  = col_out.cmd != COL_NOP;
+    stop      = row_stop(row_out.cmd);
+    same_sid  = row_out.bank[BANK_W-1-:SID_W] == pending.bank[BANK_W-1-:SID_W];
+    same_bank = row_out.bank == pending.bank;
+    if (!(pending.cmd inside {ROW_PRE, ROW_REFPB})) return row_busy || col_busy;
+    return stop || (row_out.cmd inside {ROW_ACT, ROW_REFPB} && same_sid) || (row_busy && same_bank)
+        || (col_busy && col_out.bank == pending.bank);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
