@@ -193,6 +193,61 @@ Second review
      - target miss
      - The queues are 8 deep and the switch runs two iSLIP iterations per cycle, which measures 90.8
        percent for requests and 94.3 percent for responses.
-     - Switch testbench ``test-front-xbar`` passes. The timing of the two iterations comes from
-       ``make synth``.
+     - Switch testbench ``test-front-xbar`` passes. After floorplan the block has +221 ps, and the path
+       through both iterations to the pop has +261 ps (``make synth``).
 
+
+Review of the maintenance admission change
+------------------------------------------
+
+The change that gave maintenance its own age cap, batched the migration by DRAM row and named the
+maintenance slots was reviewed in the same way before it was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 10 30 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 21
+     - A patrol scrub that corrects line k holds its write past the maintenance cap, and the migrator
+       enqueues line k behind it. That migration line waits on the scrub, not on its own write, so the
+       rule that turns the bus once every migration line waits on a write never fires. With a march
+       holding the last maintenance entry, a retry cannot enter either.
+     - hang
+     - A migration line that waits on the write of an older entry of its line counts as waiting on a
+       write, and the host age cap still applies to every entry. A demand read that decodes
+       uncorrectable is read again from its own entry, so a retry needs no maintenance entry and no
+       entry is reserved for it (Microarchitecture, Maintenance slots).
+     - Top-level tests ``dr14_scrub_ahead_of_migration`` and ``dr14_retry_during_march`` check every
+       read against the completion bound. STATUS_DR14
+   * - 22
+     - With the pace applied between lines, six lines take five paces plus the read latency and the
+       write turn, so the migration rate is set by the pace register, and only a pace of about 49 or
+       less can reach 960,000 cycles for a region.
+     - target miss
+     - The migrator enqueues the lines of one DRAM row back to back in batches of up to six, and the
+       pace spaces the batches.
+     - The re-profiling run (``make tb-reprofile``) reports the cycles per line. STATUS_DR15
+   * - 23
+     - Each migrated line costs a read, a write, check-column traffic of the old and the new profile and a
+       share of a turn pair, 3.6 to 5.7 column slots, against about 3.8 that 10 percent of one PC's
+       random-traffic slots over 2 ms allows, so a class-3 destination misses on the migrating PC alone.
+     - target miss
+     - The reads of a batch are row hits and its writes share one turn. The target is taken on the host
+       bandwidth of the whole build, and the migrating PC's own loss is reported beside it.
+     - ``make tb-reprofile`` and ``make tb-reprofile-full``, each for a class-1 and a class-3
+       destination. STATUS_DR16
+   * - 24
+     - A reset during self-refresh runs the init sequence without a self-refresh exit, and the profiles,
+       the region table and the pools return to their reset values, so a clean check-column cache alone
+       keeps nothing.
+     - minor
+     - The interface chapter states that the controller does not keep the memory contents across a
+       reset. A PC enters self-refresh only with no dirty check column, and an idle PC writes its dirty
+       columns back after ``CCOL_IDLE`` cycles. After a reset you install the profiles, the table and the
+       pools again and zero fill the degraded regions.
+     - Top-level tests ``reset_in_self_refresh`` and ``idle_writeback``. STATUS_DR17

@@ -25,6 +25,8 @@ on one 480 MHz clock, including the command-level PHY interface and the APB4 reg
 - Per pseudo-channel, a 64-entry queue with same-line hazard resolution, forwarding from full-line
   writes and retry of uncorrectable reads from the same entry. The pick is a two-level FR-FCFS with
   auto-precharge, age cap, write watermarks and a bounded forced turn to writes that reads wait on.
+  Maintenance has its own shorter age cap (MAINT_CFG), enters through a credit that admits a batch, and
+  a migration that waits on writes turns the bus.
   Every timing counter of the parameter set is kept, including the read-to-write spacing on the data
   bus. Refresh is per bank or all bank with temperature scaling, and power-down, self-refresh and the
   PHY init and update handshakes are handled.
@@ -36,7 +38,10 @@ on one 480 MHz clock, including the command-level PHY interface and the APB4 reg
 - A check-column cache (`lk_cbcache`) in every pseudo-channel: 64 lines, 4-way, write-back, lookup
   and pin at enqueue, fills and writebacks through the scheduler's four reserved entries, every array
   access at read-latency depth in column-issue order, reclaim of lines awaiting writeback, per-slot
-  poison and replay of a read whose fill is repeated.
+  poison and replay of a read whose fill is repeated. The host intake presents one lookup per cycle
+  through a two-entry window, every slot change invalidates the old slot's columns with the pools on or
+  off, and an idle PC writes its dirty columns back after CCOL_IDLE cycles and enters self-refresh only
+  with a clean cache.
 - Row selection in hardware (`lk_defect`): the greedy good-row and bad-row selection of the
   specification with its fold loop, and the profile choice with reference counts. Every region's erasure
   list is kept in the carve-out in the check-column format, with one region's list on chip as the
@@ -46,7 +51,8 @@ on one 480 MHz clock, including the command-level PHY interface and the APB4 reg
 - Persistent-error detection and online re-profiling (`lk_ras`, `lk_defect`): a suspect table per PC,
   targeted scrubs and verify reads, rate-limited per region, and an erasure record for each persistent
   word. The record joins the region's list, and only a word that fails the current mask starts a
-  re-solve and a migration. The migrator walks the region with up to six lines in flight under traffic,
+  re-solve and a migration. The migrator walks the region in batches of up to six lines of one DRAM row,
+  reads a line that decodes uncorrectable once more before it writes it poisoned,
   requests bind to the old or new profile at enqueue, and the old slot's cached columns are invalidated
   before the slot returns to its pool. Software can also order a migration.
 - Register port with shadowed timing applied at safe points, an error log, CE and UE counters, an
@@ -72,35 +78,87 @@ The test command is:
 make ci
 ```
 
-`make ci` runs lint, elaboration, the mutants and every unit and top-level test as one make graph
-(`make lint`, `make elab`, `make mutants` and `make test` run each part alone), prints each target's
-wall time, CPU time and memory as it ends, and ends with `N passed, N failed`. Tests listed in
-`dv/known_failures.txt` are reported as known and do not fail the run, and they are listed below.
-Most top-level tests run on the reduced build. The full build runs the measured targets, random
-traffic, reset in mid-traffic and one error test. Each `lk_pc` is one hierarchical Verilator block, so
-the eight copies are converted and compiled once. `make model` runs the Murphi ordering models and
-installs the Debian package `rumur` if it is missing. `make synth-<unit>` and `make synth` run the
-OpenROAD flow on ASAP7 (see `syn/`). CI runs `.ci/run`, which installs the Python package `galois` and
-runs `make ci`.
+`make ci` runs lint, elaboration, the unit and top-level tests, the code-coverage merge, the formal
+proofs and the mutant rows of the units in `dv/mutants/ci_units.txt` as one make graph (`make lint`,
+`make elab`, `make test`, `make coverage`, `make formal` and `make mutants` run each part alone). It
+prints each target's wall time, CPU time and memory as it ends, and ends with `N passed, N failed`.
+Tests listed in `dv/known_failures.txt` are reported as known and do not fail the run, and they are
+listed below. Most top-level tests run on the reduced build. The full build runs the measured targets,
+random traffic, reset in mid-traffic and one error test. Each `lk_pc` is one hierarchical Verilator
+block, so the eight copies are converted and compiled once.
+
+Outside CI: `make mutants MUTANT_UNITS=dv/mutants/all_units.txt` runs every row of the mutant table,
+`make fcov` merges the functional-coverage bins of the top-level runs, `make tb-migrate`,
+`make tb-reprofile`, `make tb-reprofile-full`, `make tb-million-parts`, `make tb-ecc-bandwidth` and
+`make tb-boot-rates` run the long measurements, and `make model` runs the Murphi ordering models
+(installing the Debian package `rumur` if it is missing). `make synth-<unit>` and `make synth` run the
+OpenROAD flow on ASAP7 (see `syn/`). CI runs `.ci/run`, which installs the Debian package `ccache` and
+the Python package `galois` and runs `make ci`.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Column slots used, streaming 64-byte reads, 8 ports, 64 reads outstanding each, refresh on | at least 85% | 88.3% (worst PC), 88.3% mean | `make test` (`tb-full-perf-stream-s1`) |
-| Column slots used, uniform random reads over all banks, same load | at least 65% | 85.1% (worst PC), 85.9% mean | `make test` (`tb-full-perf-random-s1`) |
-| Idle read to a closed bank, AR to first R beat, PHY latency excluded | at most 30 cycles | 26 (both builds) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
+| Column slots used, streaming 64-byte reads, 8 ports, 64 reads outstanding each, refresh on | at least 85% | 87.6% (worst PC), 87.6% mean | `make test` (`tb-full-perf-stream-s1`) |
+| Column slots used, uniform random reads over all banks, same load | at least 65% | 84.7% (worst PC), 85.5% mean | `make test` (`tb-full-perf-random-s1`) |
+| Idle read to a closed bank, AR to first R beat, PHY latency excluded | at most 30 cycles | 28 (both builds; a power-down wake, see the known issues) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
 | Idle row-conflict read, same measure | at most 30 cycles | 29 (both builds) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
-| Switch throughput per PC, uniform random saturation, 8 x 8 | at least 90% | 90.8% requests, 94.3% responses | `make test` (`test-front-xbar`) |
-| One million reads with injected errors against the C++ codec, profiles 0 to 7 | every response and word as the codec gives | 1,000,000 reads, 0 mismatches (600,370 with erasures and at most e random bits, all read back exactly; 138,182 SLVERR) | `make tb-million-parts` |
-| Re-profiling a 1 MiB region under full random traffic on two ports | within 960,000 cycles, at most 10% bandwidth | not finished after 1,160,061 cycles (not met); 3.4% bandwidth | `make tb-reprofile` |
+| Switch throughput per PC, uniform random saturation, 8 x 8 | at least 90% | 90.8% requests, 94.4% responses (worst PC) | `make test` (`test-front-xbar`) |
+| One million reads with injected errors against the C++ codec, profiles 0 to 7 | every response and word as the codec gives, and every part passes | not met: 1,000,000 reads, 0 mismatches, 138,478 SLVERR, but parts 3, 4, 5 and 7 fail on a refresh debt of 9.001 (earlier state of this tree, see the known issues) | `make tb-million-parts` |
+| Re-profiling a 1 MiB region under the random-read load, class-1 and class-3 destinations, reduced and full build | within 960,000 cycles, at most 10% of the whole build's host bandwidth | not measured to the end: a class-1 run on the reduced build reached line 8,252 of 16,384 after 250,209 cycles (30.3 cycles per line, about 497,000 cycles for the region if the rate holds); bandwidth, class 3 and the full build not run | `make tb-reprofile`, `make tb-reprofile-full` |
 | Ordering models, states explored | pass within 5 minutes each | 3,067,723 (75 s) and 574,295 (38 s) | `make model` |
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
 | March C- and erasure scan of one 1 MiB region, port always ready | none stated | 229,412 cycles (478 us) | `make test` (`test-march`) |
-| CI wall time, clean clone, eight cores | at most 30 minutes | 1,420 s (23.7 minutes), 9,217 CPU seconds, with a synthesis run beside it; 4,614 s estimated on two cores | `.ci/run` |
+| CI wall time, clean clone, eight cores | at most 30 minutes | not met: 2,650 s (44 minutes), 18,513 CPU seconds, with two re-profiling simulations and a synthesis run beside it; the summary's replay estimates 2,473 s on eight cores and 9,305 s on two | `.ci/run` |
 
 The latency figures leave out samples whose SID was refreshing, which the test prints separately.
+
+Code coverage of the RTL (`make coverage`, in CI): Verilator line and branch coverage of the unit benches
+and the reduced top-level tests, merged, with the exclusions of `dv/coverage/exclusions.csv` (six files
+without coverage points and ten unreachable state-machine arms or loop passes, each with its reason).
+The merge fails below 90% for the whole RTL, on a run that left no file and on a source that no bench
+built.
+
+| Unit | Lines | Branches |
+| --- | --- | --- |
+| cbcache | 156 / 156, 100.0% | 112 / 112, 100.0% |
+| codec | 98 / 98, 100.0% | 28 / 28, 100.0% |
+| common | 3 / 3, 100.0% | 6 / 6, 100.0% |
+| csr | 216 / 254, 85.0% | 71 / 96, 74.0% |
+| defect | 718 / 731, 98.2% | 612 / 625, 97.9% |
+| front | 352 / 352, 100.0% | 316 / 318, 99.4% |
+| march | 125 / 125, 100.0% | 108 / 108, 100.0% |
+| pc | 364 / 364, 100.0% | 469 / 472, 99.4% |
+| ras | 373 / 375, 99.5% | 296 / 304, 97.4% |
+| sched | 493 / 493, 100.0% | 225 / 227, 99.1% |
+| all RTL | 2,898 / 2,951, 98.2% | 2,243 / 2,296, 97.7% |
+
+The register port (`csr`) is below 90% of its lines. Its misses are listed in `build/coverage/uncovered.txt`
+after a run and have not been worked through.
+
+Formal proofs (`make formal`, in CI, 600 s per proof; `dv/formal/README.rst`):
+
+| Proof | What it shows | Mode | Result |
+| --- | --- | --- | --- |
+| `axi-fifo` | the port FIFOs never overflow or underflow | unbounded (ABC PDR) | pass |
+| `axi-alloc` | the port's slot allocator never gives a slot twice or loses one | unbounded (ABC PDR) | pass |
+| `xbar` | the switch's queues and credits never overflow or underflow, and every pop has a beat | unbounded (ABC PDR) | pass |
+| `sched-enq` | the scheduler's free list and its host, check-column and maintenance reservations never give an entry twice or lose one | k-induction, depth 2 | pass |
+| `pc-pool` | every return pool slot is freed exactly once | bounded, depth 7 | pass |
+| `pc-wds` | every write-data store slot is freed exactly once | bounded, depth 10 | pass |
+| `cbcache` | pin counts never go negative and a pinned line is never evicted | bounded, depth 14 | pass |
+
+Each harness also runs 20,000 cycles of random stimulus with its assertions in Verilator
+(`make formal-sim`, in CI).
+
+Mutants (`make mutants`; deliberate test bugs, one RTL line each, applied to a copy and listed in
+`dv/mutants/mutants.csv`): 81 rows. CI runs the 50 rows of the units in `dv/mutants/ci_units.txt`; in the
+last run every one of them was killed, proved equivalent or waived (two waivers, M49 and M75), except M39,
+which survives `test-march` and has no finished proof (`dv/known_failures.txt`). Of the 31 rows of the
+scheduler, timing, PC and defect units, which run outside CI, the rows run on the RTL of this state's
+last changes (M41, M69, M76, M77, M79 and M80) were killed and M78 survives; M36, M68, M81 and the older
+rows of these units were not rerun on this state.
 
 Check bits per region chosen by the selector (`make test`, `test-select`), eight 1 MiB regions per
 bit-error rate, e = 1, starting from profile 0, against the full code's 128 rows:
@@ -133,49 +191,62 @@ outstanding per port, min and mean over 10,000 cycles; no figure is stated for d
 
 | Profile | Class | Streaming | Random | Check-column reads per 1,000 cycles, streaming / random |
 | --- | --- | --- | --- | --- |
-| 0 | 0 | 100.0% / 100.0% | 90.4% / 91.0% | 0 / 0 |
-| 1 | 1 | 47.1% / 47.1% | 49.4% / 49.7% | 91.9 / 0 |
-| 2 | 2 | 32.1% / 32.2% | 32.6% / 33.0% | 214.9 / 223.4 |
-| 3 | 3 | 22.0% / 22.3% | 26.6% / 26.7% | 222.5 / 229.2 |
+| 0 | 0 | 100.0% / 100.0% | 89.6% / 90.3% | 0 / 0 |
+| 1 | 1 | 88.3% / 88.6% | 89.3% / 89.7% | 24.2 / 0 |
+| 2 | 2 | 31.4% / 31.5% | 32.9% / 33.0% | 210.0 / 224.2 |
+| 3 | 3 | 22.4% / 22.5% | 26.6% / 26.8% | 224.5 / 229.8 |
 
-Unit synthesis on ASAP7 at 480 MHz (`make synth-<unit>`, ABC area script, timed after synthesis unless
-noted, slow corner):
+The bounds of the Inline ECC chapter (Slot use on degraded regions), for a stream whose columns do not
+stay cached, are a data share of 80%, 67% and 50% of the slots for classes 1, 2 and 3. The four entries
+that the scheduler reserves for check-column traffic limit such a stream further, to 44%, 22% and 11% of
+the slots for data reads and 55%, 33% and 22% for all commands, which is the limit that classes 2 and 3
+meet. Class-1 columns stay cached in this test. With 12 reserved entries (and 44 host entries) an experiment measured
+70.9% and 55.2% streaming, 67.3% and 59.6% random; that setting is not adopted, because the full-build
+bandwidth figures have not been rerun with it.
 
-| Unit | Cells | Worst setup slack | Notes |
-| --- | --- | --- | --- |
-| `lk_timing` | 25,906 | +654 ps | block of `make synth`, timed after floorplan |
-| `lk_sched` | 215,524 | -140 ps | block of `make synth`, timed after floorplan; the worst paths start at `aux_i`, register to register +315 ps |
-| `lk_ols_codec` | 94,727 | +65 ps | block of `make synth`, timed after floorplan |
-| `lk_pc` glue (blocks as timing models) | 181,931 | -553 ps | block of `make synth`, timed after floorplan, 65 register-file macros; `refresh_cfg_i` and the scheduler's `empty_o` through the refresh and power logic into the scheduler's `aux_i` and `hold_i` |
-| `lk_xbar` (8 x 8) | 173,718 | -245 ps | `pc_rsp_avail_i` to `pc_rsp_pop_port_o`, input to output; request path +227 ps |
-| `lk_axi_port` | 75,217 | +110 ps | timed after floorplan, 19 register-file macros |
-| `lk_csr` (8 x 8) | 4,184 | +574 ps | |
-| `lk_cbcache` | 120,086 | +52 ps | |
-| `lk_defect_select` | 86,332 | +970 ps | |
-| `lk_defect_march` | 76,800 | +166 ps | timed after floorplan, 45 register-file macros |
+Synthesis on ASAP7 at 480 MHz, slow corner (WC) unless noted. `make synth` runs the full build as nested
+blocks with the ABC area script. Its last run, on the RTL of an earlier state of this tree (before the
+auxiliary-stage registers, the idle flush, the lookup window and the defect table's registered read),
+finished the blocks below and was still in `lk_sched`'s floorplan when this state was recorded, so the
+top, `lk_pc`'s glue, `lk_ras` and `lk_defect` have no figure from it. Unit rows come from
+`make synth-<unit>` on the RTL of this state with the default mapping. Hold slack before clock-tree
+synthesis is taken with ideal clocks and is left out; it is repaired at placement.
+
+| Block | Cells | Macros | Worst setup slack, WC / BC | Source |
+| --- | --- | --- | --- | --- |
+| `lk_xbar` (8 x 8) | 176,018 | 0 | +221 ps / +605 ps | `make synth` block, after floorplan; worst path from `req_i` to `wr_credit_q`; `pc_rsp_avail_i` to `pc_rsp_pop_port_o` +359 ps, registered flags through both iSLIP iterations to `pc_rsp_pop_o` +261 ps |
+| `lk_axi_port` (one of eight) | 76,991 | 19 | +181 ps / +771 ps | `make synth` block, after floorplan |
+| `lk_ols_codec` | 94,727 | 0 | +65 ps / +790 ps | `make synth` block of `lk_pc`, after floorplan |
+| `lk_timing` | 25,906 | 0 | +654 ps / +1,064 ps | `make synth` block of `lk_pc`, after floorplan |
+| `lk_sched` | 224,231 | 0 | not timed | `make synth` block of `lk_pc`, Yosys done, floorplan not finished |
+| `lk_defect_assign` | 9,252 | 48 | +217 ps | `make synth-lk_defect_assign`, after floorplan |
+| `lk_ras_suspect_pc` | 9,452 | 0 | +773 ps | `make synth-lk_ras_suspect_pc`, after floorplan |
+| `lk_ras_migrate` | 1,318 | 0 | +788 ps | `make synth-lk_ras_migrate`, after floorplan |
+| `lk_csr` (8 x 8) | 4,184 | 0 | +574 ps | `make synth-lk_csr`, earlier state |
+| `lk_cbcache` | 120,086 | 0 | +52 ps | `make synth-lk_cbcache`, earlier state |
+| `lk_defect_select` | 86,332 | 0 | +970 ps | `make synth-lk_defect_select`, earlier state |
+| `lk_defect_march` | 76,800 | 45 | +166 ps | `make synth-lk_defect_march`, earlier state, after floorplan |
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Degraded-region lookups run at half rate | The check-column lookup now reports an accepted lookup one cycle later, so that the tag compare ends in a flop, and masks its source in that cycle. A source therefore gets one lookup every two cycles. `make tb-ecc-bandwidth` measured 47.1% streaming and 49.7% random slot use on a class-1 region, where the state before the change measured 88.1% and 90.7%. The source should present its next request in the cycle after the acceptance. |
-| Slot use on class-2 and class-3 regions is low | `make tb-ecc-bandwidth` measured 32.2% and 22.3% streaming, 33.0% and 26.7% random, because their check columns do not fit in the 64-line cache and every miss costs a fill. No figure is stated for degraded regions. |
-| The re-profiling target is not met | In its first measurement (`make tb-reprofile`) the migration of a class-2 region under full random traffic had not released after 1,160,061 cycles, against 960,000, while the host lost 3.4% of its bandwidth. Migration lines enter through the maintenance port, which takes a queue entry under full host traffic only through its age cap. That is the likely limit, but it has not been traced. |
-| `migrate_stuck_bit` fails (`make tb-migrate`, outside CI) | The test draws a random 64-row mask for the tolerant region and then finds no data bit whose erasure that mask passes, so it stops before any stuck bit is placed. It also hit an assertion of `lk_ras` (a list load's raw read without the defect unit's merge-buffer index), which is fixed and not yet rerun. |
-| No bound on a queued writeback on an idle PC | A check-column writeback that no lookup waits on is bounded only by the completion bound of the interface chapter, so tests wait a fixed 2,000 cycles for one. |
-| The zero fill bypasses the check-column cache | The fill writes raw columns, so it must run only on regions without traffic, as the register chapter says. |
-| A slot moved with the pools off is not invalidated | The defect unit invalidates a slot's cached columns when a selection, an `ASSIGN` with the pools on or a migration returns it. With the pools off, or with traffic still using the old slot at an `ASSIGN` or `SELECT`, a stale column can stay cached. The register chapter does not yet say that traffic must stop first. |
-| Maintenance requesters exceed the slot numbers | Retry, patrol scrub, targeted scrub and verify, the defect unit and six migration lines are nine requesters for eight maintenance entries and slot numbers. Patrol and targeted scrubs share slot 7, and the PC holds a ninth request at its port until an entry frees. |
+| CI takes longer than 30 minutes | The last clean-clone run of `.ci/run` took 2,650 s with other simulations beside it, and its replay estimates 2,473 s on eight cores. Code coverage on every bench, the migration walks (up to 753 s each), the formal proofs and 50 mutant rows were added to the graph; the longest targets are the coverage-instrumented PC, register-port, defect and scheduler benches (900 to 1,100 s each). |
+| The re-profiling target is not measured to the end | One re-profiling run is about a million cycles of the reduced build under the random-read load, and the testbench simulates 135 to 225 cycles per CPU second at that load, of which 97% is spent in the Verilated RTL (70% in `lk_pc`). A class-1 run reached line 8,252 of 16,384 after 250,209 cycles, 30.3 cycles per line, which would release at about 497,000 cycles against 960,000 if the rate held; the bandwidth loss, the class-3 run and the full build were not reached. The runs are `make tb-reprofile` and `make tb-reprofile-full`, outside CI, because each passes the 1,800 s run limit of a CI test. |
+| Class-1 random slot use is below its earlier figure | With the two-entry lookup window `make tb-ecc-bandwidth` measures 88.6% streaming and 89.7% random on a class-1 region, against 88.1% and 90.7% before the lookup acceptance was registered. Profile 0 fell from 91.0% to 90.3% random in the same build, and the cause has not been isolated. |
+| Class-2 and class-3 slot use is bound by the reserved fill entries | 31.5% and 22.5% streaming, 33.0% and 26.8% random, at the bound of four fill entries (Inline ECC chapter, Slot use on degraded regions). Twelve reserved entries measured 70.9% and 55.2% streaming in an experiment, which takes eight entries from the host and needs the full-build bandwidth runs before it can be adopted. One attempt was made. |
+| Requests bound to an old slot can fill it after its invalidate | `slot_move_pools_off` fails: requests of the old owner that wait in the host intake keep their old slot, and once the invalidate is accepted they miss and fill it beside the new owner's writes. The invalidate should wait until the intake holds no request that read the region table before the slot change. Listed in `dv/known_failures.txt`. |
+| An ACT follows a REFPB within tRFCpb during a timing apply | The PC bench (`test-pc-smoke`, `tb_pc`, seed 7) sees an ACT to bank 1 at cycle 94,457, 99 cycles after a REFPB to it, while a new timing set is applied (`timing_apply`); the three later checks of that bench count the same violation. It appeared with the registered auxiliary request and has not been traced. Listed in `dv/known_failures.txt`. |
+| `order_poisoned_writeback` fails | The fill of the poisoned check column no longer fails twice in this test (seed 1, cycle 4,178). The test was written before the idle writeback, which can write the column back earlier than the test expects; the cause has not been traced. Listed in `dv/known_failures.txt`. |
+| The self-refresh wake bound is exceeded by one or two cycles | `power_states` and `sre_request_race` see reads that meet self-refresh take 215 or 216 cycles against 214. The scheduler's auxiliary input stage and registered `hold_i` each add a cycle to the exit, which the interface chapter's wake bound does not yet count. Listed in `dv/known_failures.txt`. |
+| The million-read run fails on refresh in four parts | On an earlier state of this tree (before the auxiliary-stage registers) parts 3, 4, 5 and 7 of `make tb-million-parts` saw a bank's refresh debt reach 9.001 against 9, and the RTL assertion `DebtWithinLimit` fired. All 1,000,000 reads agreed with the codec. The run has not been repeated on this state. |
+| Functional coverage has unlisted holes | `make fcov` over the top-level runs of the last CI run hit 198 of 229 bins: every bin of the command, turn, PHY-update, AXI, migration and APB groups, 18 of 27 timing rules at their bound, 19 of 26 refresh, 7 of 9 power, 45 of 56 ECC outcome and 20 of 22 check-column bins. Two missed bins are listed with their reasons in `dv/coverage/fcov_unhit.csv`. The other 29 are neither hit nor listed: tRP before REFPB, REFAB and SRE, tRFCpb and tRREFD between REFPBs, tXP, T_CKESR and tXS at their bounds, refresh owed 6 to 8 and all-bank refresh at temperature codes 1 and 2, a power-down or self-refresh exit without a command, poisoned partial writes of every class, and poisoned or uncorrectable maintenance reads of degraded classes. `make fcov` therefore fails; it is not part of CI. |
+| Not every mutant row runs in CI | CI runs the rows of `dv/mutants/ci_units.txt`. The rows of `sched`, `timing`, `pc`, `defect` and `defect-flow` take 300 to 900 CPU seconds each and run with `make mutants MUTANT_UNITS=dv/mutants/all_units.txt`; with them CI would take well past 30 minutes. M39 (a reset value that the pair queue overwrites before use) survives `test-march` and its equivalence proof did not finish in 25 minutes; it is listed in `dv/known_failures.txt`. M78 survives `test-defect` until the bench checks `MIGRATE_STATUS.NO_SLOT` with an empty pool. M36, M68 and M81 were not run on this state. M82, M83 and M87 left the table because their lines are gone. |
+| Three formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10) and `cbcache` (depth 14) are bounded model checks, because their inductions stayed undecided for 600 s. Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). |
+| `make synth` of the full build has not finished | The run on an earlier state finished `lk_xbar`, `lk_axi_port`, `lk_ols_codec`, `lk_timing` and `lk_sched`'s synthesis (figures above), and was in `lk_sched`'s floorplan. `lk_pc`'s glue, `lk_ras`, `lk_defect` and the top have no figure. The registered auxiliary request and the highest-debt stage of this state, the lookup window and the pointer compare at the exit of `lk_pc_host_in`, and the invalidate search of the cache have not been synthesized. |
+| The scheduler's area is unchanged | Keeping the pair relations of the 64 entries as state written at allocation cut `lk_sched_select` from 123,835 to 105,329 cells but cost 39,439 cells of its own (4,032 flops), so it was reverted; `lk_sched` stays at 224,231 cells (Yosys, `make synth` block). The `lk_pc` glue's intake queue and `lk_cbcache` were not reworked. |
+| The closed-bank latency figure is a power-down wake | `tb-reduced-latency-s1` leaves power-down enabled (PD_IDLE 64), so each closed-bank sample finds the PC in power-down: 8 cycles to the PDX at the PHY, tXP + 2 to the ACT, tRCD, then RL + 7, which gives 28. The figure moved from 27 to 26 when the wake state ended a cycle earlier, and from 26 to 28 when the scheduler staged the auxiliary request and registered `hold_i`. An idle read to a closed bank of an active PC takes 7 + tRCD + 7 = 21 cycles by the microarchitecture chapter; that has not been measured. |
+| Files past the split size | `lk_defect_regs.sv` (799 lines), `lk_defect_core.sv` (739) and `lk_ras.sv` (615) are past 600 lines, but none has more than 453 lines of logic. `lk_pc.sv` has 685 lines, about 200 of them declarations. |
 | The defect unit carries its own check-column encoder and decoder | The maintenance path has no check-column mode, so `lk_defect_xfer` encodes and decodes the erasure lists itself. A check-column mode in the PC would save that area. |
-| Mutant rows not yet counted in CI | M29 (reset value of `col_write_q`) is argued equivalent, but the Yosys proof left the register itself unproven. M30 survives `test-sched`. M36, M37, M39 and M40 survive `test-defect` and `test-march` (reset values overwritten before use, an out-of-range loop pass, a register that feeds only an assertion) and need an equivalence proof or a test. M35 and M36 moved lines. M41 to M43, which replace M18 to M20, have not been run. |
-| Files past the split size | `lk_defect.sv` (900 lines, mostly register decode), `lk_defect_core.sv` (890) and `lk_pc.sv` (857, mostly wiring) are past the 600-line guideline. |
-| Closed-bank latency moved from 27 to 26 cycles | `tb-reduced-latency-s1` and `tb-full-latency-s1` measure 26 since the power, refresh and switch changes of this state. The cause has not been traced. |
-| The response switch misses its block budget | `lk_xbar` meets 480 MHz on its request path (+227 ps) but its path from `pc_rsp_avail_i` through both iSLIP iterations to `pc_rsp_pop_port_o` is -245 ps against the 30% input and output budgets of `syn/constraint.sdc`. Both ends are registers in `lk_pc`, so the path needs a top-level timing or an `avail` asserted one cycle early. |
-| `lk_sched` misses 480 MHz by 140 ps after floorplan | All the worst paths start at `aux_i` (the power, refresh and timing-apply mux of `lk_pc`), which the block's input budget assumes late. Register to register the block has +315 ps. |
-| `make synth` of the full build has not finished | The nested block flow synthesized the top's glue (3,762 cells), `lk_pc` with `lk_sched`, `lk_ols_codec` and `lk_timing` as blocks (figures above), and was inside `lk_xbar` when this state was recorded. `lk_sched`'s floorplan repair took 45 minutes and its timing abstract 40. |
-| `lk_pc` misses 480 MHz by 553 ps into the scheduler's auxiliary input | The refresh and power logic (including the highest-debt search over 64 banks that aligns all-bank refresh) feeds the scheduler's `aux_i` and `hold_i` in the same cycle, from `refresh_cfg_i` and from the scheduler's own `empty_o`. The auxiliary request should be registered before the scheduler. |
-| The lookup, invalidate and migration binding paths have not been synthesized | The registered lookup acceptance, the invalidate search of the cache, the pointer compare and slot calculation at the exit of `lk_pc_host_in`, the defect unit's assignment stage and the suspect table's oldest-entry searches are untimed. |
-| The self-refresh wake has little margin | A read that wakes a PC from self-refresh was measured at 182 cycles above the idle latency, against the stated bound of 183. |
-| Outputs can be random in simulation before the first rising clock edge | The asynchronous reset of the synchronizer needs an edge in simulation, and with random initial values the synchronized reset may start low and give none. The interface chapter says that outputs are defined from the first falling edge of `rst_ni`, so the testbench fails a run whose outputs are high at cycle 0. Part 8 of `make tb-million-parts` (seed 8) fails this way with 4 failures at cycle 0, while its 125,000 reads agree with the codec. |
-| Not run: coverage and formal targets | They join CI once every unit runs at the top level. |
+| The completion-bound check of the testbench is stricter than the chapter | The harness measures a burst's wait from its address handshake, while the interface chapter starts it once the older bursts of the same ID have completed. |
 | A word with three or more errors can be miscorrected at a bit-error rate of 10^-3 | This is a property of profile 0 (t = 1). The reference model treats such a line as unknown until rewritten. |
