@@ -149,7 +149,8 @@ Second review
        check column. All-zero is a valid codeword under every profile.
      - The boot flow's zero fill writes data and slot columns (``test-march``, ``test-defect``). The
        top-level stack model powers up with random contents, so a test that reads a line it never wrote
-       accepts any data. The boot flow has not run at the top level.
+       accepts any data. The boot flow with its zero fill runs at the top level in ``boot_flow`` and
+       ``boot_three_erasures``, which pass in CI.
    * - 15
      - A transient error on the read phase of a partial write or a migration writes the merged line
        poisoned, destroying data that was stored correctly.
@@ -223,7 +224,7 @@ maintenance slots was reviewed in the same way before it was built.
        uncorrectable is read again from its own entry, so a retry needs no maintenance entry and no
        entry is reserved for it (Microarchitecture, Maintenance slots).
      - Top-level tests ``dr14_scrub_ahead_of_migration`` and ``dr14_retry_during_march`` check every
-       read against the completion bound. STATUS_DR14
+       read against the completion bound. Both pass in CI.
    * - 22
      - With the pace applied between lines, six lines take five paces plus the read latency and the
        write turn, so the migration rate is set by the pace register, and only a pace of about 49 or
@@ -231,7 +232,8 @@ maintenance slots was reviewed in the same way before it was built.
      - target miss
      - The migrator enqueues the lines of one DRAM row back to back in batches of up to six, and the
        pace spaces the batches.
-     - The re-profiling run (``make tb-reprofile``) reports the cycles per line. STATUS_DR15
+     - The re-profiling run (``make tb-reprofile``) reports the cycles per line: 30.1 for a class-1 and 30.8 for
+       a class-3 destination on the reduced build, so a region releases in 492,651 and 504,568 cycles.
    * - 23
      - Each migrated line costs a read, a write, check-column traffic of the old and the new profile and a
        share of a turn pair, 3.6 to 5.7 column slots, against about 3.8 that 10 percent of one PC's
@@ -240,7 +242,8 @@ maintenance slots was reviewed in the same way before it was built.
      - The reads of a batch are row hits and its writes share one turn. The target is taken on the host
        bandwidth of the whole build, and the migrating PC's own loss is reported beside it.
      - ``make tb-reprofile`` and ``make tb-reprofile-full``, each for a class-1 and a class-3
-       destination. STATUS_DR16
+       destination. On the reduced build class 1 costs 9.87% and class 3 13.15% of the host bandwidth,
+       so class 3 misses the target. The full build has not been run.
    * - 24
      - A reset during self-refresh runs the init sequence without a self-refresh exit, and the profiles,
        the region table and the pools return to their reset values, so a clean check-column cache alone
@@ -250,4 +253,5 @@ maintenance slots was reviewed in the same way before it was built.
        reset. A PC enters self-refresh only with no dirty check column, and an idle PC writes its dirty
        columns back after ``CCOL_IDLE`` cycles. After a reset you install the profiles, the table and the
        pools again and zero fill the degraded regions.
-     - Top-level tests ``reset_in_self_refresh`` and ``idle_writeback``. STATUS_DR17
+     - Top-level tests ``reset_in_self_refresh`` and ``idle_writeback`` pass in CI. The first reads every
+       line back after the reset under profile 0, installs the profiles again, zero fills and rereads.

@@ -105,7 +105,9 @@ the Python package `galois` and runs `make ci`.
 | Idle row-conflict read, same measure | at most 30 cycles | 29 (both builds) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
 | Switch throughput per PC, uniform random saturation, 8 x 8 | at least 90% | 90.8% requests, 94.4% responses (worst PC) | `make test` (`test-front-xbar`) |
 | One million reads with injected errors against the C++ codec, profiles 0 to 7 | every response and word as the codec gives, and every part passes | not met: 1,000,000 reads, 0 mismatches, 138,478 SLVERR, but parts 3, 4, 5 and 7 fail on a refresh debt of 9.001 (earlier state of this tree, see the known issues) | `make tb-million-parts` |
-| Re-profiling a 1 MiB region under the random-read load, class-1 and class-3 destinations, reduced and full build | within 960,000 cycles, at most 10% of the whole build's host bandwidth | not measured to the end: a class-1 run on the reduced build reached line 8,252 of 16,384 after 250,209 cycles (30.3 cycles per line, about 497,000 cycles for the region if the rate holds); bandwidth, class 3 and the full build not run | `make tb-reprofile`, `make tb-reprofile-full` |
+| Re-profiling a 1 MiB region under the random-read load (64 reads outstanding per port, writes mixed in), reduced build, class-1 destination | within 960,000 cycles, at most 10% of the whole build's host bandwidth | met: 492,651 cycles (30.1 cycles per line), 9.87% (81.19 against 90.08 host bytes per cycle) | `make tb-reprofile` (`migrate_reprofile_class1`) |
+| Same, class-3 destination | same | cycles met, bandwidth not met: 504,568 cycles (30.8 cycles per line), 13.15% (78.30 against 90.15 bytes per cycle) | `make tb-reprofile` (`migrate_reprofile_class3`) |
+| Same, full build | same | not run | `make tb-reprofile-full` |
 | Ordering models, states explored | pass within 5 minutes each | 3,067,723 (75 s) and 574,295 (38 s) | `make model` |
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
@@ -113,6 +115,13 @@ the Python package `galois` and runs `make ci`.
 | CI wall time, clean clone, eight cores | at most 30 minutes | not met: 2,650 s (44 minutes), 18,513 CPU seconds, with two re-profiling simulations and a synthesis run beside it; the summary's replay estimates 2,473 s on eight cores and 9,305 s on two | `.ci/run` |
 
 The latency figures leave out samples whose SID was refreshing, which the test prints separately.
+
+Beside the re-profiling figures (`make tb-reprofile`, seed 1, the testbench of the last CI run): the
+migrating PC loses as much as the whole build, 9.87% (40.55 against 44.99 bytes per cycle) for class 1 and
+13.15% (39.05 against 44.97) for class 3, because each port's 64 outstanding reads wait on the slower PC.
+The migration added 720 and 421 read-to-write turns on PCs 0 and 1 for class 1 (4,655 and 4,332 against
+3,935 and 3,911 without it), and 968 and 533 for class 3. The worst host wait during the migration was 497
+and 593 cycles, against a completion bound of 8,448.
 
 Code coverage of the RTL (`make coverage`, in CI): Verilator line and branch coverage of the unit benches
 and the reduced top-level tests, merged, with the exclusions of `dv/coverage/exclusions.csv` (six files
@@ -232,7 +241,8 @@ synthesis is taken with ideal clocks and is left out; it is repaired at placemen
 | Item | Reason |
 | --- | --- |
 | CI takes longer than 30 minutes | The last clean-clone run of `.ci/run` took 2,650 s with other simulations beside it, and its replay estimates 2,473 s on eight cores. Code coverage on every bench, the migration walks (up to 753 s each), the formal proofs and 50 mutant rows were added to the graph; the longest targets are the coverage-instrumented PC, register-port, defect and scheduler benches (900 to 1,100 s each). |
-| The re-profiling target is not measured to the end | One re-profiling run is about a million cycles of the reduced build under the random-read load, and the testbench simulates 135 to 225 cycles per CPU second at that load, of which 97% is spent in the Verilated RTL (70% in `lk_pc`). A class-1 run reached line 8,252 of 16,384 after 250,209 cycles, 30.3 cycles per line, which would release at about 497,000 cycles against 960,000 if the rate held; the bandwidth loss, the class-3 run and the full build were not reached. The runs are `make tb-reprofile` and `make tb-reprofile-full`, outside CI, because each passes the 1,800 s run limit of a CI test. |
+| A class-3 migration costs more than 10% of the host bandwidth | `migrate_reprofile_class3` releases in 504,568 cycles but costs 13.15% of the reduced build's host bandwidth (class 1: 9.87%). Each line costs a read, a write, the old and new check-column traffic and a share of a turn pair, and a class-3 column serves one line (review row 23). This is the second measurement of the target; the first, before the maintenance age cap and the row batches, had not released after 1,160,061 cycles. |
+| The re-profiling runs are outside CI and the full build is not measured | Each run simulates about a million cycles and took 27 minutes beside a CI run, near the 1,800 s limit of a CI test, so `migrate_reprofile_class1` and `migrate_reprofile_class3` run with `make tb-reprofile`. `make tb-reprofile-full` has not been run. The testbench spends 97% of its time in the Verilated RTL (70% in `lk_pc`). |
 | Class-1 random slot use is below its earlier figure | With the two-entry lookup window `make tb-ecc-bandwidth` measures 88.6% streaming and 89.7% random on a class-1 region, against 88.1% and 90.7% before the lookup acceptance was registered. Profile 0 fell from 91.0% to 90.3% random in the same build, and the cause has not been isolated. |
 | Class-2 and class-3 slot use is bound by the reserved fill entries | 31.5% and 22.5% streaming, 33.0% and 26.8% random, at the bound of four fill entries (Inline ECC chapter, Slot use on degraded regions). Twelve reserved entries measured 70.9% and 55.2% streaming in an experiment, which takes eight entries from the host and needs the full-build bandwidth runs before it can be adopted. One attempt was made. |
 | Requests bound to an old slot can fill it after its invalidate | `slot_move_pools_off` fails: requests of the old owner that wait in the host intake keep their old slot, and once the invalidate is accepted they miss and fill it beside the new owner's writes. The invalidate should wait until the intake holds no request that read the region table before the slot change. Listed in `dv/known_failures.txt`. |
