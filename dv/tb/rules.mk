@@ -36,7 +36,7 @@ TB_REDUCED_TESTS := random:1 random:2 early_traffic:3 bursts:1 id_order:1 w_befo
   order_reclaim_at_writeback:1 order_evict_at_writeback:1 order_fill_spacing:1 order_enqueue_at_completion:1 \
   boot_flow:1 boot_three_erasures:1 boot_list_overflow:1 boot_shared_profile:1 boot_pool_exhausted:1 \
   early_traffic:4 decerr:2 dr3_partial_write_under_stream:2 dr8_update_at_credit_end:2
-# Migration and maintenance tests. The re-profiling runs take about a million cycles each, past the run
+# Migration and maintenance tests. The re-profiling runs take about a million cycles each, close to the run
 # limit, and run with make tb-reprofile.
 TB_REDUCED_TESTS += migrate_writes:1 migrate_burst_slverr:1 migrate_stuck_bit:1 migrate_reset:1 migrate_read_retry:1 \
   dr14_scrub_ahead_of_migration:1 dr14_retry_during_march:1
