@@ -382,11 +382,7 @@ void Env::step() {
   if ((cycle_ & 255) == 0)
     for (auto& m : masters_) m->check_bound(cycle_);
 
-  if (power_up_edge && context_->gotError()) {
-    std::printf("env: RTL assertion messages above came at the edge where rst_ni fell and are not counted\n");
-    context_->gotError(false);
-    context_->gotFinish(false);
-  }
+  if (power_up_edge) forget_power_up_errors("at the edge where rst_ni fell");
   if (context_->gotError()) {
     TB_FAIL("cycle %lld: RTL assertion failed (message above)", (long long)cycle_);
     throw StopTest{"RTL assertion"};
@@ -454,13 +450,17 @@ void Env::power_up() {
     eval_half();
   }
 
-  // Assertions see the random power-up state until rst_ni falls. Clear the finish flag that their $stop set
-  // as well, because Verilator ignores every later $stop while it is set, and no assertion would fail a test.
-  if (context_->gotError()) {
-    std::printf("env: RTL assertion messages above came before the first reset and are not counted\n");
-    context_->gotError(false);
-    context_->gotFinish(false);
-  }
+  // Assertions see the random power-up state until rst_ni falls
+  forget_power_up_errors("before the first reset");
+}
+
+// Clear the error flag and the finish flag that an assertion's $stop set, because Verilator ignores every
+// later $stop while the finish flag is set, and no assertion would fail a test
+void Env::forget_power_up_errors(const char* when) {
+  if (!context_->gotError()) return;
+  std::printf("env: RTL assertion messages above came %s and are not counted\n", when);
+  context_->gotError(false);
+  context_->gotFinish(false);
 }
 
 void Env::start() {

@@ -133,6 +133,7 @@ class Env {
   void cover_w_beat(const Txn& t, int beat);
   void cover_data_read(int pc, uint32_t key, int slot_class, int outcome);
   void count_maintenance_write(int pc, uint32_t key);
+  void forget_power_up_errors(const char* when);
   void count_maintenance_read(int pc, uint32_t key, int outcome);
   void write_fcov(const std::string& test);
 
