@@ -100,7 +100,7 @@ elab-reduced:
 	@syn/elab_check.sh $(REDUCED_F) $(BUILD)/elab/reduced
 
 # One target per mutant row of the listed units. CI runs the units of ci_units.txt, and
-# `make mutants MUTANT_UNITS=dv/mutants/all_units.txt` runs every row of the table.
+# `make mutants MUTANT_UNITS=all` runs every row of the table.
 MUTANT_UNITS ?= dv/mutants/ci_units.txt
 MUTANT_IDS = $(shell python3 dv/mutants/run.py --units $(MUTANT_UNITS) --list)
 MUTANT_STEPS = $(addprefix mutant-,$(MUTANT_IDS))

@@ -180,7 +180,8 @@ def run_one(row, work, timeout, keep, revision, proved):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=os.path.join(ROOT, "dv/mutants/mutants.csv"))
-    parser.add_argument("--units", default=os.path.join(ROOT, "dv/mutants/ci_units.txt"))
+    parser.add_argument("--units", default=os.path.join(ROOT, "dv/mutants/ci_units.txt"),
+                        help="a file of unit names, or all for every unit of the table")
     parser.add_argument("--waivers", default=os.path.join(ROOT, "dv/mutants/waivers.csv"))
     parser.add_argument("--equivalent", default=os.path.join(ROOT, "dv/mutants/equivalent.csv"))
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
@@ -194,7 +195,10 @@ def main():
     global TABLE
     TABLE = args.table
 
-    units = {line.split("#")[0].strip() for line in open(args.units)} - {""}
+    if args.units == "all":
+        units = {row["unit"] for row in load(args.table)}
+    else:
+        units = {line.split("#")[0].strip() for line in open(args.units)} - {""}
     waived = {row["id"] for row in load(args.waivers)} if os.path.exists(args.waivers) else set()
     proved = {row["id"] for row in load(args.equivalent)} if os.path.exists(args.equivalent) else set()
     if len(waived) > 2:

@@ -87,7 +87,7 @@ listed below. Most top-level tests run on the reduced build. The full build runs
 random traffic, reset in mid-traffic and one error test. Each `lk_pc` is one hierarchical Verilator
 block, so the eight copies are converted and compiled once.
 
-Outside CI: `make mutants MUTANT_UNITS=dv/mutants/all_units.txt` runs every row of the mutant table,
+Outside CI: `make mutants MUTANT_UNITS=all` runs every row of the mutant table,
 `make fcov` merges the functional-coverage bins of the top-level runs, `make tb-migrate`,
 `make tb-reprofile`, `make tb-reprofile-full`, `make tb-million-parts`, `make tb-ecc-bandwidth` and
 `make tb-boot-rates` run the long measurements, and `make model` runs the Murphi ordering models
@@ -252,7 +252,7 @@ synthesis is taken with ideal clocks and is left out; it is repaired at placemen
 | The self-refresh wake bound is exceeded by one or two cycles | `power_states` and `sre_request_race` see reads that meet self-refresh take 215 or 216 cycles against 214. The scheduler's auxiliary input stage and registered `hold_i` each add a cycle to the exit, which the interface chapter's wake bound does not yet count. Listed in `dv/known_failures.txt`. |
 | The million-read run fails on refresh in four parts | On an earlier state of this tree (before the auxiliary-stage registers) parts 3, 4, 5 and 7 of `make tb-million-parts` saw a bank's refresh debt reach 9.001 against 9, and the RTL assertion `DebtWithinLimit` fired. All 1,000,000 reads agreed with the codec. The run has not been repeated on this state. |
 | Functional coverage has unlisted holes | `make fcov` over the top-level runs of the last CI run hit 198 of 229 bins: every bin of the command, turn, PHY-update, AXI, migration and APB groups, 18 of 27 timing rules at their bound, 19 of 26 refresh, 7 of 9 power, 45 of 56 ECC outcome and 20 of 22 check-column bins. Two missed bins are listed with their reasons in `dv/coverage/fcov_unhit.csv`. The other 29 are neither hit nor listed: tRP before REFPB, REFAB and SRE, tRFCpb and tRREFD between REFPBs, tXP, T_CKESR and tXS at their bounds, refresh owed 6 to 8 and all-bank refresh at temperature codes 1 and 2, a power-down or self-refresh exit without a command, poisoned partial writes of every class, and poisoned or uncorrectable maintenance reads of degraded classes. `make fcov` therefore fails; it is not part of CI. |
-| Not every mutant row runs in CI | CI runs the rows of `dv/mutants/ci_units.txt`. The rows of `sched`, `timing`, `pc`, `defect` and `defect-flow` take 300 to 900 CPU seconds each and run with `make mutants MUTANT_UNITS=dv/mutants/all_units.txt`; with them CI would take well past 30 minutes. M39 (a reset value that the pair queue overwrites before use) survives `test-march` and its equivalence proof did not finish in 25 minutes; it is listed in `dv/known_failures.txt`. M78 survives `test-defect` until the bench checks `MIGRATE_STATUS.NO_SLOT` with an empty pool. M36, M68 and M81 were not run on this state. M82, M83 and M87 left the table because their lines are gone. |
+| Not every mutant row runs in CI | CI runs the rows of `dv/mutants/ci_units.txt`. The rows of `sched`, `timing`, `pc`, `defect` and `defect-flow` take 300 to 900 CPU seconds each and run with `make mutants MUTANT_UNITS=all`; with them CI would take well past 30 minutes. M39 (a reset value that the pair queue overwrites before use) survives `test-march` and its equivalence proof did not finish in 25 minutes; it is listed in `dv/known_failures.txt`. M78 survives `test-defect` until the bench checks `MIGRATE_STATUS.NO_SLOT` with an empty pool. M36, M68 and M81 were not run on this state. M82, M83 and M87 left the table because their lines are gone. |
 | Three formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10) and `cbcache` (depth 14) are bounded model checks, because their inductions stayed undecided for 600 s. Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). |
 | `make synth` of the full build has not finished | The run on an earlier state finished `lk_xbar`, `lk_axi_port`, `lk_ols_codec`, `lk_timing` and `lk_sched`'s synthesis (figures above), and was in `lk_sched`'s floorplan. `lk_pc`'s glue, `lk_ras`, `lk_defect` and the top have no figure. The registered auxiliary request and the highest-debt stage of this state, the lookup window and the pointer compare at the exit of `lk_pc_host_in`, and the invalidate search of the cache have not been synthesized. |
 | The scheduler's area is unchanged | Keeping the pair relations of the 64 entries as state written at allocation cut `lk_sched_select` from 123,835 to 105,329 cells but cost 39,439 cells of its own (4,032 flops), so it was reverted; `lk_sched` stays at 224,231 cells (Yosys, `make synth` block). The `lk_pc` glue's intake queue and `lk_cbcache` were not reworked. |
