@@ -33,7 +33,9 @@ VERILATOR_OPT := -fno-dfg-peephole-remove-sel-from-rhs-of-concat
 
 # Compile a bench's run-once setup code unoptimized and its per-cycle code at -O1. The setup files are one
 # fifth to a half of a bench's generated C++, and -O1 on them costs compile time that no test gets back.
-BENCH_CXX_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# Compile every generated file on its own instead of in Verilator's output groups, so that a mutant copy
+# finds in the compiler cache every file that its fault leaves unchanged.
+BENCH_CXX_OPT := --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Run a command that needs several GB in one of HEAVY_JOBS lock slots. A waiting command polls the slots,
 # because flock waits on one file only.
@@ -99,16 +101,23 @@ elab-reduced:
 	@mkdir -p $(BUILD)/elab
 	@syn/elab_check.sh $(REDUCED_F) $(BUILD)/elab/reduced
 
-# One target per mutant row of the listed units. CI runs the units of ci_units.txt, and
-# `make mutants MUTANT_UNITS=all` runs every row of the table.
-MUTANT_UNITS ?= dv/mutants/ci_units.txt
+# One target per mutant row. CI and `make mutants` run every row of the table, and MUTANT_UNITS names a
+# file of units to run fewer.
+MUTANT_UNITS ?= all
 MUTANT_IDS = $(shell python3 dv/mutants/run.py --units $(MUTANT_UNITS) --list)
 MUTANT_STEPS = $(addprefix mutant-,$(MUTANT_IDS))
 
 # MUTANT_REVISION names a commit to copy instead of the working tree
 mutant-%:
 	@python3 dv/mutants/run.py --units $(MUTANT_UNITS) --work $(abspath $(BUILD))/mutants --only $* \
-	  $(if $(MUTANT_REVISION),--revision $(MUTANT_REVISION))
+	  --coverage $(COVERAGE) $(if $(MUTANT_REVISION),--revision $(MUTANT_REVISION))
+
+# Start a row after its own test, whose bench build fills the compiler cache that the row's copy reads.
+# A row started beside that build would compile every file itself. Rows proved equivalent need no bench.
+ifeq ($(MUTANT_AFTER_TESTS),1)
+$(foreach row,$(shell python3 dv/mutants/run.py --units $(MUTANT_UNITS) --list-tests),$(eval \
+  run-mutant-$(word 1,$(subst :, ,$(row))): run-$(word 2,$(subst :, ,$(row)))))
+endif
 
 # Equivalence proofs of the rows in equivalent.csv, which a mutant run also uses in place of the test
 EQUIV_IDS = $(shell tail -n +2 dv/mutants/equivalent.csv | cut -d, -f1)
@@ -171,7 +180,7 @@ test:
 mutants:
 	@mkdir -p $(RESULTS) && rm -f $(RESULTS)/mutant-*
 	@echo "mutants: $(words $(MUTANT_STEPS)) rows, $(JOBS) jobs"
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix run-,$(MUTANT_STEPS))
+	@$(MAKE) --no-print-directory -j$(JOBS) MUTANT_AFTER_TESTS=1 $(addprefix run-,$(MUTANT_STEPS))
 	@dv/summarize.sh $(RESULTS) $(MUTANT_STEPS)
 
 # CI runs lint, elaboration, mutants, tests and the coverage merge as one graph under one job limit
@@ -180,7 +189,7 @@ CI_STEPS = $(LINT_STEPS) $(ELAB_STEPS) $(MUTANT_STEPS) $(TEST_TARGETS) coverage
 ci:
 	@rm -rf $(RESULTS) $(COVERAGE_DIR) && mkdir -p $(RESULTS)
 	@echo "ci: $(words $(CI_STEPS)) targets, $(JOBS) jobs, $(HEAVY_JOBS) memory-heavy jobs"
-	@$(MAKE) --no-print-directory -j$(JOBS) COVERAGE_AFTER_TESTS=1 \
+	@$(MAKE) --no-print-directory -j$(JOBS) COVERAGE_AFTER_TESTS=1 MUTANT_AFTER_TESTS=1 \
 	  $(addprefix run-,$(call order,tb-build-full tb-build-reduced $(TEST_STEPS) $(LINT_STEPS) $(ELAB_STEPS) \
 	  $(MUTANT_STEPS) coverage))
 	@dv/summarize.sh $(RESULTS) $(CI_STEPS)

@@ -75,10 +75,10 @@ if compgen -G "$results/*.time" >/dev/null; then
 
   # Replay the measured targets on 8 and 2 cores. Each target keeps its measured CPU time and its own
   # parallelism (CPU over wall, 1 to 4), running targets share the cores, and make starts ready targets in
-  # the order they started here. A top-level test waits for its testbench, and the full testbench waits for
-  # the reduced one when it started after the reduced one ended.
+  # the order they started here. A top-level test waits for its testbench, a mutant row for its own test,
+  # and the full testbench waits for the reduced one when it started after the reduced one ended.
   echo
-  python3 - "$results/usage.txt" <<'PYTHON'
+  python3 - "$results/usage.txt" "$(python3 "$(dirname "$0")/mutants/run.py" --list-tests 2>/dev/null)" <<'PYTHON'
 import sys
 
 targets = {}
@@ -91,6 +91,10 @@ for name in targets:
     for build in ("reduced", "full"):
         if name.startswith(f"tb-{build}-") and f"tb-build-{build}" in targets:
             needs[name].add(f"tb-build-{build}")
+for pair in sys.argv[2].split():
+    row, test = pair.split(":")
+    if f"mutant-{row}" in targets and test in targets:
+        needs[f"mutant-{row}"].add(test)
 # The coverage merge waits for every test
 if "coverage" in targets:
     needs["coverage"] = {name for name in targets
@@ -117,6 +121,24 @@ for cores in (8, 2):
                 finished.add(name)
     print(f"estimated wall time on {cores} cores: {clock:.0f} s")
 PYTHON
+fi
+
+# Count the mutant rows by the outcome that each row's log ends with
+mutant_logs=()
+for target in "$@"; do
+  [[ $target == mutant-* ]] && mutant_logs+=("$results/$target.log")
+done
+if [[ ${#mutant_logs[@]} -ne 0 ]]; then
+  echo
+  for log in "${mutant_logs[@]}"; do
+    row=$(basename "$log" .log)
+    line=$(grep -E "^mutants: ${row#mutant-} " "$log" 2>/dev/null | tail -n 1)
+    echo "${line:-mutants: ${row#mutant-} no-result}"
+  done | awk '{ status = $3; if (status == "killed") k++; else if (status == "proved") p++
+                else if ($0 ~ /\(waived/) w++; else { s++; left = left " " $2 " (" status ")" } }
+              END { printf "mutants: %d rows, %d killed, %d proved equivalent, %d waived, %d survived\n",
+                      NR, k, p, w, s
+                    if (s) print "mutants: not killed:" left }'
 fi
 
 echo "$total_pass passed, $total_fail failed"

@@ -133,11 +133,11 @@ def prove(row, folder, tree, start):
     return row["id"], status, output[-1500:], "proof", time.monotonic() - start
 
 
-def run_one(row, work, timeout, keep, revision, proved):
+def run_one(row, work, timeout, keep, revision, proved, coverage):
     start = time.monotonic()
     folder = os.path.join(work, row["id"])
     tree = os.path.join(folder, "src")
-    build = os.path.join(folder, "build")
+    build = os.path.join(tree, "build")
     copy_tree(tree, revision)
     if row["id"] in proved:
         result = prove(row, folder, tree, start)
@@ -147,7 +147,7 @@ def run_one(row, work, timeout, keep, revision, proved):
     if apply(row, tree) is None:
         return row["id"], "line-gone", f"{row['old']} is gone from {row['file']} or found more than once", "", \
             time.monotonic() - start
-    make = ["make", "--no-print-directory", "-C", tree, f"BUILD={build}", "COVERAGE=0"]
+    make = ["make", "--no-print-directory", "-C", tree, f"BUILD={build}", f"COVERAGE={coverage}"]
 
     # Stop at the first stage whose test fails, because the row is then killed whatever the rest would show
     status, tail, stage, ran = "survived", "", "", 0
@@ -180,15 +180,17 @@ def run_one(row, work, timeout, keep, revision, proved):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=os.path.join(ROOT, "dv/mutants/mutants.csv"))
-    parser.add_argument("--units", default=os.path.join(ROOT, "dv/mutants/ci_units.txt"),
-                        help="a file of unit names, or all for every unit of the table")
+    parser.add_argument("--units", default="all", help="a file of unit names, or all for every unit of the table")
     parser.add_argument("--waivers", default=os.path.join(ROOT, "dv/mutants/waivers.csv"))
     parser.add_argument("--equivalent", default=os.path.join(ROOT, "dv/mutants/equivalent.csv"))
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--coverage", default="1", help="the COVERAGE setting of the copies' builds")
     parser.add_argument("--list", action="store_true", help="print the ids of the rows that would run")
+    parser.add_argument("--list-tests", action="store_true",
+                        help="print each row that would run its test, as id:test")
     parser.add_argument("--keep", action="store_true", help="keep the copies of killed rows")
     parser.add_argument("--revision", help="copy this commit instead of the working tree")
     args = parser.parse_args()
@@ -209,18 +211,26 @@ def main():
     if args.list:
         print(" ".join(row["id"] for row in rows))
         return
+    if args.list_tests:
+        print(" ".join(f"{row['id']}:{row['test']}" for row in rows if row["id"] not in proved))
+        return
     print(f"mutants: {len(rows)} rows for units {' '.join(sorted(units))}", flush=True)
 
-    # Share one compiler cache between the copies, with paths hashed relative to the work folder
+    # Share one compiler cache between the copies and the benches of the tree. A copy builds in its own
+    # tree's build folder with the tree's coverage setting, so that its compile commands, with paths taken
+    # relative to the common base folder, match those of the tree's benches, and only the files that the
+    # fault changes are compiled again.
     work = os.path.abspath(args.work)
     if shutil.which("ccache"):
         os.environ["OBJCACHE"] = "ccache"
         os.environ.setdefault("CCACHE_DIR", os.path.join(os.path.dirname(work), "ccache"))
-        os.environ["CCACHE_BASEDIR"] = work
+        os.environ["CCACHE_BASEDIR"] = os.path.commonpath([ROOT, work])
+        os.environ["CCACHE_NOHASHDIR"] = "1"
 
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, row, work, args.timeout, args.keep, args.revision, proved) for row in rows]
+        jobs = [pool.submit(run_one, row, work, args.timeout, args.keep, args.revision, proved, args.coverage)
+                for row in rows]
         for job in concurrent.futures.as_completed(jobs):
             ident, status, tail, stage, seconds = job.result()
             note = ""

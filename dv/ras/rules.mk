@@ -41,7 +41,7 @@ $(MIGR_DIR)/Vlk_ras: $(MIGR_DEPS)
 	@echo "ras-migrate: building the migration testbench in $(@D)"
 	@$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/common --top-module lk_ras -GNUM_PCS=2 \
-	  -Mdir $(@D) -o Vlk_ras -CFLAGS "-O1 -std=c++17" \
+	  -Mdir $(@D) -o Vlk_ras --output-groups 0 -CFLAGS "-O1 -std=c++17" \
 	  $(MIGR_RTL) $(abspath $(MIGR_CXX)) >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 test-ras-migrate: test-ras-migrate-build

@@ -17,7 +17,7 @@ test-sched-smoke: $(SCHED_SMOKE_DIR)/Vsched_smoke_tb
 $(SCHED_SMOKE_DIR)/Vsched_smoke_tb: $(SCHED_SMOKE_SRC) dv/sched_smoke/sched_smoke.cpp rtl/common/lk_assert.svh
 	@mkdir -p $(SCHED_SMOKE_DIR)
 	@echo "sched_smoke: building"
-	@$(VERILATOR) --cc --exe --build -j $(SCHED_SMOKE_JOBS) --output-groups 0 --output-split 20000 $(BENCH_CXX_OPT) \
+	@$(VERILATOR) --cc --exe --build -j $(SCHED_SMOKE_JOBS) --output-split 20000 $(BENCH_CXX_OPT) \
 	  --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_OPT) +incdir+rtl/common --top-module sched_smoke_tb \
 	  -Mdir $(SCHED_SMOKE_DIR) -o Vsched_smoke_tb $(SCHED_SMOKE_SRC) \

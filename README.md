@@ -79,15 +79,16 @@ make ci
 ```
 
 `make ci` runs lint, elaboration, the unit and top-level tests, the code-coverage merge, the formal
-proofs and the mutant rows of the units in `dv/mutants/ci_units.txt` as one make graph (`make lint`,
-`make elab`, `make test`, `make coverage`, `make formal` and `make mutants` run each part alone). It
-prints each target's wall time, CPU time and memory as it ends, and ends with `N passed, N failed`.
+proofs and every row of the mutant table as one make graph (`make lint`, `make elab`, `make test`,
+`make coverage`, `make formal` and `make mutants` run each part alone). It prints each target's wall
+time, CPU time and memory as it ends, then the mutant rows killed, proved equivalent, waived and
+survived, and ends with `N passed, N failed`.
 Tests listed in `dv/known_failures.txt` are reported as known and do not fail the run, and they are
 listed below. Most top-level tests run on the reduced build. The full build runs the measured targets,
 random traffic, reset in mid-traffic and one error test. Each `lk_pc` is one hierarchical Verilator
 block, so the eight copies are converted and compiled once.
 
-Outside CI: `make mutants MUTANT_UNITS=all` runs every row of the mutant table,
+Outside CI: `make mutants MUTANT_UNITS=<file>` runs the rows of the units listed in the file,
 `make fcov` merges the functional-coverage bins of the top-level runs, `make tb-migrate`,
 `make tb-reprofile`, `make tb-reprofile-full`, `make tb-million-parts`, `make tb-ecc-bandwidth` and
 `make tb-boot-rates` run the long measurements, and `make model` runs the Murphi ordering models
