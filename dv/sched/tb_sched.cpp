@@ -2880,6 +2880,14 @@ std::vector<StreamConfig> streams(uint64_t seed) {
   batch.cb_rate = 0;
   batch.maint_rate = 1.0;
   batch.ue_first = 0.02;
+
+  // Sparse requests under frequent holds, so that many of them reach an empty queue while it is held
+  StreamConfig& sparse = add("hold_sparse");
+  sparse.mode = AddrMode::kWide;
+  sparse.host_rate = 0.04;
+  sparse.cb_rate = 0;
+  sparse.maint_rate = 0.01;
+  sparse.hold_rate = 0.02;
   return list;
 }
 
