@@ -2025,6 +2025,46 @@ bool run_online_cases(Bench& bench, Checker& checker, uint32_t& next_region) {
   for (int i = 0; i < 12; i++) bench.tick();
   expect(!bench.top()->migrate_valid_o, "order sent for the same profile");
   expect((bench.read(LK_DEFECT_MIGRATE_STATUS) & LK_DEFECT_MIGRATE_STATUS_SAME_MASK) != 0, "MIGRATE_STATUS.SAME");
+
+  // Move fresh regions to the new profile until the model's pool of its class is empty, spare included
+  if (new_class != 0) {
+    uint32_t refcount = refcount_new + 2;
+    while (checker.pool(new_class).available() > 0) {
+      const uint32_t fill_region = next_region++;
+      const uint32_t fill_pc = fill_region % kPcs;
+      uint32_t fill_slot = 0;
+      checker.pool(new_class).take(fill_slot, true);
+      expect(bench.write(LK_DEFECT_MIGRATE, fill_region | (fill_pc << LK_DEFECT_MIGRATE_PC_SHIFT) |
+                                                (uint32_t(target) << LK_DEFECT_MIGRATE_PROFILE_SHIFT)),
+             "MIGRATE refused while the pool has slots");
+      const Order fill_order = take_order(bench, 1000);
+      expect(fill_order.seen && fill_order.region == fill_region && fill_order.new_slot == fill_slot,
+             "order while the pool has slots");
+      pulse_switch(bench, fill_pc, fill_region);
+      pulse_release(bench, fill_pc, fill_region);
+      for (int i = 0; i < 4; i++) bench.tick();
+      checker.set_region(fill_pc, fill_region, target, fill_slot);
+      refcount++;
+    }
+    std::printf("  pool of class %d emptied at region %u\n", new_class, next_region);
+
+    // Order one more region with the pool empty: nothing is sent and the region stays on profile 0
+    const uint32_t stay_region = next_region++;
+    const uint32_t stay_pc = stay_region % kPcs;
+    const size_t writes_before_stay = bench.region_writes().size();
+    expect(bench.write(LK_DEFECT_MIGRATE, stay_region | (stay_pc << LK_DEFECT_MIGRATE_PC_SHIFT) |
+                                              (uint32_t(target) << LK_DEFECT_MIGRATE_PROFILE_SHIFT)),
+           "MIGRATE refused with an empty pool");
+    for (int i = 0; i < 12; i++) bench.tick();
+    expect(!bench.top()->migrate_valid_o, "order sent with an empty pool");
+    expect(wait_clear(bench, LK_DEFECT_MIGRATE_STATUS, LK_DEFECT_MIGRATE_STATUS_BUSY_MASK, "empty-pool order"),
+           "empty-pool order ended");
+    const uint32_t stay_status = bench.read(LK_DEFECT_MIGRATE_STATUS);
+    expect((stay_status & LK_DEFECT_MIGRATE_STATUS_NO_SLOT_MASK) != 0, "MIGRATE_STATUS.NO_SLOT with an empty pool");
+    expect(!(stay_status & LK_DEFECT_MIGRATE_STATUS_SAME_MASK), "MIGRATE_STATUS.SAME with an empty pool");
+    expect(bench.region_writes().size() == writes_before_stay, "region table written with an empty pool");
+    expect(bench.read(LK_DEFECT_PROFILE_REFCOUNT(target)) == refcount, "count after an order with an empty pool");
+  }
   if (memory.bad_requests) expect(false, std::to_string(memory.bad_requests) + " bad requests");
 
   for (int i = 0; i < 64; i++) bench.tick();
