@@ -12,6 +12,10 @@ module tb_pc;
   localparam int TAGS = 64;
   localparam int HOST_CREDITS = HOST_IN_DEPTH + HOST_SLOTS;
 
+  // Region of the paused migration and its new class-1 slot, which no other test uses
+  localparam int MIGRATE_REGION = 50;
+  localparam int MIGRATE_SLOT = 10;
+
   // Completion bound of the interface specification for a single-beat burst, without PHY updates
   localparam int COMPLETION_BOUND = 8192 + 256;
   localparam int APPLY_BOUND = 4096;
@@ -141,6 +145,9 @@ module tb_pc;
   int                             scrubs_sent;
   int                             scrub_rsp_seen;
   bit                             column_expected      [int];
+  int                             region_profile       [int];
+  int                             binding_errors;
+  int                             migrate_slot_cols;
   int                             carve_cols_seen;
   int                             carve_writes_seen;
   int                             carve_strays;
@@ -266,6 +273,28 @@ lk_pc u_dut (
     {a.sid, a.bg, a.ba} = BANK_W'((n / 16) % 64);
     a.col = COL_W'((n / 1024) % 16);
     return a;
+  endfunction
+
+  // Line n of a region in the order of the migration walk: columns, then banks, then rows
+  function automatic pc_addr_t region_line_at(int region, int n);
+    pc_addr_t a;
+    a = '0;
+    a.row = ROW_W'(16 * region + (n / 1024) % 16);
+    {a.sid, a.bg, a.ba} = BANK_W'((n / 16) % 64);
+    a.col = COL_W'(n % 16);
+    return a;
+  endfunction
+
+  // Profile of a host request by the binding rule: the new profile below the migration pointer,
+  // else the region table entry
+  function automatic int expected_profile(pc_addr_t a);
+    int region;
+    int line;
+    region = int'(a.row) / 16;
+    line   = 1024 * (int'(a.row) % 16) + 16 * int'({a.sid, a.bg, a.ba}) + int'(a.col);
+    if (migr.active && region == int'(migr.region) && line < int'(migr.next_line))
+      return int'(migr.new_profile);
+    return region_profile.exists(region) ? region_profile[region] : 0;
   endfunction
 
   // Allow the check column of a line in the carve-out, if the line is degraded
@@ -403,6 +432,7 @@ lk_pc u_dut (
           );
         if (int'(a.row) >= CARVE_ROW) begin
           carve_cols_seen++;
+          if (int'(a.row) / 4 == (CARVE_ROW / 4) + MIGRATE_SLOT) migrate_slot_cols++;
           if (phy_col.cmd inside {COL_WR, COL_WRA}) carve_writes_seen++;
           if (!column_expected.exists(key)) begin
             carve_strays++;
@@ -445,10 +475,23 @@ lk_pc u_dut (
       // Host requests enter the queue in arrival order
       if (u_dut.sched_host_valid && u_dut.sched_host_ready) begin
         pending_t p;
+        int bound;
+        int expected;
         if (pending.size() == 0) error("enqueue without a pending request");
         else begin
           p = pending.pop_front();
           if (u_dut.sched_host_req.addr != p.req.addr) error("enqueue out of arrival order");
+
+          // Check the profile that the host intake bound, which no migration entry changes here
+          bound = int'(u_dut.sched_host_req.profile);
+          expected = expected_profile(p.req.addr);
+          if (bound != expected) begin
+            binding_errors++;
+            error(
+                $sformatf(
+                "request of line %h bound to profile %0d, expected %0d", p.req.addr, bound, expected
+                ));
+          end
           reference_host(p.req, p.wdata);
         end
       end
@@ -863,6 +906,8 @@ lk_pc u_dut (
     wr_credits = HOST_WR_SLOTS;
     latency_max = 0;
     probe = 0;
+    binding_errors = 0;
+    migrate_slot_cols = 0;
     forwards_seen = 0;
     rmw_seen = 0;
     late_release_seen = 0;
@@ -1048,6 +1093,7 @@ lk_pc u_dut (
       region_wr_idx = region_t'(DEGRADED_REGION[c]);
       region_wr = '{profile: profile_id_t'(c + 1), slot: 16'(DEGRADED_SLOT[c])};
       region_wr_valid = 1;
+      region_profile[DEGRADED_REGION[c]] = c + 1;
       @(negedge clk);
       region_wr_valid = 0;
     end
@@ -1218,6 +1264,36 @@ lk_pc u_dut (
           ));
     traffic_maint = 0;
     flip_rate = 0;
+
+    $display("pc: requests of a migrating region at the line that the migration has not taken");
+    for (int k = 0; k < 4; k++) begin
+      host_send(1, region_line_at(MIGRATE_REGION, k), rand_line(), '1, 0, k);
+    end
+    wait_idle(5000);
+
+    // Open a migration to profile 1 and leave it paused before its first line, as a slow pace would
+    @(negedge clk);
+    migr = '{
+        active: 1'b1,
+        region: region_t'(MIGRATE_REGION),
+        next_line: '0,
+        new_profile: profile_id_t'(1),
+        new_slot: 16'(MIGRATE_SLOT)
+    };
+    err_before = errors;
+    binding_errors = 0;
+    migrate_slot_cols = 0;
+    for (int k = 0; k < 4; k++) host_send(0, region_line_at(MIGRATE_REGION, k), '0, '0, 7, 8 + k);
+    host_send(1, region_line_at(MIGRATE_REGION, 0), rand_line(), 64'h0000_0000_0000_ff00, 7, 0);
+    host_send(0, region_line_at(MIGRATE_REGION, 0), '0, '0, 7, 12);
+    wait_idle(5000);
+    check("migration_pointer",
+          errors == err_before && binding_errors == 0 && migrate_slot_cols == 0, $sformatf(
+          "errors %0d, wrong bindings %0d, column commands in the new slot %0d",
+          errors - err_before,
+          binding_errors,
+          migrate_slot_cols
+          ));
 
     $display("pc: PHY updates under traffic");
     traffic = 1;
