@@ -1225,6 +1225,136 @@ TB_TEST(order_fill_spacing, kReducedOnly, 1000000,
   expect_cache_use(env);
 }
 
+// Data bits of word 0 that the codec flags uncorrectable under a mask, without miscorrecting
+std::vector<int> uncorrectable_bits(Rng& rng, const ols::Rows128& mask) {
+  const ols::Stored clean = ols::encode_line(ols::Data512{}, mask, {false, false});
+  for (int count = 2; count <= 24; count++) {
+    for (int tries = 0; tries < 200; tries++) {
+      std::set<int> bits;
+      while (int(bits.size()) < count) bits.insert(int(rng.range(0, ols::kWordBits - 1)));
+      ols::Stored flipped = clean;
+      for (int bit : bits) flipped.data.flip(bit);
+      const ols::Result result = ols::decode_line(flipped, mask);
+      if (result.status[0].ue && !result.status[1].ue) return {bits.begin(), bits.end()};
+    }
+  }
+  TB_FAIL("no uncorrectable pattern of up to 24 bits found for a mask with %d inline rows", ols::inline_count(mask));
+  return {};
+}
+
+// Scrub one line of PC 0 and wait for its response
+bool scrub_line(Env& env, uint32_t local) {
+  const uint32_t before = env.apb_read(LK_RAS_SCRUB_COUNT(0));
+  env.apb_write(LK_RAS_SCRUB_ADDR(0), local);
+  env.apb_write(LK_RAS_SCRUB_INTERVAL, 4000);
+  const bool done =
+      env.wait([&] { return env.apb_read(LK_RAS_SCRUB_COUNT(0)) > before; }, 20000, "scrub response");
+  env.apb_write(LK_RAS_SCRUB_INTERVAL, 0);
+  env.run(200);
+  return done;
+}
+
+// Whether the line is held poisoned: inverted check bits in a profile-0 line, or a poisoned slot
+bool held_poisoned(Env& env, const DramAddr& d, int slot_class) {
+  if (slot_class == 0) return env.pc(d.pc).poisoned(d.key());
+  const SlotState* state = env.pc(d.pc).slot_state(d.key());
+  return state && state->known && state->poisoned;
+}
+
+// Poisoned lines and uncorrectable scrubs of every slot class
+TB_TEST(poison_every_class, kReducedOnly, 1000000,
+        "on a line of each slot class 0 to 3, a partial write whose read phase fails twice stores the line poisoned, "
+        "a second partial write over it keeps it poisoned, a scrub of it writes nothing, reads return SLVERR until a "
+        "full-line write, and a scrub of a line that reads uncorrectable twice writes nothing") {
+  env.map_cfg.carve_k = kCarveK;
+  env.start();
+  Degraded degraded(env);
+  Rng& rng = env.rng();
+  degraded.install(1, random_mask(rng, int(rng.range(8, 32))));
+  degraded.install(2, random_mask(rng, int(rng.range(33, 63))));
+  degraded.install(3, random_mask(rng, int(rng.range(65, 95))));
+  std::array<int, 4> regions = {330, 0, 0, 0};
+  std::array<ols::Rows128, 4> masks = {ols::profile0_mask(), degraded.mask(1), degraded.mask(2), degraded.mask(3)};
+  for (int profile = 1; profile < 4; profile++) {
+    const Region& r = degraded.assign(330 + profile, profile);
+    regions[size_t(profile)] = r.region;
+    check(r.slot_class == profile, "a profile does not have the slot class that the test needs");
+  }
+  env.run(16);
+
+  // Bank 0 and column 0 give the same PC-local line under both line layouts, so SCRUB_ADDR is the row
+  for (int slot_class = 0; slot_class < 4; slot_class++) {
+    std::printf("progress: cycle %lld: slot class %d, region %d\n", (long long)env.cycle(), slot_class,
+                regions[size_t(slot_class)]);
+    const int row_poison = 16 * regions[size_t(slot_class)] + 2;
+    const int row_ue = row_poison + 1;
+    const uint64_t poison_line = line_at(env, 0, 0, row_poison, 0);
+    const uint64_t ue_line = line_at(env, 0, 0, row_ue, 0);
+    const DramAddr dp = dram_of(env, poison_line);
+    const DramAddr du = dram_of(env, ue_line);
+    StackModel& stack = env.pc(0);
+    prime(env, {poison_line, ue_line});
+    env.wait([&] { return stack.writes_to(dp.key()) > 0 && stack.writes_to(du.key()) > 0; }, 20000,
+             "first writes to reach the stack");
+    env.run(kPhyWl + 1);
+    const std::vector<int> bits = uncorrectable_bits(rng, masks[size_t(slot_class)]);
+    std::printf("class %d: %zu flipped bits in word 0 decode uncorrectable\n", slot_class, bits.size());
+
+    // Store the line poisoned through a partial write whose read phase fails twice
+    stack.add_transient(dp.key(), bits, 2);
+    int64_t writes = stack.writes_to(dp.key());
+    write_line(env, 0, 2, poison_line, Strobe::kPartial)->expect_resp = {kOkay};
+    env.drain();
+    env.wait([&] { return stack.writes_to(dp.key()) > writes; }, 20000, "poisoned write to reach the stack");
+    env.run(kPhyWl + 1);
+    check(held_poisoned(env, dp, slot_class), "a partial write whose read phase failed twice did not poison the line");
+
+    // A partial write over the poisoned line stores it poisoned again
+    writes = stack.writes_to(dp.key());
+    write_line(env, 1 % kPorts, 3, poison_line, Strobe::kPartial)->expect_resp = {kOkay};
+    env.drain();
+    env.wait([&] { return stack.writes_to(dp.key()) > writes; }, 20000, "merged write to reach the stack");
+    env.run(kPhyWl + 1);
+    check(held_poisoned(env, dp, slot_class), "a partial write over a poisoned line stored it clean");
+
+    // A scrub of the poisoned line reads it and writes nothing
+    writes = stack.writes_to(dp.key());
+    check(scrub_line(env, uint32_t(row_poison) << 10), "the scrub of the poisoned line did not return");
+    check(stack.writes_to(dp.key()) == writes, "the scrub wrote the poisoned line");
+    read_line(env, 0, 4, poison_line)->expect_resp = {kSlvErr};
+    env.drain();
+
+    // A full-line write replaces it
+    writes = stack.writes_to(dp.key());
+    write_line(env, 0, 5, poison_line, Strobe::kFull)->expect_resp = {kOkay};
+    env.drain();
+    env.wait([&] { return stack.writes_to(dp.key()) > writes; }, 20000, "full-line write to reach the stack");
+    env.run(kPhyWl + 1);
+    check(!held_poisoned(env, dp, slot_class), "a full-line write left the line poisoned");
+    expect_okay(env, 1 % kPorts, 6, poison_line);
+    env.drain();
+
+    // A scrub whose two reads are uncorrectable writes nothing, and the line then reads clean
+    stack.add_transient(du.key(), bits, 2);
+    writes = stack.writes_to(du.key());
+    const uint32_t ue_before = env.apb_read(LK_RAS_UE_COUNT(0));
+    const int64_t start = env.cycle();
+    check(scrub_line(env, uint32_t(row_ue) << 10), "the scrub of the uncorrectable line did not return");
+    int ue_reads = 0;
+    if (const auto* log = stack.read_log(du.key()))
+      for (const ReadRecord& rec : *log) ue_reads += rec.cycle > start && rec.ue;
+    const uint32_t ue_after = env.apb_read(LK_RAS_UE_COUNT(0));
+    std::printf("class %d: scrub read the uncorrectable line %d times uncorrectable, UE_COUNT(0) %u to %u\n",
+                slot_class, ue_reads, ue_before, ue_after);
+    check(ue_reads == 2, "the scrub did not read the uncorrectable line exactly twice");
+    check(stack.writes_to(du.key()) == writes, "the scrub wrote the uncorrectable line");
+    check(ue_after > ue_before, "UE_COUNT(0) did not count the scrub's UE");
+    expect_okay(env, 0, 7, ue_line);
+    env.drain();
+  }
+  expect_cache_use(env);
+}
+
 }  // namespace
 
 }  // namespace tb
