@@ -110,7 +110,7 @@ MUTANT_STEPS = $(addprefix mutant-,$(MUTANT_IDS))
 # MUTANT_REVISION names a commit to copy instead of the working tree
 mutant-%:
 	@python3 dv/mutants/run.py --units $(MUTANT_UNITS) --work $(abspath $(BUILD))/mutants --only $* \
-	  --coverage $(COVERAGE) $(if $(MUTANT_REVISION),--revision $(MUTANT_REVISION))
+	  --build $(BUILD) --coverage $(COVERAGE) $(if $(MUTANT_REVISION),--revision $(MUTANT_REVISION))
 
 # Start a row after its own test, whose bench build fills the compiler cache that the row's copy reads.
 # A row started beside that build would compile every file itself. Rows proved equivalent need no bench.
@@ -161,8 +161,10 @@ run-tb-run: $(addprefix run-,$(TB_REDUCED_TARGETS) $(TB_FULL_TARGETS))
 # Start the longest targets first, because make starts ready targets in the order given. Every bench
 # compile shares the JOBS limit, because Verilator leaves out its own -j when it finds make's job server.
 # The top-level testbenches compile on their own TB_BUILD_JOBS cores on top, as they are on the longest path.
-FIRST_STEPS := tb-build-full tb-build-reduced test-sched test-pc-smoke test-defect test-sched-smoke test-csr \
-  test-march lint-verilator-full elab-full
+# The unit tests with the most mutant rows come next, because their rows wait for them, and then the
+# equivalence proofs, which wait for nothing and take up to 700 s.
+FIRST_STEPS := tb-build-full tb-build-reduced test-pc-smoke test-sched test-defect test-csr \
+  $(addprefix mutant-,$(EQUIV_IDS)) test-codec test-sched-smoke test-march lint-verilator-full elab-full
 TEST_STEPS = $(filter-out tb-%,$(TEST_TARGETS)) $(filter tb-%,$(TEST_TARGETS))
 order = $(filter $(1),$(FIRST_STEPS)) $(filter-out $(FIRST_STEPS),$(1))
 

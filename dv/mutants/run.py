@@ -13,6 +13,7 @@ import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv/mutants/mutants.csv")
+BUILD = "build"
 
 
 def load(path):
@@ -137,7 +138,7 @@ def run_one(row, work, timeout, keep, revision, proved, coverage):
     start = time.monotonic()
     folder = os.path.join(work, row["id"])
     tree = os.path.join(folder, "src")
-    build = os.path.join(tree, "build")
+    build = os.path.join(tree, BUILD)
     copy_tree(tree, revision)
     if row["id"] in proved:
         result = prove(row, folder, tree, start)
@@ -147,7 +148,8 @@ def run_one(row, work, timeout, keep, revision, proved, coverage):
     if apply(row, tree) is None:
         return row["id"], "line-gone", f"{row['old']} is gone from {row['file']} or found more than once", "", \
             time.monotonic() - start
-    make = ["make", "--no-print-directory", "-C", tree, f"BUILD={build}", f"COVERAGE={coverage}"]
+    make = ["make", "--no-print-directory", "-C", tree, f"BUILD={build}", f"COVERAGE={coverage}",
+            "MUTANT_AFTER_TESTS=0"]
 
     # Stop at the first stage whose test fails, because the row is then killed whatever the rest would show
     status, tail, stage, ran = "survived", "", "", 0
@@ -188,14 +190,17 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", nargs="*")
     parser.add_argument("--coverage", default="1", help="the COVERAGE setting of the copies' builds")
+    parser.add_argument("--build", help="the tree's build folder, whose place a copy's build folder takes")
     parser.add_argument("--list", action="store_true", help="print the ids of the rows that would run")
     parser.add_argument("--list-tests", action="store_true",
                         help="print each row that would run its test, as id:test")
     parser.add_argument("--keep", action="store_true", help="keep the copies of killed rows")
     parser.add_argument("--revision", help="copy this commit instead of the working tree")
     args = parser.parse_args()
-    global TABLE
+    global TABLE, BUILD
     TABLE = args.table
+    if args.build and not os.path.relpath(os.path.abspath(args.build), ROOT).startswith(".."):
+        BUILD = os.path.relpath(os.path.abspath(args.build), ROOT)
 
     if args.units == "all":
         units = {row["unit"] for row in load(args.table)}

@@ -30,3 +30,22 @@ $(DEFECT_STAGES):
 	@set -o pipefail; $< $(if $(filter all,$(call defect_stage_part,$@)),,--part $(call defect_stage_part,$@)) \
 	  +verilator+rand+reset+2 2>&1 | tee $(DEFECT_DIR)/$@.log
 	@grep -qE '^defect: [0-9]+ passed, 0 failed' $(DEFECT_DIR)/$@.log
+
+# Run the scheduler bench one stream at a time, so that a row stops at the first stream that fails, and then
+# whole, so that a surviving row has passed the test exactly as CI runs it. A stream that the bench no longer
+# has is left to the whole run.
+SCHED_STREAMS := hazard_hot hazard_small_cap mixed_wide write_heavy retry_heavy aux_hold_power maint_age \
+  dr2_partial_one_bank dr3_partial_under_stream perf_random_reads perf_stream_reads ccol_lines ccol_lines_wide \
+  ccol_writeback_wait freed_entry ccol_fill_full maint_read_urgent migrate_batch
+SCHED_STREAM_STAGES := $(addprefix test-sched-stream-,$(SCHED_STREAMS))
+MUTANT_STAGES_test-sched := $(SCHED_STREAM_STAGES) test-sched
+.PHONY: $(SCHED_STREAM_STAGES) $(addsuffix -build,$(SCHED_STREAM_STAGES))
+
+$(addsuffix -build,$(SCHED_STREAM_STAGES)): $(SCHED_DIR)/Vtb_sched_top
+
+$(SCHED_STREAM_STAGES): test-sched-stream-%: $(SCHED_DIR)/Vtb_sched_top
+	@echo "sched: running stream $*"
+	@$< --seed $(SCHED_SEED) --stream $* +verilator+rand+reset+2 +verilator+seed+$(SCHED_SEED) \
+	  > $(SCHED_DIR)/stream-$*.log 2>&1; status=$$?; cat $(SCHED_DIR)/stream-$*.log; \
+	  if grep -q '^no stream named' $(SCHED_DIR)/stream-$*.log; then echo "sched: no stream $*"; exit 0; fi; \
+	  exit $$status
