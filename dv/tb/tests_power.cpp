@@ -1085,6 +1085,228 @@ TB_TEST(reset_power_states, kBothBuilds, 900000,
   }
 }
 
+// Write a timing set and apply it, telling the checkers; every PC must take it within 4,096 cycles
+bool apply_timing(Env& env, const TimingParams& t, const char* what) {
+  env.wait([&] { return (env.apb_read(LK_CSR_TIMING_STATUS) & LK_CSR_TIMING_STATUS_PENDING_MASK) == 0; }, 8000,
+           "TIMING_STATUS to clear before a timing write");
+  reg_write(env, LK_CSR_IRQ_STATUS, LK_CSR_IRQ_TIMING_APPLIED_MASK);
+  env.timing_write(t);
+  reg_write(env, LK_CSR_TIMING_APPLY, 1);
+  const int64_t start = env.cycle();
+  for (int pc = 0; pc < kPcs; pc++) env.pc(pc).checker().change_params(t, kOpen);
+  uint32_t pending = (1u << kPcs) - 1;
+  while (pending && env.cycle() - start <= 4096 + 64) {
+    const uint32_t status = env.apb_read(LK_CSR_TIMING_STATUS) & LK_CSR_TIMING_STATUS_PENDING_MASK;
+    for (int pc = 0; pc < kPcs; pc++)
+      if ((pending >> pc & 1) && !(status >> pc & 1)) {
+        env.pc(pc).checker().confirm_params(env.cycle());
+        std::printf("progress: cycle %lld: %s: PC %d applied the timing set after %lld cycles\n",
+                    (long long)env.cycle(), what, pc, (long long)(env.cycle() - start));
+        pending &= ~(1u << pc);
+      }
+  }
+  if (pending) {
+    TB_FAIL("%s: PCs 0x%x did not apply the timing set within 4,096 cycles", what, pending);
+    return false;
+  }
+  Report::get().pass_check();
+  check((env.apb_read(LK_CSR_IRQ_RAW) & LK_CSR_IRQ_TIMING_APPLIED_MASK) != 0,
+        "IRQ_RAW.TIMING_APPLIED not set after every PC applied the timing set");
+  return true;
+}
+
+// Refreshes of a PC in a window, REFAB only or REFPB only
+int count_refreshes(const PowerTrack& track, int pc, int64_t from, int64_t until, bool all_bank) {
+  int n = 0;
+  for (const PowerTrack::Refresh& r : track.refreshes)
+    n += r.pc == pc && r.cycle >= from && r.cycle <= until && (r.bank < 0) == all_bank;
+  return n;
+}
+
+// Refreshes owed 6 and 8 and the REFAB rate at the 2x and 4x rates
+// A row-hit streak is stopped once the streak's bank owes 6, and a second streak runs until the bank is urgent,
+// which the microarchitecture chapter puts at 8 owed, so the debt must pass 8 before the bank is refreshed.
+TB_TEST(refresh_owed_rates, kBothBuilds, 300000,
+        "row-hit streaks at the 4x rate in per-bank and all-bank refresh, stopped with 6 refreshes owed and run on "
+        "until the bank owes 8; the debt passes 8 and stays within 9; all-bank refresh at the 2x and 4x rates "
+        "issues one REFAB per interval of the rate") {
+  PowerTrack track;
+  WakeCheck wake;
+  std::vector<uint64_t> lines;
+  power_setup(env, track, wake, lines);
+  const int bank = 3;
+  const int row = 77;
+  const int64_t streak_limit = 5L * kRefi / 2;
+
+  for (int mode = 0; mode < 2; mode++) {
+    const bool all_bank = mode == 1;
+    const char* label = all_bank ? "all-bank" : "per-bank";
+    refresh_mode(env, all_bank);
+    env.temp = 3;
+
+    // Stop at 6 owed, then let the PC pay
+    attach_streak(env, bank, row);
+    int64_t start = env.cycle();
+    env.wait([&] { return env.pc(0).checker().current_debt() >= 6.0 || env.cycle() - start > streak_limit; },
+             streak_limit + 10, "refresh debt to build");
+    const double six = env.pc(0).checker().current_debt();
+    detach_all(env);
+    env.drain();
+    int64_t from = env.cycle();
+    env.wait([&] { return env.pc(0).checker().current_debt() < 2.0; }, 2L * kRefi, "owed refreshes to be paid");
+    std::printf("refresh_owed_rates: %s: streak stopped at debt %.2f after %lld cycles, paid down to %.2f in %lld "
+                "cycles by %d refreshes\n",
+                label, six, (long long)(from - start), env.pc(0).checker().current_debt(),
+                (long long)(env.cycle() - from), track.refreshes_between(0, from, env.cycle()));
+
+    // Run on until the bank is urgent and refreshed inside the streak
+    attach_streak(env, bank, row);
+    start = env.cycle();
+    const int refreshes = track.refreshes_between(0, 0, start);
+    double peak = 0;
+    env.wait(
+        [&] {
+          peak = std::max(peak, env.pc(0).checker().current_debt());
+          return peak >= 8.0 || env.cycle() - start > streak_limit;
+        },
+        streak_limit + 10, "refresh debt to reach 8");
+    if (peak >= 8.0) env.wait([&] { return env.pc(0).checker().current_debt() < 8.0; }, kRefi, "refresh at urgency");
+    detach_all(env);
+    env.drain();
+    std::printf("refresh_owed_rates: %s: second streak reached debt %.2f in %lld cycles, %d refreshes meanwhile\n",
+                label, peak, (long long)(env.cycle() - start), track.refreshes_between(0, 0, env.cycle()) - refreshes);
+    if (peak < 8.0)
+      TB_FAIL("%s: a row-hit streak at the 4x rate left its bank with a refresh debt of at most %.2f in %lld cycles; "
+              "a bank is urgent only when it owes 8",
+              label, peak, (long long)streak_limit);
+    else Report::get().pass_check();
+    check(env.pc(0).checker().max_debt() <= 9.0, "the refresh debt passed 9");
+  }
+
+  // One REFAB per interval of the rate, counted after half an interval to settle
+  for (int code : {1, 2}) {
+    env.temp = code;
+    env.run(kRefi / 2);
+    const int rate = code == 1 ? 2 : 4;
+    const int intervals = code == 1 ? 3 : 2;
+    const int64_t from = env.cycle();
+    env.run(intervals * kRefi);
+    const int refabs = count_refreshes(track, 0, from, env.cycle(), true);
+    std::printf("refresh_owed_rates: temp_i %d: %d REFABs of PC 0 in %d intervals, expected %d\n", code, refabs,
+                intervals, intervals * rate);
+    check(std::abs(refabs - intervals * rate) <= 2, "the REFAB count does not follow the refresh rate");
+  }
+  env.temp = 0;
+  refresh_mode(env, false);
+  readback(env, lines);
+}
+
+// Exit and refresh spacings at their bounds under a stretched timing set, and wakes for a timing apply alone
+TB_TEST(power_exit_bounds, kBothBuilds, 300000,
+        "under a stretched timing set PRE, PREA, REFPB, PDE, PDX, SRE and SRX are followed as the timing table "
+        "allows and waking reads meet the wake bound; a timing apply alone wakes a PC from power-down and "
+        "self-refresh, and the PC enters again") {
+  PowerTrack track;
+  WakeCheck wake;
+  std::vector<uint64_t> lines;
+  power_setup(env, track, wake, lines);
+  const int bank = 3;
+  const int row = 77;
+
+  // Stretch tRP, tRREFD, tXP and tXS past the decision latency of the refresh and power units
+  TimingParams stretched;
+  stretched.rp = 24;
+  stretched.rc = stretched.ras + stretched.rp;
+  stretched.rrefd = 12;
+  stretched.xp = 20;
+  stretched.xs = 200;
+  apply_timing(env, stretched, "stretched set");
+
+  // PREA to REFAB and to SRE in all-bank refresh, where an idle bank stays open
+  progress(env, "all-bank refresh and self-refresh entry with a bank open");
+  refresh_mode(env, true);
+  env.temp = 3;
+  build_debt(env, 2.5, bank, row);
+  env.temp = 0;
+  power_config(env, false, true, kPdIdle, 64);
+  for (int k = 0; k < 4; k++) {
+    wait_done(env, read_line(env, 0, 4, line_at(env, 0, bank, row + 1 + k, 2)));
+    wait_state(env, track, 0, 2);
+    env.run(k);
+    TxnPtr r = read_line(env, 0, 4, line_at(env, 0, bank, row, 3));
+    wait_done(env, r);
+    wake.judge(env, track, *r, "read after SRE with a bank open");
+  }
+
+  // PRE to REFPB and REFPBs to one bank in per-bank refresh
+  progress(env, "per-bank refresh after a streak");
+  refresh_mode(env, false);
+  power_config(env, false, false);
+  env.temp = 3;
+  build_debt(env, 4.0, bank, row);
+  env.temp = 0;
+  env.run(600);
+
+  // PDX and the first command after it at tXP, and a refresh exit that pays many banks
+  progress(env, "requests just after PDE");
+  power_config(env, true, false);
+  for (int delay = 0; delay < 8; delay++) {
+    wait_done(env, read_line(env, 0, 4, lines[0]));
+    wait_state(env, track, 0, 1);
+    env.run(delay);
+    TxnPtr r = read_line(env, 0, 4, lines[2]);
+    wait_done(env, r);
+    wake.judge(env, track, *r, "read after PDE");
+  }
+  wait_state(env, track, 0, 1);
+  const int64_t pd_from = env.cycle();
+  env.temp = 3;
+  env.wait([&] { return track.state[0] == 0; }, 3L * kRefi, "refresh exit from power-down");
+  env.run(400);
+  env.temp = 0;
+  std::printf("power_exit_bounds: refresh exit %lld cycles into power-down, %d refreshes followed\n",
+              (long long)(env.cycle() - pd_from), track.refreshes_between(0, pd_from, env.cycle()));
+
+  // SRX and the first command after it
+  progress(env, "requests just after SRE");
+  power_config(env, true, true, kPdIdle, 256);
+  for (int delay = 0; delay < 8; delay++) {
+    wait_done(env, read_line(env, 0, 4, lines[0]));
+    wait_state(env, track, 0, 2);
+    env.run(delay);
+    TxnPtr r = read_line(env, 0, 4, lines[2]);
+    wait_done(env, r);
+    wake.judge(env, track, *r, "read after SRE");
+  }
+
+  // A timing apply alone wakes a PC, which then enters again. All-bank refresh keeps refreshes away from the
+  // exit.
+  progress(env, "timing apply in power-down and in self-refresh");
+  refresh_mode(env, true);
+  for (int state = 1; state <= 2; state++) {
+    power_config(env, true, state == 2, kPdIdle, 256);
+    for (int pc = 0; pc < kPcs; pc++) wait_done(env, read_line(env, 0, 4, lines[size_t(pc)]));
+    for (int pc = 0; pc < kPcs; pc++) wait_state(env, track, pc, state);
+    env.run(50);
+    const int64_t from = env.cycle();
+    apply_timing(env, state == 1 ? TimingParams{} : stretched, kStateNames[state]);
+    for (int pc = 0; pc < kPcs; pc++) {
+      check(track.entry(pc, 0, from) != kNever, "a timing apply did not take the PC out of its power state");
+      wait_state(env, track, pc, state);
+      std::printf("power_exit_bounds: timing apply in %s: PC %d left at %lld and entered again at %lld\n",
+                  kStateNames[state], pc, (long long)track.entry(pc, 0, from), (long long)env.cycle());
+    }
+  }
+
+  // Default set and refresh mode for the end
+  power_config(env, false, false);
+  wait_done(env, read_line(env, 0, 4, lines[0]));
+  apply_timing(env, TimingParams{}, "default set");
+  refresh_mode(env, false);
+  wake.print("power_exit_bounds");
+  readback(env, lines);
+}
+
 }  // namespace
 
 }  // namespace tb
