@@ -52,6 +52,9 @@ module tb_power;
   int                 wake_expected;
   int                 wake_count;
   int                 wake_wrong;
+  bit                 pd_to_sr;
+  int                 pd_sr_count;
+  int                 pd_sr_gaps;
   int unsigned        rng;
   int                 passed;
   int                 failed;
@@ -116,6 +119,15 @@ lk_power u_dut (
           entry_late_max = int'(cycle_now - idle_since) - int'(PD_IDLE);
       end
       if (row_q.cmd == ROW_SRE) sre_count++;
+
+      // Follow a quiet power-down into self-refresh, which holds the queue from PDE to SRE
+      if (row_q.cmd == ROW_PDE) pd_to_sr = 1;
+      if (work != 0 || wake || !enable) pd_to_sr = 0;
+      if (pd_to_sr && !block) pd_sr_gaps++;
+      if (pd_to_sr && row_q.cmd == ROW_SRE) begin
+        pd_sr_count++;
+        pd_to_sr = 0;
+      end
 
       // Measure each wake state against tXP or tXS
       if (row_q.cmd == ROW_PDX) wake_expected = int'(tp.xp);
@@ -202,6 +214,9 @@ lk_power u_dut (
     wake_expected = 0;
     wake_count = 0;
     wake_wrong = 0;
+    pd_to_sr = 0;
+    pd_sr_count = 0;
+    pd_sr_gaps = 0;
     model_reset();
     debt_frozen = 1;
     repeat (2) @(negedge clk);
@@ -267,6 +282,11 @@ lk_power u_dut (
           "violations %0d, SRE %0d, work left %0d", model_errors, sre_count, work));
     check("wake_state_length", wake_count >= 16 && wake_wrong == 0, $sformatf(
           "%0d wake states, %0d not exactly tXP or tXS", wake_count, wake_wrong));
+    check("power_down_to_self_refresh", pd_sr_count >= 8 && pd_sr_gaps == 0, $sformatf(
+          "%0d entries from power-down, %0d cycles without block_o between PDE and SRE",
+          pd_sr_count,
+          pd_sr_gaps
+          ));
 
     $display("power: request in the cycle that SRE issues");
     restart();
