@@ -109,6 +109,10 @@ fi
 # Compare the two modules with Yosys's sequential equivalence passes. A register named in unmatched.txt
 # gets no equivalence point of its own, so only what it drives has to match. Merge the logic that is the
 # same on both sides first, which leaves the SAT proofs to the cone of the fault.
+# Run a one-step induction over every point before the per-point passes, because equiv_simple takes
+# hours on a module of tens of thousands of points (lk_defect_march). Leave the register-file macros out
+# of the inductions, which have no model of them. Both sides' macros drive the same wire, so their read
+# data is one free value per cycle, and the points on their inputs are proved like any other.
 echo "equiv: $id $file:$line ($top), unmatched: $(tr '\n' ' ' < "$work/unmatched.txt")"
 cat > "$work/equiv.ys" <<YS
 read_slang -D SYNTHESIS $others $work/macro.v $work/gold.sv --top $top -I $root/rtl/common
@@ -124,8 +128,9 @@ async2sync
 equiv_make -blacklist $work/unmatched.txt gold gate equiv
 hierarchy -top equiv
 equiv_struct
+equiv_induct -seq 1 t:fakeregfile_64x64 %n
 equiv_simple -seq 3
-equiv_induct -seq 3
+equiv_induct -seq 3 t:fakeregfile_64x64 %n
 equiv_status -assert
 YS
 start=$SECONDS
