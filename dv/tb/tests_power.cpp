@@ -1238,6 +1238,16 @@ TB_TEST(power_exit_bounds, kBothBuilds, 300000,
     wake.judge(env, track, *r, "read after SRE with a bank open");
   }
 
+  // SRE on a short idle timer right after the auto-precharge of a read, with the timer swept
+  progress(env, "self-refresh entries on idle timers of 1 to 16 cycles");
+  for (int idle = 1; idle <= 16; idle++) {
+    power_config(env, false, true, kPdIdle, idle);
+    TxnPtr r = read_line(env, 0, 4, line_at(env, 0, bank, row + 8, idle % 16));
+    wait_done(env, r);
+    wake.judge(env, track, *r, "read before a short idle timer");
+    wait_state(env, track, 0, 2);
+  }
+
   // PRE to REFPB and REFPBs to one bank in per-bank refresh
   progress(env, "per-bank refresh after a streak");
   refresh_mode(env, false);
