@@ -167,6 +167,8 @@ module lk_pc
   wdata_t                                         wds_rdata;
   logic                                           host_empty;
   logic                                           host_pending;
+  logic                                           host_settled;
+  logic                                           maint_settled;
   /* verilator lint_off UNUSEDSIGNAL */
   // Uncleared region-table entries read as profile 0, so init does not wait for the clear
   logic                                           sweep_done;
@@ -257,6 +259,7 @@ module lk_pc
       .migr_enq_i        (migr_enq),
       .migr_hold_o       (migr_hold),
       .migr_settled_o    (migr_settled_o),
+      .table_settled_o   (host_settled),
       .slot_class_i      (profile_class),
       .carve_row_i       (carve_row),
       .slot_alloc_o      (slot_alloc),
@@ -321,6 +324,8 @@ module lk_pc
       .region_re_o      (maint_region_re),
       .region_idx_o     (maint_region_idx),
       .region_i         (maint_region),
+      .region_wr_valid_i(region_wr_valid_i),
+      .table_settled_o  (maint_settled),
       .lookup_valid_o   (maint_lookup_valid),
       .lookup_addr_o    (maint_lookup_addr),
       .lookup_class_o   (maint_lookup_class),
@@ -585,6 +590,7 @@ module lk_pc
       .read_ok_o          (cb_read_ok),
       .write_ok_o         (cb_write_ok),
       .inval_valid_i      (ccol_inval_valid_i),
+      .table_settled_i    (host_settled && maint_settled),
       .inval_slot_i       (ccol_inval_slot_i),
       .inval_class_i      (ccol_inval_class_i),
       .inval_ready_o      (ccol_inval_ready_o),

@@ -34,6 +34,7 @@ module lk_pc_check
     output logic          [      CB_LINES-1:0]               read_ok_o,
     output logic          [      CB_LINES-1:0]               write_ok_o,
     input  logic                                             inval_valid_i,
+    input  logic                                             table_settled_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Slot numbers past the row range cannot lie inside the carve-out
     input  logic          [              15:0]               inval_slot_i,
@@ -79,6 +80,9 @@ module lk_pc_check
   logic          [CB_UNPIN_PORTS-1:0] slot_unpin_valid;
   cb_line_t      [CB_UNPIN_PORTS-1:0] slot_unpin_line;
   logic          [         ROW_W-1:0] inval_row;
+  logic                               inval_valid;
+  logic                               inval_ready;
+  logic                               inval_passed_q;
   logic                               fill_issue_valid;
   logic                               wb_read_valid;
   logic                               access_valid;
@@ -144,6 +148,17 @@ module lk_pc_check
   // First row of a slot to invalidate
   assign inval_row = carve_row_o + {inval_slot_i[ROW_W-3:0], 2'b00};
 
+  // Pass an invalidate to the cache once the intakes hold no request bound before the last table
+  // write. Such a request still names the old slot, and after the invalidate its lookup would miss
+  // and fill the slot's column beside the traffic of the slot's next owner.
+  assign inval_valid = inval_valid_i && (table_settled_i || inval_passed_q);
+  assign inval_ready_o = inval_ready && (table_settled_i || inval_passed_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) inval_passed_q <= 1'b0;
+    else inval_passed_q <= inval_valid && !inval_ready;
+  end
+
   // Report fill reads and writeback writes at their column issue
   assign fill_issue_valid = col_cmd_i.cmd inside {COL_RD, COL_RDA} && col_info_i.kind == REQ_CB_FILL;
   assign wb_read_valid = col_cmd_i.cmd inside {COL_WR, COL_WRA} && col_info_i.kind == REQ_CB_WB;
@@ -177,10 +192,10 @@ module lk_pc_check
       .cb_req_o          (cb_req_o),
       .cb_req_ready_i    (cb_req_ready_i),
       .wb_wait_o         (wb_wait_o),
-      .inval_valid_i     (inval_valid_i),
+      .inval_valid_i     (inval_valid),
       .inval_row_i       (inval_row),
       .inval_class_i     (inval_class_i),
-      .inval_ready_o     (inval_ready_o),
+      .inval_ready_o     (inval_ready),
       .read_ok_o         (read_ok_o),
       .write_ok_o        (write_ok_o),
       .fill_issue_valid_i(fill_issue_valid),

@@ -24,6 +24,7 @@ module lk_pc_host_in
     input  logic                             migr_enq_i,
     output logic                             migr_hold_o,
     output logic                             migr_settled_o,
+    output logic                             table_settled_o,
     input  slot_class_t   [NUM_PROFILES-1:0] slot_class_i,
     input  logic          [       ROW_W-1:0] carve_row_i,
     output logic                             slot_alloc_o,
@@ -143,6 +144,7 @@ module lk_pc_host_in
   logic                               settle_load;
   logic                               settle_armed_q;
   logic          [      SETTLE_W-1:0] settle_count_q;
+  logic          [      SETTLE_W-1:0] stale_count_q;
 
   logic          [      CREDIT_W-1:0] credit_q;
 
@@ -383,6 +385,20 @@ module lk_pc_host_in
   // Return one host credit per cycle for every entry the scheduler frees
   assign host_credit_o  = (credit_q != '0);
 
+  // Count the requests still bound under the entry that any table write has just replaced. They
+  // leave in arrival order, so the count from the last write covers every earlier one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_count_q <= '0;
+    end else if (region_wr_valid_i) begin
+      stale_count_q <= resident - SETTLE_W'(exit_now);
+    end else if (stale_count_q != '0) begin
+      stale_count_q <= stale_count_q - SETTLE_W'(exit_now);
+    end
+  end
+
+  assign table_settled_o = !region_wr_valid_i && (stale_count_q == '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q      <= 1'b0;
@@ -452,4 +468,6 @@ module lk_pc_host_in
                ) >= migr_i.next_line)
   end
   `LK_ASSERT(SettleCountBounded, settle_count_q <= SETTLE_W'(QUEUE_DEPTH + 2 + LOOK_DEPTH))
+  `LK_ASSERT(StaleCountBounded, stale_count_q <= SETTLE_W'(QUEUE_DEPTH + 2 + LOOK_DEPTH))
+  `LK_ASSERT(StaleLeaveCounted, stale_count_q != '0 |-> !empty_o)
 endmodule

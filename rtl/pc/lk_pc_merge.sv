@@ -13,6 +13,8 @@ module lk_pc_merge
     output logic                             region_re_o,
     output region_t                          region_idx_o,
     input  region_entry_t                    region_i,
+    input  logic                             region_wr_valid_i,
+    output logic                             table_settled_o,
     output logic                             lookup_valid_o,
     output pc_addr_t                         lookup_addr_o,
     output slot_class_t                      lookup_class_o,
@@ -83,6 +85,8 @@ module lk_pc_merge
   cb_slot_t                                      bound_slot_q;
   pc_addr_t                                      column_q;
   logic                                          pinned_q;
+  logic                                          stale;
+  logic                                          stale_q;
   cb_line_t                                      line_q;
   logic                                          column_ok;
   logic        [      ROW_W-1:0]                 slot_row;
@@ -189,6 +193,16 @@ module lk_pc_merge
         else new_pinned_q <= 1'b1;
       end
     end
+  end
+
+  // Mark a request that read the table before a table write until it enters the queue
+  assign stale = region_wr_valid_i && (region_re_o || bind_q != BIND_IDLE);
+  assign table_settled_o = !stale && !stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stale_q <= 1'b0;
+    else if (accept) stale_q <= 1'b0;
+    else if (stale) stale_q <= 1'b1;
   end
 
   always_ff @(posedge clk_i) begin
@@ -316,6 +330,7 @@ module lk_pc_merge
   `LK_ASSERT(WriteIndexInRange, write_issue |-> col_info_i.buf_idx < MERGE_W'(MERGE_DEPTH))
   `LK_ASSERT(BoundRequestHeld, bind_q != BIND_IDLE |-> maint_req_valid_i && $stable(maint_req_i))
   `LK_ASSERT(PinnedOnlyBound, pinned_q |-> bind_q == BIND_DONE)
+  `LK_ASSERT(StaleOnlyBound, stale_q |-> bind_q != BIND_IDLE)
   `LK_ASSERT(NewPinnedOnlyMigrate, new_pinned_q |-> bind_q == BIND_DONE && migrate)
   `LK_ASSERT(MigrateHasIndex, accept && migrate |-> needs_idx)
 endmodule
