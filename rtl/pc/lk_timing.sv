@@ -27,8 +27,10 @@ module lk_timing
   localparam int unsigned WTR_W = T_W + 1;
   localparam int unsigned ALL_W = T_LONG_W;
   localparam int unsigned FAW_SLOTS = 4;
+  localparam int unsigned RULES = 19;
 
   typedef logic [WAIT_W-1:0] wait_t;
+  typedef wait_t [RULES-1:0] spacing_t;
 
   logic [NUM_BANKS-1:0] open_d, open_q;
   logic [NUM_BANKS-1:0] ap_d, ap_q;
@@ -52,6 +54,13 @@ module lk_timing
   logic sr_d, sr_q;
   tim_status_t status_d, status_q;
   bank_ready_t early_d, early_q;
+  localparam int unsigned GROW_LEVELS = $clog2(RULES);
+  timing_t set_q;
+  spacing_t rule_q, prior_q;
+  logic change, change_q, later_q;
+  wait_t grow_d, grow_q;
+  wait_t grace_d, grace_q;
+  logic settled, settled_early;
 
   logic [T_W-1:0] t_rcd, t_rp, t_ras, t_rc, t_rrd_s, t_rrd_l, t_faw, t_ccd_s, t_ccd_l;
   logic [T_W-1:0] t_rtp, t_rrefd, t_xp;
@@ -66,6 +75,35 @@ module lk_timing
   // Load one less than the spacing, so that zero means the command is allowed
   function automatic wait_t load(input wait_t spacing);
     return (spacing != '0) ? spacing - 1'b1 : '0;
+  endfunction
+
+  // Spacing of every rule, in the units of its counter. tREFI carries no rule.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic spacing_t spacings(input timing_t set);
+    /* verilator lint_on UNUSEDSIGNAL */
+    spacing_t rule;
+    wait_t read_end;
+    rule[0]  = wait_t'(set.rcd);
+    rule[1]  = wait_t'(set.rp);
+    rule[2]  = wait_t'(set.ras);
+    rule[3]  = wait_t'(set.rc);
+    rule[4]  = wait_t'(set.rrd_s);
+    rule[5]  = wait_t'(set.rrd_l);
+    rule[6]  = wait_t'(set.faw);
+    rule[7]  = wait_t'(set.ccd_s);
+    rule[8]  = wait_t'(set.ccd_l);
+    rule[9]  = wait_t'(set.wl) + wait_t'(set.wtr_s);
+    rule[10] = wait_t'(set.wl) + wait_t'(set.wtr_l);
+    rule[11] = wait_t'(set.wl) + wait_t'(set.wr);
+    rule[12] = wait_t'(set.rtp);
+    rule[13] = wait_t'(set.rfcab);
+    rule[14] = wait_t'(set.rfcpb);
+    rule[15] = wait_t'(set.rrefd);
+    rule[16] = wait_t'(set.xp);
+    rule[17] = wait_t'(set.xs);
+    read_end = wait_t'(set.rl) + wait_t'(set.rtw);
+    rule[18] = (read_end > wait_t'(set.wl)) ? read_end - wait_t'(set.wl) : '0;
+    return rule;
   endfunction
 
   // Spacings from command to command, as loads
@@ -95,6 +133,36 @@ module lk_timing
     read_end = WTR_W'(timing_i.rl) + WTR_W'(timing_i.rtw);
     t_rtw = (read_end > WTR_W'(timing_i.wl)) ? read_end - WTR_W'(timing_i.wl) : '0;
   end
+
+  // A new set finds every counter at zero, but an expired counter does not tell how long ago its
+  // command issued. Hold every command until the largest growth of a spacing has passed since the
+  // set arrived, so that the commands before the change also keep the new spacings. The growth is
+  // registered twice on its way, and the status blocks the three cycles before it is known.
+  assign change = timing_i != set_q;
+
+  // Take the largest growth through a tree of compares
+  always_comb begin
+    wait_t [2**GROW_LEVELS-1:0] grow;
+    grow = '0;
+    for (int r = 0; r < RULES; r++) begin
+      grow[r] = (rule_q[r] > prior_q[r]) ? rule_q[r] - prior_q[r] : '0;
+    end
+    for (int level = GROW_LEVELS - 1; level >= 0; level--) begin
+      for (int r = 0; r < 2 ** level; r++) begin
+        grow[r] = (grow[2*r+1] > grow[2*r]) ? grow[2*r+1] : grow[2*r];
+      end
+    end
+    grow_d = grow[0];
+  end
+
+  always_comb begin
+    grace_d = count_down(grace_q);
+    if (later_q && grow_q > wait_t'(3) && grow_q - wait_t'(3) > grace_d)
+      grace_d = grow_q - wait_t'(3);
+  end
+
+  assign settled = !change && !change_q && !later_q && grace_d <= wait_t'(1);
+  assign settled_early = !change && !change_q && grace_d <= wait_t'(2);
 
   // A legal command finds its own counters at zero, and a later command of one kind always ends
   // its window last, so most counters are loaded rather than compared. Only a precharge against
@@ -187,7 +255,7 @@ module lk_timing
   // Status for a command placed in the cycle after next, from the state of the next cycle
   always_comb begin
     logic free, all_closed, prea_ok, idle;
-    free = !pd_d && !sr_d && all_d <= ALL_W'(1);
+    free = settled && !pd_d && !sr_d && all_d <= ALL_W'(1);
     all_closed = !(|open_d);
     prea_ok = free;
     idle       = free && all_closed && prechg_d <= T_W'(1) && ccd_s_d <= T_W'(1)
@@ -226,9 +294,9 @@ module lk_timing
     status_d.prea_ok  = prea_ok;
     status_d.refab_ok = free && all_closed && prechg_d <= T_W'(1);
     status_d.pde_ok   = free && all_closed;
-    status_d.pdx_ok   = pd_d && pdx_d <= T_W'(1);
+    status_d.pdx_ok   = settled && pd_d && pdx_d <= T_W'(1);
     status_d.sre_ok   = free && all_closed && prechg_d <= T_W'(1);
-    status_d.srx_ok   = sr_d && srx_d <= T_W'(1);
+    status_d.srx_ok   = settled && sr_d && srx_d <= T_W'(1);
     status_d.idle     = idle;
   end
 
@@ -236,7 +304,7 @@ module lk_timing
   // commands of the next two cycles, which the pick covers with its masks and a recheck of status_o.
   always_comb begin
     logic free;
-    free = !pd_d && !sr_d && all_d <= ALL_W'(2);
+    free = settled_early && !pd_d && !sr_d && all_d <= ALL_W'(2);
     for (int b = 0; b < NUM_BANKS; b++) begin
       group_t group;
       logic [SID_W-1:0] sid;
@@ -279,6 +347,13 @@ module lk_timing
       sr_q     <= 1'b0;
       status_q <= '0;
       early_q  <= '0;
+      set_q    <= TIMING_DEFAULT;
+      rule_q   <= spacings(TIMING_DEFAULT);
+      prior_q  <= spacings(TIMING_DEFAULT);
+      change_q <= 1'b0;
+      later_q  <= 1'b0;
+      grow_q   <= '0;
+      grace_q  <= '0;
     end else begin
       open_q   <= open_d;
       ap_q     <= ap_d;
@@ -302,6 +377,13 @@ module lk_timing
       sr_q     <= sr_d;
       status_q <= status_d;
       early_q  <= early_d;
+      set_q    <= timing_i;
+      rule_q   <= spacings(timing_i);
+      prior_q  <= rule_q;
+      change_q <= change;
+      later_q  <= change_q;
+      grow_q   <= grow_d;
+      grace_q  <= grace_d;
     end
   end
 
@@ -344,6 +426,18 @@ module lk_timing
   `LK_ASSERT(SrxLegal, row_cmd_i.cmd == ROW_SRX |-> sr_q && srx_q == '0)
   `LK_ASSERT(ReadLegal, col_cmd_i.cmd inside {COL_RD, COL_RDA} |-> rd_legal[col_cmd_i.bank])
   `LK_ASSERT(WriteLegal, col_cmd_i.cmd inside {COL_WR, COL_WRA} |-> wr_legal[col_cmd_i.bank])
+
+  // Check that a new set arrives with every counter expired and nothing issuing in the two cycles
+  // that the status cannot block, and that nothing issues while the growth is waited out
+  logic timers_clear;
+  assign timers_clear = act_q == '0 && pre_q == '0 && rcd_q == '0 && ccd_l_q == '0 && wtr_l_q == '0
+      && rrd_l_q == '0 && rrd_s_q == '0 && rrefd_q == '0 && faw_q == '0 && ccd_s_q == '0
+      && wtr_s_q == '0 && rtw_q == '0 && all_q == '0 && prechg_q == '0 && pdx_q == '0 && srx_q == '0;
+
+  `LK_ASSERT(SetChangeExpired, change |-> timers_clear && !(|ap_q))
+  `LK_ASSERT(SetChangeQuiet,
+             change || change_q |-> row_cmd_i.cmd == ROW_NOP && col_cmd_i.cmd == COL_NOP)
+  `LK_ASSERT(GraceQuiet, grace_q != '0 |-> row_cmd_i.cmd == ROW_NOP && col_cmd_i.cmd == COL_NOP)
 
   // Keep the early readiness for one cycle to check the status against it
   bank_ready_t early_past_q;
