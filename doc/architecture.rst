@@ -534,10 +534,17 @@ A timing apply (``timing_apply_req_i``) that arrives before the init sequence st
 at once. Otherwise the PC waits for a safe point, at which every bank is precharged, every timer of
 ``lk_timing`` has expired, no read is in flight and the PC is active. It then quiesces, loads the shadow set
 while the scheduler is held, and raises ``timing_apply_ack_o`` in the load cycle. The scheduler stays held
-in that cycle, so the first command under the new set issues in the cycle after it, with every timer
-expired. If no safe point comes within 1,023 cycles after the init sequence ends, the PC blocks every bank,
-issues PREA once the reads in flight have returned, and quiesces as above. While an apply is pending,
-idle-bank refresh and power-down entry stop, so only urgent and pulled-in refreshes are issued.
+in that cycle, and because it registers ``hold_i``, nothing issues in the two cycles after it. If no safe
+point comes within 1,023 cycles after the init sequence ends, the PC blocks every bank, issues PREA once the
+reads in flight have returned, and quiesces as above. While an apply is pending, idle-bank refresh and
+power-down entry stop, so only urgent and pulled-in refreshes are issued.
+
+The new set reaches ``lk_timing`` in the cycle after the load. An expired timer does not tell how long ago
+its command issued, so a command under a set that lengthens a spacing could follow an older command too
+soon. ``lk_timing`` therefore holds every command until the largest growth of any spacing has passed since
+the new set arrived, and for at least five cycles. A REFPB whose tRFCpb has just expired at the safe
+point is then followed by an ACT to its bank no sooner than the new tRFCpb. Every rule of the interface
+chapter holds between commands on both sides of the apply, under the old and the new set.
 
 Power-down and self-refresh
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
