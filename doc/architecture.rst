@@ -558,10 +558,12 @@ An entry starts once the count has reached ``PD_IDLE`` and the PC is quiet: no h
 arriving, no refresh owed or needed, no pull-in for a PHY update. The PC issues PREA if a bank is open and
 then PDE. When the count reaches ``SR_IDLE``, a PC in power-down issues PDX, waits tXP and enters
 self-refresh the same way with SRE, carrying what it owes. ``block_o`` holds the queue from the start of an
-entry until the PC is active again. A request that arrives before PDE or SRE is presented cancels the
-entry. ``lk_power`` registers the cancel, so a request that arrives in the cycle in which PREA, PDE or SRE
-is presented does not withdraw it. The unit leaves the entry only in a cycle in which it presents nothing,
-after the answer to its last request, so a command that the scheduler took is always followed through.
+entry until two cycles before the PC is active again. The scheduler registers ``hold_i``, so its first
+command after the wake can then issue as soon as tXP or tXS allows it, and ``lk_timing`` still holds every
+command until then. A request that arrives before PDE or SRE is presented cancels the entry. ``lk_power``
+registers the cancel, so a request that arrives in the cycle in which PREA, PDE or SRE is presented does not
+withdraw it. The unit leaves the entry only in a cycle in which it presents nothing, after the answer to its
+last request, so a command that the scheduler took is always followed through.
 
 Self-refresh also needs clean check columns. ``lk_power`` counts ``SR_IDLE`` as reached only while the
 check-column cache reports ``flush_done_o`` and ``idle_o`` high, and an entry towards SRE is cancelled when
@@ -569,11 +571,13 @@ either falls. A PC that has been idle for ``CCOL_IDLE`` cycles raises ``flush_i`
 it up until a host or maintenance request arrives. The flush's own writebacks clear the idle count, so
 SRE follows the last writeback by at least ``SR_IDLE`` cycles.
 
-The PC leaves power-down when a request arrives, the refresh credit runs short, a refresh is urgent, a
-pull-in is asked for or a timing apply is pending. PDX is issued at least tXP after PDE, and the PC is
-active tXP after PDX. After a refresh exit the idle count is still past ``PD_IDLE``, so the PC enters
-power-down again as soon as nothing is owed. In self-refresh the owed counts do not change, and the PC
-leaves only for a request or a timing apply: SRX at least ``T_CKESR`` after SRE, then tXS.
+The PC leaves power-down when a request arrives, the refresh credit runs short, a refresh is urgent, a pull-in
+is asked for or a timing apply is pending. PDX is issued at least tXP after PDE, and the PC is active tXP
+after PDX. ``lk_power`` presents PDX or SRX in the last cycle of its own count of tXP or ``T_CKESR`` once
+``tim_status_t`` allows it, so that the command reaches ``row_cmd_o`` one cycle after the earliest cycle that
+its spacing allows. After a refresh exit the idle count is still past ``PD_IDLE``, so the PC enters power-down
+again as soon as nothing is owed. In self-refresh the owed counts do not change, and the PC leaves only for a
+request or a timing apply: SRX at least ``T_CKESR`` after SRE, then tXS.
 
 A PHY update that finds the credit in hand skips the pull-in, so ``lk_phy_if`` holds and acknowledges
 without waking the PC. A PC in power-down or self-refresh stays there through the update, and a request

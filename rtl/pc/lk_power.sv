@@ -32,6 +32,10 @@ module lk_power
   // Cycles after block or after an accepted command before tim_i is trusted again
   localparam logic [WAIT_W-1:0] SETTLE = WAIT_W'(2);
 
+  // Present an exit command a cycle before its own count ends, because the status already allows
+  // it then and the scheduler's stage takes a cycle of its own
+  localparam logic [WAIT_W-1:0] EXIT_LEAD = WAIT_W'(1);
+
   typedef enum logic [2:0] {
     ST_ACTIVE,
     ST_ENTER,
@@ -60,6 +64,7 @@ module lk_power
   logic                  pd_due;
   logic                  sr_due;
   logic                  waited;
+  logic                  woken;
   logic                  take;
   row_cmd_e              cmd;
 
@@ -87,8 +92,8 @@ module lk_power
           else cmd = tim_i.pde_ok ? ROW_PDE : ROW_NOP;
         end
       end
-      ST_PD_EXIT: cmd = (waited && tim_i.pdx_ok) ? ROW_PDX : ROW_NOP;
-      ST_SR_EXIT: cmd = (waited && tim_i.srx_ok) ? ROW_SRX : ROW_NOP;
+      ST_PD_EXIT: cmd = (wait_q <= EXIT_LEAD && tim_i.pdx_ok) ? ROW_PDX : ROW_NOP;
+      ST_SR_EXIT: cmd = (wait_q <= EXIT_LEAD && tim_i.srx_ok) ? ROW_SRX : ROW_NOP;
       default:    cmd = ROW_NOP;
     endcase
   end
@@ -183,7 +188,11 @@ module lk_power
     endcase
   end
 
-  assign block_o = (state_q != ST_ACTIVE);
+  // Release the queue two cycles before a wake state ends that returns to active. The scheduler
+  // registers its hold and its first pick level, so its first command then follows tXP or tXS
+  // directly. The timing unit still holds every command for the whole spacing.
+  assign woken   = (state_q == ST_XS || (state_q == ST_XP && !to_sr_q)) && (wait_q <= WAIT_W'(1));
+  assign block_o = (state_q != ST_ACTIVE) && !woken;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
