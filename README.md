@@ -102,13 +102,13 @@ the Python package `galois` and runs `make ci`.
 | --- | --- | --- | --- |
 | Column slots used, streaming 64-byte reads, 8 ports, 64 reads outstanding each, refresh on | at least 85% | 87.6% (worst PC), 87.6% mean | `make test` (`tb-full-perf-stream-s1`) |
 | Column slots used, uniform random reads over all banks, same load | at least 65% | 84.7% (worst PC), 85.5% mean | `make test` (`tb-full-perf-random-s1`) |
-| Idle read to a closed bank, AR to first R beat, PHY latency excluded | at most 30 cycles | 28 (both builds; a power-down wake, see the known issues) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
+| Idle read to a closed bank, AR to first R beat, PHY latency excluded | at most 30 cycles | 26 (reduced build; a power-down wake, see the known issues) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
 | Idle row-conflict read, same measure | at most 30 cycles | 29 (both builds) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
 | Switch throughput per PC, uniform random saturation, 8 x 8 | at least 90% | 90.8% requests, 94.4% responses (worst PC) | `make test` (`test-front-xbar`) |
 | One million reads with injected errors against the C++ codec, profiles 0 to 7 | every response and word as the codec gives, and every part passes | not met: 1,000,000 reads, 0 mismatches, 138,478 SLVERR, but parts 3, 4, 5 and 7 fail on a refresh debt of 9.001 (earlier state of this tree, see the known issues) | `make tb-million-parts` |
 | Re-profiling a 1 MiB region under the random-read load (64 reads outstanding per port, writes mixed in), reduced build, class-1 destination | within 960,000 cycles, at most 10% of the whole build's host bandwidth | met: 492,651 cycles (30.1 cycles per line), 9.87% (81.19 against 90.08 host bytes per cycle) | `make tb-reprofile` (`migrate_reprofile_class1`) |
 | Same, class-3 destination | same | cycles met, bandwidth not met: 504,568 cycles (30.8 cycles per line), 13.15% (78.30 against 90.15 bytes per cycle) | `make tb-reprofile` (`migrate_reprofile_class3`) |
-| Same, full build | same | not run | `make tb-reprofile-full` |
+| Same, full build | same | not finished: stopped at cycle 121,316 of about 1,000,000 after 65 minutes beside other jobs | `make tb-reprofile-full` |
 | Ordering models, states explored | pass within 5 minutes each | 3,067,723 (75 s) and 574,295 (38 s) | `make model` |
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
@@ -163,13 +163,17 @@ Each harness also runs 20,000 cycles of random stimulus with its assertions in V
 (`make formal-sim`, in CI).
 
 Mutants (`make mutants`; deliberate test bugs, one RTL line each, applied to a copy and listed in
-`dv/mutants/mutants.csv`): 90 rows, all of which CI runs. The last CI run took the 50 rows of the units
-whose benches are quick. In it, with the seven front rows rerun after a bench fix, every one of them was
-killed, proved equivalent or waived (two waivers, M49 and M75), except M39,
-which survives `test-march` and has no finished proof (`dv/known_failures.txt`). Of the 31 rows of the
-scheduler, timing, PC and defect units, which that run left out, the rows run on the RTL of this state's
-last changes (M41, M69, M76, M77, M79 and M80) were killed and M78 survives; M36, M68, M81 and the older
-rows of these units were not rerun on this state.
+`dv/mutants/mutants.csv`): 90 rows, all of which CI runs, and `make ci` ends with the count of rows
+killed, proved equivalent, waived and surviving. Nine rows that had left the table because their lines
+were rewritten (M18, M19, M20, M30, M37, M47, M82, M83 and M87) came back with their original faults on
+the lines that now do their jobs (`dv/mutants/README.rst`). Each row was run on its own on this state:
+every row is killed by its test, proved equivalent by `make equiv-<row>` (M02, M03, M24, M29, M39, M40 and
+M73) or waived (M49 and M75), except four survivors, M36, M37, M41 and M68, which are listed in
+`dv/known_failures.txt` and the known issues. New checks killed M18 (the PC bench's check of the profile
+bound to each request), M30 (a scheduler stream of sparse requests under frequent holds), M43 (the power
+bench's check that a PC stays blocked from PDE to SRE) and M78 (`MIGRATE_STATUS.NO_SLOT` with an empty
+pool). The rows were run one by one while this state's last RTL changes landed, so some ran on the commit
+before the change to `lk_timing` or `lk_power`; CI runs all of them on the final state.
 
 Check bits per region chosen by the selector (`make test`, `test-select`), eight 1 MiB regions per
 bit-error rate, e = 1, starting from profile 0, against the full code's 128 rows:
@@ -216,20 +220,22 @@ meet. Class-1 columns stay cached in this test. With 12 reserved entries (and 44
 bandwidth figures have not been rerun with it.
 
 Synthesis on ASAP7 at 480 MHz, slow corner (WC) unless noted. `make synth` runs the full build as nested
-blocks with the ABC area script. Its last run, on the RTL of an earlier state of this tree (before the
-auxiliary-stage registers, the idle flush, the lookup window and the defect table's registered read),
-finished the blocks below and was still in `lk_sched`'s floorplan when this state was recorded, so the
-top, `lk_pc`'s glue, `lk_ras` and `lk_defect` have no figure from it. Unit rows come from
-`make synth-<unit>` on the RTL of this state with the default mapping. Hold slack before clock-tree
-synthesis is taken with ideal clocks and is left out; it is repaired at placement.
+blocks with the ABC area script. Its last run, on this state's RTL before the change to `lk_timing`,
+finished `lk_xbar`, `lk_axi_port`, `lk_ols_codec`, `lk_timing` and `lk_ras`, and the Yosys step of
+`lk_pc`'s glue, and was stopped in `lk_sched`'s Yosys step after 65 minutes to give the machine to the
+tests. The top and `lk_defect` have no figure from it. Unit rows come from `make synth-<unit>` with the
+default mapping. Hold slack before clock-tree synthesis is taken with ideal clocks and is left out; it is
+repaired at placement.
 
 | Block | Cells | Macros | Worst setup slack, WC / BC | Source |
 | --- | --- | --- | --- | --- |
 | `lk_xbar` (8 x 8) | 176,018 | 0 | +221 ps / +605 ps | `make synth` block, after floorplan; worst path from `req_i` to `wr_credit_q`; `pc_rsp_avail_i` to `pc_rsp_pop_port_o` +359 ps, registered flags through both iSLIP iterations to `pc_rsp_pop_o` +261 ps |
 | `lk_axi_port` (one of eight) | 76,991 | 19 | +181 ps / +771 ps | `make synth` block, after floorplan |
 | `lk_ols_codec` | 94,727 | 0 | +65 ps / +790 ps | `make synth` block of `lk_pc`, after floorplan |
-| `lk_timing` | 25,906 | 0 | +654 ps / +1,064 ps | `make synth` block of `lk_pc`, after floorplan |
-| `lk_sched` | 224,231 | 0 | not timed | `make synth` block of `lk_pc`, Yosys done, floorplan not finished |
+| `lk_timing` | 22,746 | 0 | +0.1 ps / +755 ps | `make synth-lk_timing`, after floorplan; worst path from `timing_i` through the idle reduction to `status_o` |
+| `lk_ras` | 111,723 | 0 | +350 ps / +595 ps | `make synth` block, after floorplan |
+| `lk_pc` glue (without `lk_sched`, `lk_ols_codec`, `lk_timing`) | 193,529 | 0 | not timed | `make synth` block of `lk_pc`, Yosys only |
+| `lk_sched` | 224,231 | 0 | not timed | `make synth` block of `lk_pc` on an earlier state, Yosys done, floorplan not finished |
 | `lk_defect_assign` | 9,252 | 48 | +217 ps | `make synth-lk_defect_assign`, after floorplan |
 | `lk_ras_suspect_pc` | 9,452 | 0 | +773 ps | `make synth-lk_ras_suspect_pc`, after floorplan |
 | `lk_ras_migrate` | 1,318 | 0 | +788 ps | `make synth-lk_ras_migrate`, after floorplan |
@@ -244,20 +250,18 @@ synthesis is taken with ideal clocks and is left out; it is repaired at placemen
 | --- | --- |
 | CI takes longer than 30 minutes | The last clean-clone run of `.ci/run` took 2,650 s with other simulations beside it, and its replay estimates 2,473 s on eight cores. Code coverage on every bench, the migration walks (up to 753 s each), the formal proofs and 50 mutant rows were added to the graph; the longest targets are the coverage-instrumented PC, register-port, defect and scheduler benches (900 to 1,100 s each). |
 | A class-3 migration costs more than 10% of the host bandwidth | `migrate_reprofile_class3` releases in 504,568 cycles but costs 13.15% of the reduced build's host bandwidth (class 1: 9.87%). Each line costs a read, a write, the old and new check-column traffic and a share of a turn pair, and a class-3 column serves one line (review row 23). This is the second measurement of the target; the first, before the maintenance age cap and the row batches, had not released after 1,160,061 cycles. |
-| The re-profiling runs are outside CI and the full build is not measured | Each run simulates about a million cycles and took 27 minutes beside a CI run, near the 1,800 s limit of a CI test, so `migrate_reprofile_class1` and `migrate_reprofile_class3` run with `make tb-reprofile`. `make tb-reprofile-full` has not been run. The testbench spends 97% of its time in the Verilated RTL (70% in `lk_pc`). |
+| The re-profiling runs are outside CI and the full build is not measured | Each reduced run simulates about a million cycles and took 27 minutes beside a CI run, near the 1,800 s limit of a CI test, so `migrate_reprofile_class1` and `migrate_reprofile_class3` run with `make tb-reprofile`. `make tb-reprofile-full` was started once and stopped at cycle 121,316 of each run after 65 minutes beside other jobs, so the full build has no figure; at that rate a run needs about nine hours. The testbench spends 97% of its time in the Verilated RTL (70% in `lk_pc`). |
 | Class-1 random slot use is below its earlier figure | With the two-entry lookup window `make tb-ecc-bandwidth` measures 88.6% streaming and 89.7% random on a class-1 region, against 88.1% and 90.7% before the lookup acceptance was registered. Profile 0 fell from 91.0% to 90.3% random in the same build, and the cause has not been isolated. |
 | Class-2 and class-3 slot use is bound by the reserved fill entries | 31.5% and 22.5% streaming, 33.0% and 26.8% random, at the bound of four fill entries (Inline ECC chapter, Slot use on degraded regions). Twelve reserved entries measured 70.9% and 55.2% streaming in an experiment, which takes eight entries from the host and needs the full-build bandwidth runs before it can be adopted. One attempt was made. |
-| Requests bound to an old slot can fill it after its invalidate | `slot_move_pools_off` fails: requests of the old owner that wait in the host intake keep their old slot, and once the invalidate is accepted they miss and fill it beside the new owner's writes. The invalidate should wait until the intake holds no request that read the region table before the slot change. Listed in `dv/known_failures.txt`. |
-| An ACT follows a REFPB within tRFCpb during a timing apply | The PC bench (`test-pc-smoke`, `tb_pc`, seed 7) sees an ACT to bank 1 at cycle 94,457, 99 cycles after a REFPB to it, while a new timing set is applied (`timing_apply`); the three later checks of that bench count the same violation. It appeared with the registered auxiliary request and has not been traced. Listed in `dv/known_failures.txt`. |
-| `order_poisoned_writeback` fails | The fill of the poisoned check column no longer fails twice in this test (seed 1, cycle 4,178). The test was written before the idle writeback, which can write the column back earlier than the test expects; the cause has not been traced. Listed in `dv/known_failures.txt`. |
-| The self-refresh wake bound is exceeded by one or two cycles | `power_states` and `sre_request_race` see reads that meet self-refresh take 215 or 216 cycles against 214. The scheduler's auxiliary input stage and registered `hold_i` each add a cycle to the exit, which the interface chapter's wake bound does not yet count. Listed in `dv/known_failures.txt`. |
+| `order_poisoned_writeback` fails | The test checks that the fill of C failed twice as soon as the write of L has its B. B is returned once the write is accepted into its PC (interface chapter, Ordering), and the write's lookup of C can wait in the host intake behind the writes that evicted C, so in seed 1 both reads of C's fill come about 360 cycles after the check. The test must wait for the write's WR first; that change has not been made. Listed in `dv/known_failures.txt`. |
 | The million-read run fails on refresh in four parts | On an earlier state of this tree (before the auxiliary-stage registers) parts 3, 4, 5 and 7 of `make tb-million-parts` saw a bank's refresh debt reach 9.001 against 9, and the RTL assertion `DebtWithinLimit` fired. All 1,000,000 reads agreed with the codec. The run has not been repeated on this state. |
-| Functional coverage has unlisted holes | `make fcov` over the top-level runs of the last CI run hit 198 of 229 bins: every bin of the command, turn, PHY-update, AXI, migration and APB groups, 18 of 27 timing rules at their bound, 19 of 26 refresh, 7 of 9 power, 45 of 56 ECC outcome and 20 of 22 check-column bins. Two missed bins are listed with their reasons in `dv/coverage/fcov_unhit.csv`. The other 29 are neither hit nor listed: tRP before REFPB, REFAB and SRE, tRFCpb and tRREFD between REFPBs, tXP, T_CKESR and tXS at their bounds, refresh owed 6 to 8 and all-bank refresh at temperature codes 1 and 2, a power-down or self-refresh exit without a command, poisoned partial writes of every class, and poisoned or uncorrectable maintenance reads of degraded classes. `make fcov` therefore fails; it is not part of CI. |
-| Not every mutant row runs in CI | CI runs the rows of `dv/mutants/ci_units.txt`. The rows of `sched`, `timing`, `pc`, `defect` and `defect-flow` take 300 to 900 CPU seconds each and run with `make mutants MUTANT_UNITS=all`; with them CI would take well past 30 minutes. M39 (a reset value that the pair queue overwrites before use) survives `test-march` and its equivalence proof did not finish in 25 minutes; it is listed in `dv/known_failures.txt`. M78 survives `test-defect` until the bench checks `MIGRATE_STATUS.NO_SLOT` with an empty pool. M36, M68 and M81 were not run on this state. M82, M83 and M87 left the table because their lines are gone. |
+| A bank in a row-hit streak is refreshed before it owes 8 | `refresh_owed_rates` (seed 1) keeps a row-hit streak on one bank for 4,680 cycles at the 4x refresh rate and expects the debt to reach 8 owed, at which the microarchitecture chapter (Refresh) makes a bank urgent. The debt peaked at 6.22 per bank (cycle 10,960) and 5.70 all-bank (cycle 22,140), so the PC refreshes the bank earlier than the chapter describes. Not traced. Listed in `dv/known_failures.txt`. |
+| Functional coverage has unlisted holes | `make fcov` over 70 of the 80 reduced top-level results hit 213 of 229 bins after three tests were added (`poison_every_class`, `refresh_owed_rates`, `power_exit_bounds`). Ten missed bins are listed with their reasons in `dv/coverage/fcov_unhit.csv`: the refresh and power units present their commands from flops, so REFPB, REFAB, PDX and SRE land one or two cycles past tRP, tRFCpb, tRREFD, tXP and `T_CKESR` (for example REFPB to REFPB 98 cycles with tRFCpb 96). Seven are neither hit nor listed: refresh owed 7 and 8 per bank and 6 to 8 all-bank, which `refresh_owed_rates` expects and the design does not reach (see below), and the AXI sizes above 64 bytes, whose test did not run in that merge. The listed spacings were measured before `lk_power` presented PDX and SRX a cycle earlier and have not been measured again. `make fcov` therefore fails; it is not part of CI. |
+| Four mutant rows survive | M41 (`empty_o` of `lk_pc_pool` from an AND instead of an OR of the valid flags) lets `idle_o` rise while a response waits in the return pool; before the change to `lk_timing` it looked killed only because `tb_pc` failed its timing-apply check, and no check of `tb_pc` looks at `idle_o` while the pool holds a response. M36 (`profile_running_q` reset to 1 in `lk_defect_select`) is equivalent by argument, because the register is read only in the profile state, which is entered only from the check state that writes it, but its induction starts from unreachable states and stayed undecided after 29 minutes. M37 (an extra pass of a generate loop in `lk_defect_score`) writes past the end of two arrays: Verilator drops the writes with a warning, so no test sees it, and slang refuses the design, so `prove_equiv.sh` cannot elaborate it; a proof with the mutant side elaborated with slang's index check relaxed passed in 25 minutes but is not part of the script. M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) reads zero in Verilator, so the sum is unchanged, while a four-state simulator would read X. All three are in `dv/known_failures.txt`. The equivalence proof of M39 took 3,936 s on a loaded machine and runs in CI in place of its test. |
 | Three formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10) and `cbcache` (depth 14) are bounded model checks, because their inductions stayed undecided for 600 s. Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). |
-| `make synth` of the full build has not finished | The run on an earlier state finished `lk_xbar`, `lk_axi_port`, `lk_ols_codec`, `lk_timing` and `lk_sched`'s synthesis (figures above), and was in `lk_sched`'s floorplan. `lk_pc`'s glue, `lk_ras`, `lk_defect` and the top have no figure. The registered auxiliary request and the highest-debt stage of this state, the lookup window and the pointer compare at the exit of `lk_pc_host_in`, and the invalidate search of the cache have not been synthesized. |
+| `make synth` of the full build has not finished | The last run finished `lk_xbar`, `lk_axi_port`, `lk_ols_codec`, `lk_timing`, `lk_ras` and the Yosys step of `lk_pc`'s glue, and was stopped in `lk_sched`'s Yosys step after 65 minutes. `lk_sched`'s Yosys step alone takes about two hours beside other jobs, and the floorplans of `lk_sched` and `lk_pc` about 40 minutes each, so a whole run does not fit beside the test work of one session. The top, `lk_defect`, `lk_pc`'s glue timing and `lk_sched` timing have no figure. |
 | The scheduler's area is unchanged | Keeping the pair relations of the 64 entries as state written at allocation cut `lk_sched_select` from 123,835 to 105,329 cells but cost 39,439 cells of its own (4,032 flops), so it was reverted; `lk_sched` stays at 224,231 cells (Yosys, `make synth` block). The `lk_pc` glue's intake queue and `lk_cbcache` were not reworked. |
-| The closed-bank latency figure is a power-down wake | `tb-reduced-latency-s1` leaves power-down enabled (PD_IDLE 64), so each closed-bank sample finds the PC in power-down: 8 cycles to the PDX at the PHY, tXP + 2 to the ACT, tRCD, then RL + 7, which gives 28. The figure moved from 27 to 26 when the wake state ended a cycle earlier, and from 26 to 28 when the scheduler staged the auxiliary request and registered `hold_i`. An idle read to a closed bank of an active PC takes 7 + tRCD + 7 = 21 cycles by the microarchitecture chapter; that has not been measured. |
+| The closed-bank latency figure is a power-down wake | `tb-reduced-latency-s1` leaves power-down enabled (PD_IDLE 64), so each closed-bank sample finds the PC in power-down. The figure moved from 27 to 26 when the wake state ended a cycle earlier, from 26 to 28 when the scheduler staged the auxiliary request and registered `hold_i`, and back to 26 when `lk_power` presented PDX a cycle earlier and released the queue two cycles before tXP ends. An idle read to a closed bank of an active PC takes 7 + tRCD + 7 = 21 cycles by the microarchitecture chapter; that has not been measured. |
 | Files past the split size | `lk_defect_regs.sv` (799 lines), `lk_defect_core.sv` (739) and `lk_ras.sv` (615) are past 600 lines, but none has more than 453 lines of logic. `lk_pc.sv` has 685 lines, about 200 of them declarations. |
 | The defect unit carries its own check-column encoder and decoder | The maintenance path has no check-column mode, so `lk_defect_xfer` encodes and decodes the erasure lists itself. A check-column mode in the PC would save that area. |
 | The completion-bound check of the testbench is stricter than the chapter | The harness measures a burst's wait from its address handshake, while the interface chapter starts it once the older bursts of the same ID have completed. |
