@@ -468,6 +468,9 @@ lk_pc u_dut (
         phy_rsb <= line[LINE_BITS-1:AXI_DATA_W];
       end
 
+      // Idle only once the return pool is drained
+      if (idle && rsp_avail != '0) error("idle_o high while a read response waits in the pool");
+
       // Credits back from the PC
       if (host_credit) host_credits++;
       if (wr_credit) wr_credits++;
