@@ -170,6 +170,9 @@ module tb_phy_if;
       if ((phy_row.cmd != ROW_NOP || phy_col.cmd != COL_NOP) && init_done && first_cmd_at == NEVER_CYCLE)
         first_cmd_at = cycle;
 
+      // No update acknowledge before the init sequence has ended
+      if (!init_done && upd_ack) error("update acknowledge before the init sequence ended");
+
       // No command at the slot while an acknowledge is up
       if ((upd_ack || quiesce_ack) && (phy_row.cmd != ROW_NOP || phy_col.cmd != COL_NOP))
         error("command at the PHY slot during an acknowledge");

@@ -102,7 +102,7 @@ the Python package `galois` and runs `make ci`.
 | --- | --- | --- | --- |
 | Column slots used, streaming 64-byte reads, 8 ports, 64 reads outstanding each, refresh on | at least 85% | 87.6% (worst PC), 87.6% mean | `make test` (`tb-full-perf-stream-s1`) |
 | Column slots used, uniform random reads over all banks, same load | at least 65% | 84.7% (worst PC), 85.5% mean | `make test` (`tb-full-perf-random-s1`) |
-| Idle read to a closed bank, AR to first R beat, PHY latency excluded | at most 30 cycles | 26 (reduced build; a power-down wake, see the known issues) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
+| Idle read to a closed bank, AR to first R beat, PHY latency excluded | at most 30 cycles | 26 (both builds; a power-down wake, see the known issues) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
 | Idle row-conflict read, same measure | at most 30 cycles | 29 (both builds) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
 | Switch throughput per PC, uniform random saturation, 8 x 8 | at least 90% | 90.8% requests, 94.4% responses (worst PC) | `make test` (`test-front-xbar`) |
 | One million reads with injected errors against the C++ codec, profiles 0 to 7 | every response and word as the codec gives, and every part passes | not met: 1,000,000 reads, 0 mismatches, 138,478 SLVERR, but parts 3, 4, 5 and 7 fail on a refresh debt of 9.001 (earlier state of this tree, see the known issues) | `make tb-million-parts` |
@@ -168,11 +168,12 @@ killed, proved equivalent, waived and surviving. Nine rows that had left the tab
 were rewritten (M18, M19, M20, M30, M37, M47, M82, M83 and M87) came back with their original faults on
 the lines that now do their jobs (`dv/mutants/README.rst`). Each row was run on its own on this state:
 every row is killed by its test, proved equivalent by `make equiv-<row>` (M02, M03, M24, M29, M39, M40 and
-M73) or waived (M49 and M75), except three survivors, M36, M37 and M68, which are listed in
+M73) or waived (M49 and M75), except four survivors, M36, M37, M65 and M68, which are listed in
 `dv/known_failures.txt` and the known issues. New checks killed M18 (the PC bench's check of the profile
 bound to each request), M30 (a scheduler stream of sparse requests under frequent holds), M41 (the PC
 bench's check that `idle_o` stays low while a response waits in the return pool, which fails at cycle
-40,923 with the fault), M43 (the power bench's check that a PC stays blocked from PDE to SRE) and M78
+40,923 with the fault), M88 (the PHY-interface bench's check that no update acknowledge comes before the
+init sequence ends, as the interface chapter's reset table requires), M43 (the power bench's check that a PC stays blocked from PDE to SRE) and M78
 (`MIGRATE_STATUS.NO_SLOT` with an empty pool). The rows were run one by one while this state's last RTL changes landed, so some ran on the commit
 before the change to `lk_timing` or `lk_power`; CI runs all of them on the final state.
 
@@ -258,7 +259,7 @@ repaired at placement.
 | The million-read run fails on refresh in four parts | On an earlier state of this tree (before the auxiliary-stage registers) parts 3, 4, 5 and 7 of `make tb-million-parts` saw a bank's refresh debt reach 9.001 against 9, and the RTL assertion `DebtWithinLimit` fired. All 1,000,000 reads agreed with the codec. The run has not been repeated on this state. |
 | A bank in a row-hit streak is refreshed before it owes 8 | `refresh_owed_rates` (seed 1) keeps a row-hit streak on one bank for 4,680 cycles at the 4x refresh rate and expects the debt to reach 8 owed, at which the microarchitecture chapter (Refresh) makes a bank urgent. The debt peaked at 6.22 per bank (cycle 10,960) and 5.70 all-bank (cycle 22,140), so the PC refreshes the bank earlier than the chapter describes. Not traced. Listed in `dv/known_failures.txt`. |
 | Functional coverage has unlisted holes | `make fcov` over 70 of the 80 reduced top-level results hit 213 of 229 bins after three tests were added (`poison_every_class`, `refresh_owed_rates`, `power_exit_bounds`). Ten missed bins are listed with their reasons in `dv/coverage/fcov_unhit.csv`: the refresh and power units present their commands from flops, so REFPB, REFAB, PDX and SRE land one or two cycles past tRP, tRFCpb, tRREFD, tXP and `T_CKESR` (for example REFPB to REFPB 98 cycles with tRFCpb 96). Seven are neither hit nor listed: refresh owed 7 and 8 per bank and 6 to 8 all-bank, which `refresh_owed_rates` expects and the design does not reach (see below), and the AXI sizes above 64 bytes, whose test did not run in that merge. The listed spacings were measured before `lk_power` presented PDX and SRX a cycle earlier and have not been measured again. `make fcov` therefore fails; it is not part of CI. |
-| Three mutant rows survive | M36 (`profile_running_q` reset to 1 in `lk_defect_select`) is equivalent by argument, because the register is read only in the profile state, which is entered only from the check state that writes it, but its induction starts from unreachable states and stayed undecided after 29 minutes. M37 (an extra pass of a generate loop in `lk_defect_score`) writes past the end of two arrays: Verilator drops the writes with a warning, so no test sees it, and slang refuses the design, so `prove_equiv.sh` cannot elaborate it; a proof with the mutant side elaborated with slang's index check relaxed passed in 25 minutes but is not part of the script. M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) reads zero in Verilator, so the sum is unchanged, while a four-state simulator would read X. All three are in `dv/known_failures.txt`. The equivalence proof of M39 took 3,936 s on a loaded machine and runs in CI in place of its test. |
+| Four mutant rows survive | M65 (`lk_phy_if` waits tRFCab instead of tRFCab - 1 after the init REFAB) ends the init sequence one cycle late. The interface chapter (Init) says the sequence ends tRFCab after the REFAB reaches the row slot, but the PHY-interface bench checks only that the first command comes at least tRFCab after the REFAB, and the PC bench does not time the end of init; in earlier runs the row looked killed only because `tb_pc` failed its timing-apply check. M36 (`profile_running_q` reset to 1 in `lk_defect_select`) is equivalent by argument, because the register is read only in the profile state, which is entered only from the check state that writes it, but its induction starts from unreachable states and stayed undecided after 29 minutes. M37 (an extra pass of a generate loop in `lk_defect_score`) writes past the end of two arrays: Verilator drops the writes with a warning, so no test sees it, and slang refuses the design, so `prove_equiv.sh` cannot elaborate it; a proof with the mutant side elaborated with slang's index check relaxed passed in 25 minutes but is not part of the script. M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) reads zero in Verilator, so the sum is unchanged, while a four-state simulator would read X. All four are in `dv/known_failures.txt`. The equivalence proof of M39 took 3,936 s on a loaded machine and runs in CI in place of its test. |
 | Three formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10) and `cbcache` (depth 14) are bounded model checks, because their inductions stayed undecided for 600 s. Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). |
 | `make synth` of the full build has not finished | The last run finished `lk_xbar`, `lk_axi_port`, `lk_ols_codec`, `lk_timing`, `lk_ras` and the Yosys step of `lk_pc`'s glue, and was stopped in `lk_sched`'s Yosys step after 65 minutes. `lk_sched`'s Yosys step alone takes about two hours beside other jobs, and the floorplans of `lk_sched` and `lk_pc` about 40 minutes each, so a whole run does not fit beside the test work of one session. The top, `lk_defect`, `lk_pc`'s glue timing and `lk_sched` timing have no figure. |
 | The scheduler's area is unchanged | Keeping the pair relations of the 64 entries as state written at allocation cut `lk_sched_select` from 123,835 to 105,329 cells but cost 39,439 cells of its own (4,032 flops), so it was reverted; `lk_sched` stays at 224,231 cells (Yosys, `make synth` block). The `lk_pc` glue's intake queue and `lk_cbcache` were not reworked. |
