@@ -44,6 +44,7 @@ module tb_power;
   longint             arrive_at;
   longint             sre_race_at;
   int                 entry_late_max;
+  int                 entry_early;
   int                 pd_exit_max;
   int                 sr_race_wait;
   int                 pde_count;
@@ -117,6 +118,7 @@ lk_power u_dut (
         pde_count++;
         if (int'(cycle_now - idle_since) - int'(PD_IDLE) > entry_late_max)
           entry_late_max = int'(cycle_now - idle_since) - int'(PD_IDLE);
+        if (idle_since != NEVER && int'(cycle_now - idle_since) < int'(PD_IDLE) / 2) entry_early++;
       end
       if (row_q.cmd == ROW_SRE) sre_count++;
 
@@ -206,6 +208,7 @@ lk_power u_dut (
     arrive_at = NEVER;
     sre_race_at = NEVER;
     entry_late_max = 0;
+    entry_early = 0;
     pd_exit_max = 0;
     sr_race_wait = -1;
     pde_count = 0;
@@ -259,13 +262,14 @@ lk_power u_dut (
     end
     repeat (400) @(negedge clk);
     check("power_down_cycles",
-          model_errors == 0 && pde_count > 10 && entry_late_max <= ENTRY_SLACK &&
+          model_errors == 0 && pde_count > 10 && entry_late_max <= ENTRY_SLACK && entry_early == 0 &&
           pd_exit_max <= PD_EXIT_BOUND,
           $sformatf(
-          "violations %0d, PDE %0d, entry late %0d, first read after arrival %0d",
+          "violations %0d, PDE %0d, entry late %0d, entries before PD_IDLE / 2 %0d, first read after arrival %0d",
           model_errors,
           pde_count,
           entry_late_max,
+          entry_early,
           pd_exit_max
           ));
 

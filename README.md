@@ -173,7 +173,8 @@ M73) or waived (M49 and M75), except four survivors, M36, M37, M65 and M68, whic
 bound to each request), M30 (a scheduler stream of sparse requests under frequent holds), M41 (the PC
 bench's check that `idle_o` stays low while a response waits in the return pool, which fails at cycle
 40,923 with the fault), M88 (the PHY-interface bench's check that no update acknowledge comes before the
-init sequence ends, as the interface chapter's reset table requires), M43 (the power bench's check that a PC stays blocked from PDE to SRE) and M78
+init sequence ends, as the interface chapter's reset table requires), M85 (the power bench's check that
+no PDE comes within half of `PD_IDLE` of the PC going idle), M43 (the power bench's check that a PC stays blocked from PDE to SRE) and M78
 (`MIGRATE_STATUS.NO_SLOT` with an empty pool). The rows were run one by one while this state's last RTL changes landed, so some ran on the commit
 before the change to `lk_timing` or `lk_power`; CI runs all of them on the final state.
 
