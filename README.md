@@ -113,7 +113,7 @@ the Python package `galois` and runs `make ci`.
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
 | March C- and erasure scan of one 1 MiB region, port always ready | none stated | 229,412 cycles (478 us) | `make test` (`test-march`) |
-| CI wall time, clean clone, eight cores | at most 30 minutes | not met: 2,650 s (44 minutes), 18,513 CPU seconds, with two re-profiling simulations and a synthesis run beside it; the summary's replay estimates 2,473 s on eight cores and 9,305 s on two | `.ci/run` |
+| CI wall time, clean clone, eight cores | at most 30 minutes | not met: 3,853 s (64 minutes), 28,526 CPU seconds, with all 90 mutant rows; the summary's replay estimates 3,777 s on eight cores and 14,315 s on two | `.ci/run` |
 
 The latency figures leave out samples whose SID was refreshing, which the test prints separately.
 
@@ -136,13 +136,13 @@ built.
 | codec | 98 / 98, 100.0% | 28 / 28, 100.0% |
 | common | 3 / 3, 100.0% | 6 / 6, 100.0% |
 | csr | 216 / 254, 85.0% | 71 / 96, 74.0% |
-| defect | 718 / 731, 98.2% | 612 / 625, 97.9% |
+| defect | 721 / 731, 98.6% | 613 / 625, 98.1% |
 | front | 352 / 352, 100.0% | 316 / 318, 99.4% |
 | march | 125 / 125, 100.0% | 108 / 108, 100.0% |
-| pc | 364 / 364, 100.0% | 469 / 472, 99.4% |
+| pc | 373 / 373, 100.0% | 478 / 482, 99.2% |
 | ras | 373 / 375, 99.5% | 296 / 304, 97.4% |
-| sched | 493 / 493, 100.0% | 225 / 227, 99.1% |
-| all RTL | 2,898 / 2,951, 98.2% | 2,243 / 2,296, 97.7% |
+| sched | 532 / 532, 100.0% | 232 / 235, 98.7% |
+| all RTL | 2,949 / 2,999, 98.3% | 2,260 / 2,314, 97.7% |
 
 The register port (`csr`) is below 90% of its lines. Its misses are listed in `build/coverage/uncovered.txt`
 after a run and have not been worked through.
@@ -251,7 +251,7 @@ repaired at placement.
 
 | Item | Reason |
 | --- | --- |
-| CI takes longer than 30 minutes | The last clean-clone run of `.ci/run` took 2,650 s with other simulations beside it, and its replay estimates 2,473 s on eight cores. Code coverage on every bench, the migration walks (up to 753 s each), the formal proofs and 50 mutant rows were added to the graph; the longest targets are the coverage-instrumented PC, register-port, defect and scheduler benches (900 to 1,100 s each). |
+| CI takes longer than 30 minutes | The last clean-clone run of `.ci/run` took 3,853 s and 28,526 CPU seconds: the 90 mutant rows 15,595, the tests 11,565, lint 497. A mutant copy reuses its test's compiled objects only when its fault leaves the rest of the generated model unchanged (a scheduler row recompiled 2 of 83 files, others nearly all), and the equivalence proofs of M39 (2,387 s) and M02 (1,497 s) run in CI in place of their tests. On two cores the replay estimates 14,315 s, past the two-hour limit. Hierarchical Verilator blocks for the mutated units and stop-on-first-failure options in the long benches have not been tried. |
 | A class-3 migration costs more than 10% of the host bandwidth | `migrate_reprofile_class3` releases in 504,568 cycles but costs 13.15% of the reduced build's host bandwidth (class 1: 9.87%). Each line costs a read, a write, the old and new check-column traffic and a share of a turn pair, and a class-3 column serves one line (review row 23). This is the second measurement of the target; the first, before the maintenance age cap and the row batches, had not released after 1,160,061 cycles. |
 | The re-profiling runs are outside CI and the full build is not measured | Each reduced run simulates about a million cycles and took 27 minutes beside a CI run, near the 1,800 s limit of a CI test, so `migrate_reprofile_class1` and `migrate_reprofile_class3` run with `make tb-reprofile`. `make tb-reprofile-full` was started once and stopped at cycle 121,316 of each run after 65 minutes beside other jobs, so the full build has no figure; at that rate a run needs about nine hours. The testbench spends 97% of its time in the Verilated RTL (70% in `lk_pc`). |
 | Class-1 random slot use is below its earlier figure | With the two-entry lookup window `make tb-ecc-bandwidth` measures 88.6% streaming and 89.7% random on a class-1 region, against 88.1% and 90.7% before the lookup acceptance was registered. Profile 0 fell from 91.0% to 90.3% random in the same build, and the cause has not been isolated. |
