@@ -262,7 +262,7 @@ repaired at placement.
 | Functional coverage has unlisted holes | `make fcov` over 70 of the 80 reduced top-level results hit 213 of 229 bins after three tests were added (`poison_every_class`, `refresh_owed_rates`, `power_exit_bounds`). Ten missed bins are listed with their reasons in `dv/coverage/fcov_unhit.csv`: the refresh and power units present their commands from flops, so REFPB, REFAB, PDX and SRE land one or two cycles past tRP, tRFCpb, tRREFD, tXP and `T_CKESR` (for example REFPB to REFPB 98 cycles with tRFCpb 96). Seven are neither hit nor listed: refresh owed 7 and 8 per bank and 6 to 8 all-bank, which `refresh_owed_rates` expects and the design does not reach (see below), and the AXI sizes above 64 bytes, whose test did not run in that merge. The listed spacings were measured before `lk_power` presented PDX and SRX a cycle earlier and have not been measured again. `make fcov` therefore fails; it is not part of CI. |
 | Four mutant rows survive | M65 (`lk_phy_if` waits tRFCab instead of tRFCab - 1 after the init REFAB) ends the init sequence one cycle late. The interface chapter (Init) says the sequence ends tRFCab after the REFAB reaches the row slot, but the PHY-interface bench checks only that the first command comes at least tRFCab after the REFAB, and the PC bench does not time the end of init; in earlier runs the row looked killed only because `tb_pc` failed its timing-apply check. M36 (`profile_running_q` reset to 1 in `lk_defect_select`) is equivalent by argument, because the register is read only in the profile state, which is entered only from the check state that writes it, but its induction starts from unreachable states and stayed undecided after 29 minutes. M37 (an extra pass of a generate loop in `lk_defect_score`) writes past the end of two arrays: Verilator drops the writes with a warning, so no test sees it, and slang refuses the design, so `prove_equiv.sh` cannot elaborate it; a proof with the mutant side elaborated with slang's index check relaxed passed in 25 minutes but is not part of the script. M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) reads zero in Verilator, so the sum is unchanged, while a four-state simulator would read X. All four are in `dv/known_failures.txt`. The equivalence proof of M39 took 3,936 s on a loaded machine and runs in CI in place of its test. |
 | Three formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10) and `cbcache` (depth 14) are bounded model checks, because their inductions stayed undecided for 600 s. Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). |
-| `make synth` of the full build has not finished | The last run finished `lk_xbar`, `lk_axi_port`, `lk_ols_codec`, `lk_timing`, `lk_ras` and the Yosys step of `lk_pc`'s glue, and was stopped in `lk_sched`'s Yosys step after 65 minutes. `lk_sched`'s Yosys step alone takes about two hours beside other jobs, and the floorplans of `lk_sched` and `lk_pc` about 40 minutes each, so a whole run does not fit beside the test work of one session. The top, `lk_defect`, `lk_pc`'s glue timing and `lk_sched` timing have no figure. |
+| `make synth` of the full build has not finished | The last run finished `lk_xbar`, `lk_axi_port`, `lk_ols_codec`, `lk_timing`, `lk_ras` and the Yosys step of `lk_pc`'s glue, and was stopped in `lk_sched`'s Yosys step after 65 minutes. `lk_sched`'s Yosys step alone takes about two hours beside other jobs, and the floorplans of `lk_sched` and `lk_pc` about 40 minutes each, so a whole run takes more than five hours beside other test work. The top, `lk_defect`, `lk_pc`'s glue timing and `lk_sched` timing have no figure. |
 | The scheduler's area is unchanged | Keeping the pair relations of the 64 entries as state written at allocation cut `lk_sched_select` from 123,835 to 105,329 cells but cost 39,439 cells of its own (4,032 flops), so it was reverted; `lk_sched` stays at 224,231 cells (Yosys, `make synth` block). The `lk_pc` glue's intake queue and `lk_cbcache` were not reworked. |
 | The closed-bank latency figure is a power-down wake | `tb-reduced-latency-s1` leaves power-down enabled (PD_IDLE 64), so each closed-bank sample finds the PC in power-down. The figure moved from 27 to 26 when the wake state ended a cycle earlier, from 26 to 28 when the scheduler staged the auxiliary request and registered `hold_i`, and back to 26 when `lk_power` presented PDX a cycle earlier and released the queue two cycles before tXP ends. An idle read to a closed bank of an active PC takes 7 + tRCD + 7 = 21 cycles by the microarchitecture chapter; that has not been measured. |
 | Files past the split size | `lk_defect_regs.sv` (799 lines), `lk_defect_core.sv` (739) and `lk_ras.sv` (615) are past 600 lines, but none has more than 453 lines of logic. `lk_pc.sv` has 685 lines, about 200 of them declarations. |
