@@ -27,6 +27,11 @@ lines[index] = indent + row["new"] + "\n"
 open(f"{work}/gate.sv", "w").writelines(lines)
 unmatched = proof.get("unmatched") or os.environ.get("EQUIV_UNMATCHED", "")
 open(f"{work}/unmatched.txt", "w").write("\n".join(unmatched.split()) + "\n")
+method = proof.get("method") or os.environ.get("EQUIV_METHOD", "passes")
+if method not in ("cut", "passes"):
+    sys.exit(f"equiv: unknown method {method} for {ident}")
+open(f"{work}/method.txt", "w").write(method + "\n")
+open(f"{work}/gate_flags.txt", "w").write((proof.get("gate_flags") or os.environ.get("EQUIV_GATE_FLAGS", "")) + "\n")
 
 # Mark a line that only simulation reads, inside an `ifndef SYNTHESIS branch or the `else of an `ifdef SYNTHESIS
 branches = []
@@ -43,6 +48,8 @@ region = "checker" if checker else "design"
 open(f"{work}/row.txt", "w").write(f"{row['file']} {index + 1} {os.path.basename(row['file'])[:-3]} {region}\n")
 PY
 read -r file line top region < "$work/row.txt"
+read -r method < "$work/method.txt"
+read -r gate_flags < "$work/gate_flags.txt" || true
 others=$(grep -v '^+' "$root/rtl/lk_hbmc_src.f" | grep -v "^$file\$" | sed "s|^|$root/|" | tr '\n' ' ')
 
 # Take the register-file macro as a black box. Gold and gate keep the same instances, and a macro whose
@@ -57,8 +64,11 @@ endmodule
 V
 
 # Elaborate both sides without source locations, which name each side's own file
+# A row can relax a check of slang for the mutant side only (gate_flags), for a fault that indexes past
+# the end of an array, which the original never does.
+flags_of() { if [ "$1" = gate ]; then echo "$gate_flags"; fi; }
 for side in gold gate; do
-  yosys -q -p "read_slang -D SYNTHESIS $others $work/macro.v $work/$side.sv --top $top -I $root/rtl/common
+  yosys -q -p "read_slang -D SYNTHESIS $others $work/macro.v $work/$side.sv --top $top -I $root/rtl/common $(flags_of $side)
     hierarchy -top $top; proc; write_rtlil $work/$side.full.il; opt_clean -purge
     attrmap -remove src; attrmap -modattr -remove src; rename $top netlist; write_rtlil $work/$side.il" \
     >"$work/$side.netlist.log" 2>&1 || { echo "equiv: $id $side does not elaborate"; exit 1; }
@@ -106,6 +116,80 @@ if cmp -s "$work/gold.il" "$work/gate.il"; then
   exit 0
 fi
 
+# Cut both sides at their registers and register-file macros, and compare them as combinational logic
+# with SAT (method cut). Each register becomes an input for its output and outputs for its next value,
+# clock, reset and reset value, and each macro an input for its read data and outputs for its inputs.
+# Equal outputs mean equal next states from equal states, so the sides match from reset. This takes
+# seconds where the equivalence passes below take tens of minutes, because every point of those runs
+# its own SAT problem over its whole input cone.
+if [ "$method" = cut ]; then
+  start=$SECONDS
+  echo "equiv: $id $file:$line ($top), registers cut, unmatched: $(tr '\n' ' ' < "$work/unmatched.txt")"
+  for side in gold gate; do
+    yosys -q -l "$work/$side.cut.log" -p "read_slang -D SYNTHESIS $others $work/macro.v $work/$side.sv --top $top -I $root/rtl/common $(flags_of $side)
+      hierarchy -top $top; proc; flatten; memory_map; opt_dff -nodffe -nosdff; opt_clean; splitnets -driver
+      expose -dff -evert -evert-dff -sep @; opt_clean
+      select -assert-none t:\$*dff* t:\$*latch* t:\$mem* t:\$fsm
+      select -assert-none c:* t:\$* %d
+      rename $top $side; attrmap -remove src; select $side; write_rtlil -selected $work/$side.cut.il" \
+      >/dev/null 2>&1 || { echo "equiv: $id NOT proved, $side cannot be cut at its registers, see $work/$side.cut.log"; exit 1; }
+  done
+
+  # Write the checks. A register named unmatched keeps its reset value out of the first check. The
+  # second check holds every register that rst_ni resets at its own side's reset value, which is the
+  # state during reset and in the first cycle after it, and leaves the other registers and the macro
+  # read data free but the same on both sides. Equal outputs and next states there mean that the sides
+  # are in the same state one cycle after reset, and the first check carries that on. A register whose
+  # output has several names (rec_valid_q and rec_valid_o) is cut once for each, so list every name.
+  python3 - "$work" <<'PY' || exit 1
+import re, sys
+work = sys.argv[1]
+unmatched = open(f"{work}/unmatched.txt").read().split()
+
+def rewrite(side, tie):
+    text = open(f"{work}/{side}.cut.il").read()
+    ports = set(re.findall(r"^\s*wire .*?(?:input|output) \d+ (\\\S+)$", text, re.M))
+    names = {p[1:-2] for p in ports if p.endswith("@v")}
+    for name in unmatched:
+        if name not in names:
+            sys.exit(f"equiv: unmatched register {name} of {side} is not a register with a reset")
+        text = re.sub(r"^(\s*wire .*?)output \d+ (\\" + re.escape(name) + r"@v)$", r"\1\2", text, flags=re.M)
+    if tie:
+        # Tie only the registers that rst_ni resets, and leave any other register free
+        resets = set(re.findall(r"cell \$(?:not|logic_not) \S+\n(?:\s+parameter .*\n)*\s+connect \\A \\rst_ni\n"
+                                r"\s+connect \\Y \\(\S+)@r\n", text))
+        for name in unmatched:
+            if name not in resets:
+                sys.exit(f"equiv: unmatched register {name} of {side} is not reset by rst_ni")
+        print(f"equiv: {side} starts {len(names & resets)} registers at their reset values, "
+              f"{len(names - resets)} other registers with a reset stay free")
+        links = []
+        for name in sorted(names & resets):
+            text = re.sub(r"^(\s*wire .*?)input \d+ (\\" + re.escape(name) + r"@q)$", r"\1\2", text, flags=re.M)
+            links.append(f"  connect \\{name}@q \\{name}@v\n")
+        text = re.sub(r"^end$", lambda match: "".join(links) + "end", text, count=1, flags=re.M)
+    return text
+
+for check, tie in [("step", False)] + ([("reset", True)] if unmatched else []):
+    for side in ("gold", "gate"):
+        open(f"{work}/{side}.{check}.il", "w").write(rewrite(side, tie))
+PY
+  checks=step
+  if grep -q . "$work/unmatched.txt"; then checks="step reset"; fi
+  for check in $checks; do
+    if ! yosys -q -l "$work/$check.log" -p "read_rtlil $work/gold.$check.il; read_rtlil $work/gate.$check.il
+        miter -equiv -flatten -make_assert gold gate miter; hierarchy -top miter; opt -fast
+        sat -verify -prove-asserts miter" >/dev/null 2>&1; then
+      grep -E "ERROR|FAIL|model found" "$work/$check.log" | head -5
+      echo "equiv: $id NOT proved in the $check check, see $work/$check.log"
+      exit 1
+    fi
+    echo "equiv: $id $check check passed, $(grep -o 'Imported [0-9]* cells' "$work/$check.log")"
+  done
+  echo "equiv: $id proved in $((SECONDS - start)) s"
+  exit 0
+fi
+
 # Compare the two modules with Yosys's sequential equivalence passes. A register named in unmatched.txt
 # gets no equivalence point of its own, so only what it drives has to match. Merge the logic that is the
 # same on both sides first, which leaves the SAT proofs to the cone of the fault.
@@ -118,7 +202,7 @@ cat > "$work/equiv.ys" <<YS
 read_slang -D SYNTHESIS $others $work/macro.v $work/gold.sv --top $top -I $root/rtl/common
 hierarchy -top $top; flatten; rename $top gold
 design -stash gold
-read_slang -D SYNTHESIS $others $work/macro.v $work/gate.sv --top $top -I $root/rtl/common
+read_slang -D SYNTHESIS $others $work/macro.v $work/gate.sv --top $top -I $root/rtl/common $gate_flags
 hierarchy -top $top; flatten; rename $top gate
 design -stash gate
 design -copy-from gold -as gold gold
