@@ -298,6 +298,15 @@ module tb_phy_if;
           first_cmd_at - refab_at
           ));
 
+    // Check that init ends exactly tRFCab after the REFAB at the row slot
+    check("init_end_cycle",
+          refab_at != NEVER_CYCLE && init_done_at - refab_at == longint'(tp.rfcab), $sformatf(
+          "REFAB at cycle %0d, init done at cycle %0d, expected %0d",
+          refab_at,
+          init_done_at,
+          refab_at + longint'(tp.rfcab)
+          ));
+
     $display("phy_if: delay line, write data and read capture under traffic");
     repeat (2000) @(negedge clk);
     check("delay_and_capture", errors == 0 && outstanding >= 0, $sformatf("errors %0d", errors));
