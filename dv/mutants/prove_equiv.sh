@@ -31,6 +31,7 @@ method = proof.get("method") or os.environ.get("EQUIV_METHOD", "passes")
 if method not in ("cut", "passes"):
     sys.exit(f"equiv: unknown method {method} for {ident}")
 open(f"{work}/method.txt", "w").write(method + "\n")
+open(f"{work}/guard.txt", "w").write((proof.get("guard") or os.environ.get("EQUIV_GUARD", "")) + "\n")
 open(f"{work}/gate_flags.txt", "w").write((proof.get("gate_flags") or os.environ.get("EQUIV_GATE_FLAGS", "")) + "\n")
 
 # Mark a line that only simulation reads, inside an `ifndef SYNTHESIS branch or the `else of an `ifdef SYNTHESIS
@@ -85,6 +86,16 @@ for first, last in re.findall(r"gold\.sv:(\d+)\.\d+(?:-(\d+)\.\d+)?", netlist):
     reached.update(range(int(first), int(last or first) + 1))
 if line in reached:
     sys.exit(0)
+
+# Take the header of a generate loop as reached when any line of its body is
+header = source[line - 1]
+if header.lstrip().startswith("for (genvar"):
+    indent = len(header) - len(header.lstrip())
+    last = line
+    while last < len(source) and (not source[last].strip() or
+                                  len(source[last]) - len(source[last].lstrip()) > indent):
+        last += 1
+    sys.exit(0 if reached & set(range(line + 1, last + 2)) else 1)
 
 # Walk out through the enclosing lines, which have less indentation, to the procedural block, and take
 # it as reached when its first line or any line of its body is
@@ -150,7 +161,12 @@ def rewrite(side, tie):
     text = open(f"{work}/{side}.cut.il").read()
     ports = set(re.findall(r"^\s*wire .*?(?:input|output) \d+ (\\\S+)$", text, re.M))
     names = {p[1:-2] for p in ports if p.endswith("@v")}
+
+    # Refuse an unmatched register with a second name, because the other side would read its value there
+    aliased = set(re.findall(r"^  connect \\(\S+)@d \\(\S+)@d$", text, re.M))
     for name in unmatched:
+        if any(name in pair for pair in aliased):
+            sys.exit(f"equiv: unmatched register {name} of {side} has a second name")
         if name not in names:
             sys.exit(f"equiv: unmatched register {name} of {side} is not a register with a reset")
         text = re.sub(r"^(\s*wire .*?)output \d+ (\\" + re.escape(name) + r"@v)$", r"\1\2", text, flags=re.M)
@@ -170,16 +186,88 @@ def rewrite(side, tie):
         text = re.sub(r"^end$", lambda match: "".join(links) + "end", text, count=1, flags=re.M)
     return text
 
-for check, tie in [("step", False)] + ([("reset", True)] if unmatched else []):
+guard = open(f"{work}/guard.txt").read().strip()
+for check, tie in [("step", False)] + ([("reset", True)] if unmatched and not guard else []):
     for side in ("gold", "gate"):
         open(f"{work}/{side}.{check}.il", "w").write(rewrite(side, tie))
+if not guard:
+    sys.exit(0)
+
+# Write the guard check, in which the unmatched registers are free on the mutant side
+def ports(side):
+    text = open(f"{work}/{side}.step.il").read()
+    found = re.findall(r"^\s*wire (?:width (\d+) )?(input|output) \d+ \\(\S+)$", text, re.M)
+    return {name: (direction, int(width or 1)) for width, direction, name in found}
+
+gold, gate = ports("gold"), ports("gate")
+if gold != gate:
+    sys.exit("equiv: the two sides have different registers or ports")
+registers = {name[:-2] for name in gold if name.endswith("@q")}
+
+# Refuse a guard that reads an input or an unmatched register, because it must have the same value on
+# both sides
+for name in re.findall(r"(?<!['\w])([A-Za-z_]\w*)", guard):
+    if name not in registers or name in unmatched:
+        sys.exit(f"equiv: guard name {name} is not a matched register")
+
+def condition(suffix, prefix=""):
+    def swap(match):
+        name = match.group(1)
+        if name not in registers:
+            return name
+        if suffix == "@v" and f"{name}@v" not in gold:
+            sys.exit(f"equiv: guard register {name} has no reset")
+        return f"\\{prefix}{name}{suffix} "
+    return "(" + re.sub(r"(?<!['\w])([A-Za-z_]\w*)", swap, guard) + ")"
+
+lines = ["module guard_check (" + ", ".join(
+    [f"\\{name} " for name, (direction, _) in gold.items() if direction == "input"] +
+    [f"\\{name}@gate " for name in unmatched]) + ");"]
+for name, (direction, width) in gold.items():
+    if direction == "input":
+        lines.append(f"  input [{width - 1}:0] \\{name} ;")
+for name in unmatched:
+    lines.append(f"  input [{gold[name + '@q'][1] - 1}:0] \\{name}@gate ;")
+for side in ("gold", "gate"):
+    for name, (direction, width) in gold.items():
+        if direction == "output":
+            lines.append(f"  wire [{width - 1}:0] \\{side}:{name} ;")
+    connections = []
+    for name, (direction, _) in gold.items():
+        if direction == "input":
+            source = f"{name[:-2]}@gate" if side == "gate" and name[:-2] in unmatched and name.endswith("@q") else name
+            connections.append(f"    .\\{name} (\\{source} )")
+        else:
+            connections.append(f"    .\\{name} (\\{side}:{name} )")
+    lines.append(f"  {side} u_{side} (\n" + ",\n".join(connections) + "\n  );")
+lines.append("  always @* begin")
+lines.append(f"    assume ({condition('@q')});")
+lines.append(f"    assert ({condition('@v', 'gold:')});")
+for name, (direction, _) in gold.items():
+    if direction != "output":
+        continue
+    same = f"\\gold:{name}  == \\gate:{name} "
+    if name[:-2] in unmatched and name.endswith("@d"):
+        same = f"{same} || {condition('@d', 'gold:')}"
+    lines.append(f"    assert ({same});")
+lines.append("  end")
+lines.append("endmodule")
+open(f"{work}/guard_check.v", "w").write("\n".join(lines) + "\n")
 PY
   checks=step
   if grep -q . "$work/unmatched.txt"; then checks="step reset"; fi
+  if grep -q . "$work/guard.txt"; then checks="step guard"; fi
   for check in $checks; do
-    if ! yosys -q -l "$work/$check.log" -p "read_rtlil $work/gold.$check.il; read_rtlil $work/gate.$check.il
+    # Run proc on the guard check, because without it the enables of its assume and asserts stay free
+    if [ "$check" = guard ]; then
+      script="read_rtlil $work/gold.step.il; read_rtlil $work/gate.step.il; read_verilog -formal $work/guard_check.v
+        hierarchy -top guard_check; proc; flatten; chformal -lower; opt -fast; sat -verify -prove-asserts -set-assumes guard_check"
+    else
+      script="read_rtlil $work/gold.$check.il; read_rtlil $work/gate.$check.il
         miter -equiv -flatten -make_assert gold gate miter; hierarchy -top miter; opt -fast
-        sat -verify -prove-asserts miter" >/dev/null 2>&1; then
+        sat -verify -prove-asserts miter"
+    fi
+    if ! yosys -q -l "$work/$check.log" -p "$script" >/dev/null 2>&1; then
       grep -E "ERROR|FAIL|model found" "$work/$check.log" | head -5
       echo "equiv: $id NOT proved in the $check check, see $work/$check.log"
       exit 1
