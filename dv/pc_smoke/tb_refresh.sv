@@ -46,10 +46,13 @@ module tb_refresh;
   logic                         hold;
 
   traffic_e                     traffic;
+  row_cmd_e                     inject;
+  logic                         block_all;
   int                           streak_bank;
   int unsigned                  rng;
   longint                       block_start        [NUM_BANKS];
   int                           urgent_latency_max;
+  int                           owed_peak;
   int                           passed;
   int                           failed;
 
@@ -104,6 +107,7 @@ lk_refresh u_dut (
     bit take;
     bit fire;
     bit drop;
+    bit injected;
     int b;
     if (!rst_n) begin
       row_q       <= '{cmd: ROW_NOP, bank: '0, row: '0};
@@ -115,6 +119,11 @@ lk_refresh u_dut (
       ack_q       <= 0;
     end else begin
       model_step(row_q, col_q);
+
+      // Track the highest owed count of any bank
+      for (int k = 0; k < NUM_BANKS; k++) begin
+        if (int'(u_dut.debt_q[k]) > owed_peak) owed_peak = int'(u_dut.debt_q[k]);
+      end
 
       // Measure the urgent refresh latency from the block
       for (int k = 0; k < NUM_BANKS; k++) begin
@@ -139,6 +148,17 @@ lk_refresh u_dut (
           for (int k = 0; k < NUM_BANKS; k++) block_start[k] = NEVER;
         end
       end
+
+      // Issue a power or apply command once the row slot and the stage are free
+      injected = 0;
+      if (inject != ROW_NOP && !fire && !stage_valid && !req_valid && row_q.cmd == ROW_NOP &&
+          col_q.cmd == COL_NOP && aux_ok(
+              '{cmd: inject, bank: '0, row: '0}, tim_q
+          )) begin
+        row_n    = '{cmd: inject, bank: '0, row: '0};
+        inject   = ROW_NOP;
+        injected = 1;
+      end
       take = req_valid && !stage_valid && !aux_clash(req, row_q, col_q);
       ack_q <= take;
       if (take) stage <= req;
@@ -146,7 +166,7 @@ lk_refresh u_dut (
       hold_q <= hold;
 
       // Keep own commands off the staged command's bank, and off every bank for a whole-slot one
-      if (!hold_q && traffic != TRAFFIC_NONE &&
+      if (!hold_q && traffic != TRAFFIC_NONE && !block_all && !injected &&
           !(stage_valid && !(stage.cmd inside {ROW_PRE, ROW_REFPB}))) begin
         if (traffic == TRAFFIC_STREAK) b = streak_bank;
         else b = pick_pending();
@@ -188,7 +208,10 @@ lk_refresh u_dut (
     hold = 0;
     pending = '0;
     traffic = TRAFFIC_NONE;
+    inject = ROW_NOP;
+    block_all = 0;
     urgent_latency_max = 0;
+    owed_peak = 0;
     for (int k = 0; k < NUM_BANKS; k++) block_start[k] = NEVER;
     model_reset();
     repeat (2) @(negedge clk);
@@ -197,6 +220,55 @@ lk_refresh u_dut (
 
   task automatic run(int cycles);
     repeat (cycles) @(negedge clk);
+  endtask
+
+  // Wait for a command given to the stand-in to issue
+  task automatic issue(row_cmd_e cmd);
+    @(negedge clk);
+    inject = cmd;
+    while (inject != ROW_NOP) @(negedge clk);
+  endtask
+
+  // Power down idle and wake for a streak when the credit runs short. Every bank then owes as
+  // much as power-down allows.
+  task automatic power_down_wake(int bank);
+    traffic = TRAFFIC_NONE;
+    pending = '0;
+    while (need) @(negedge clk);
+    enable = 0;
+    hold   = 1;
+    if (bank_open != '0) issue(ROW_PREA);
+    issue(ROW_PDE);
+    while (credit_ok) @(negedge clk);
+    issue(ROW_PDX);
+    run(int'(tp.xp) - 2);
+    enable = 1;
+    hold = 0;
+    streak_bank = bank;
+    pending[bank] = 1'b1;
+    traffic = TRAFFIC_STREAK;
+  endtask
+
+  // Mimic a timing apply that finds no safe point. Idle-bank refresh stops for the 1,024 cycles
+  // of the wait, so every bank comes out of it owing more.
+  task automatic timing_apply(int bank);
+    logic [NUM_BANKS-1:0] kept;
+    kept = pending;
+    pending = '1;
+    run(1024);
+    block_all = 1;
+    run(4);
+    issue(ROW_PREA);
+    while (bank_open != '0) @(negedge clk);
+    pull_in = !credit_ok;
+    while (!credit_ok) @(negedge clk);
+    pull_in = 0;
+    hold = 1;
+    run(40);
+    hold = 0;
+    block_all = 0;
+    pending = kept;
+    pending[bank] = 1'b1;
   endtask
 
   task automatic check(string name, bit ok, string detail);
@@ -211,11 +283,12 @@ lk_refresh u_dut (
 
   function automatic string summary();
     return $sformatf(
-        "violations %0d, REFPB %0d, REFAB %0d, peak debt %0.3f",
+        "violations %0d, REFPB %0d, REFAB %0d, peak debt %0.3f, most owed %0d",
         model_errors,
         refpb_count,
         refab_count,
-        real'(debt_peak) / real'(tp.refi)
+        real'(debt_peak) / real'(tp.refi),
+        owed_peak
     );
   endfunction
 
@@ -228,6 +301,10 @@ lk_refresh u_dut (
     int lat;
     int lat_max;
     int exp_count;
+    int owed_at_switch;
+    int refabs_before;
+    int switched_urgent;
+    int most_owed;
     passed = 0;
     failed = 0;
     rng = SEED;
@@ -381,6 +458,59 @@ lk_refresh u_dut (
     end
     check("all_bank_switch", model_errors == 0 && lat >= 1800, $sformatf(
           "%s, %0d of 2000 idle cycles without need", summary(), lat));
+
+    $display("refresh: all-bank switch while the streak bank is urgent");
+    switched_urgent = 0;
+    for (int offset = 0; offset < 24; offset += 2) begin
+      restart('{enable: 1'b1, mode: REF_PER_BANK}, 2'd3);
+      streak_bank = 5;
+      pending = '0;
+      pending[5] = 1'b1;
+      traffic = TRAFFIC_STREAK;
+      while (u_dut.debt_q[5] < 4'd8) @(negedge clk);
+      run(offset);
+      owed_at_switch = int'(u_dut.debt_q[5]);
+      if (owed_at_switch == 8) switched_urgent++;
+      refabs_before = refab_count;
+      cfg.mode = REF_ALL_BANK;
+      lat = 0;
+      while (refab_count == refabs_before && lat < 3000) begin
+        @(negedge clk);
+        lat++;
+      end
+      run(3000 - lat);
+      check($sformatf("switch_at_urgency_%0d", offset),
+            model_errors == 0 && owed_peak <= 8 && refab_count > refabs_before, $sformatf(
+            "%s, bank 5 owed %0d at the switch, first REFAB after %0d cycles", summary(), owed_at_switch, lat));
+    end
+    check("switch_at_urgency_reached", switched_urgent > 0, $sformatf(
+          "%0d of 12 switches found bank 5 urgent", switched_urgent));
+
+    $display("refresh: busy banks after a power-down wake and a timing apply, then an all-bank switch");
+    switched_urgent = 0;
+    for (int offset = 0; offset < 24; offset += 2) begin
+      restart('{enable: 1'b1, mode: REF_PER_BANK}, 2'd3);
+      run(2000);
+      power_down_wake(5);
+      timing_apply(5);
+      pending = '1;
+      traffic = TRAFFIC_RANDOM;
+      while (!urgent) @(negedge clk);
+      run(offset);
+      if (urgent) switched_urgent++;
+      most_owed = 0;
+      for (int k = 0; k < NUM_BANKS; k++) begin
+        if (int'(u_dut.debt_q[k]) > most_owed) most_owed = int'(u_dut.debt_q[k]);
+      end
+      refabs_before = refab_count;
+      cfg.mode = REF_ALL_BANK;
+      run(3000);
+      check($sformatf("wake_apply_switch_%0d", offset),
+            model_errors == 0 && owed_peak <= 8 && refab_count > refabs_before, $sformatf(
+            "%s, a bank owed %0d at the switch", summary(), most_owed));
+    end
+    check("wake_apply_switch_reached", switched_urgent > 0, $sformatf(
+          "%0d of 12 switches found a bank urgent", switched_urgent));
 
     $display("refresh: rate changes under random traffic");
     restart('{enable: 1'b1, mode: REF_PER_BANK}, 2'd0);

@@ -68,6 +68,7 @@ module lk_refresh
   debt_t     [NUM_BANKS-1:0] debt_q;
   debt_t                     highest;
   debt_t                     highest_q;
+  debt_t                     raise;
   ref_mode_e                 mode_q;
   logic                      to_all_bank;
   debt_t                     level_d;
@@ -202,6 +203,11 @@ module lk_refresh
   // or paid in the cycle before the switch.
   assign to_all_bank = cfg_i.enable && !per_bank && (mode_q == REF_PER_BANK);
 
+  // Stop the raise one below urgency. A bank that is urgent at the switch would otherwise lift
+  // every bank to 8, and the next refresh dealt would pass the limit before the PREA and REFAB
+  // that the urgent bank calls for could issue. That bank stays urgent, and the REFAB pays all.
+  assign raise = (highest_q >= DEBT_LIMIT) ? DEBT_LIMIT - 1'b1 : highest_q;
+
   // Update the debt of every bank
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_debt
     logic  inc;
@@ -219,7 +225,7 @@ module lk_refresh
 
       debt_d[b] = next;
       if (!cfg_i.enable) debt_d[b] = '0;
-      else if (to_all_bank && highest_q > next) debt_d[b] = highest_q;
+      else if (to_all_bank && raise > next) debt_d[b] = raise;
     end
 
     assign urgent[b]    = (debt_q[b] >= DEBT_LIMIT);
