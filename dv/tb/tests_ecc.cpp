@@ -967,11 +967,16 @@ TB_TEST(order_poisoned_writeback, kReducedOnly, 1000000,
   bad.sb = poisoned.sideband.w[0];
   stack.poke(ccol, bad);
 
+  // Wait for the WR of L, because B returns once the write is accepted into its PC and the write's lookup of C
+  // can still wait in the host intake behind the writes that evicted C
   const int64_t failed = stack.ccol_failed_fills();
   const int64_t written = stack.writes_to(ccol);
+  const uint32_t line_key = dram_of(env, line).key();
+  const int64_t line_writes = stack.writes_to(line_key);
   TxnPtr w = write_line(env, 1 % kPorts, 2, line, Strobe::kFull);
   w->expect_resp = {kOkay};
   env.drain();
+  env.wait([&] { return stack.writes_to(line_key) > line_writes; }, kWritebackBound, "the WR of L to reach the stack");
   check(stack.ccol_failed_fills() > failed, "the fill of the poisoned C did not fail twice");
   expect_okay(env, 0, 3, line);
   env.drain();
