@@ -700,6 +700,7 @@ void Env::write_fcov(const std::string& test) {
     if (log.size() > 4 && log.compare(log.size() - 4, 4, ".log") == 0) path = log.substr(0, log.size() - 4) + ".fcov";
   }
   const Fcov& fcov = Fcov::get();
+  fcov.print_closest();
   if (path.empty()) {
     std::printf("fcov: %zu of %zu bins hit, not written because stdout is not a log file\n", fcov.bins_hit(),
                 fcov.bins());

@@ -1,6 +1,7 @@
 // Functional coverage bins
 #include "fcov.h"
 
+#include <algorithm>
 #include <cstdio>
 
 #include "common.h"
@@ -166,7 +167,7 @@ void Fcov::hit(const std::string& name, int64_t count) {
   counts_[it->second] += count;
 }
 
-void Fcov::rule_at_bound(const char* rule) {
+size_t Fcov::rule_index(const char* rule) {
   auto it = rules_.find(rule);
   if (it == rules_.end()) {
     size_t index = names_.size();
@@ -174,11 +175,33 @@ void Fcov::rule_at_bound(const char* rule) {
       if (std::string(r.rule) == rule) index = index_.at(cat({"timing_at_bound", r.bin}));
     if (index == names_.size()) {
       TB_FAIL("timing rule '%s' has no coverage bin", rule);
-      return;
+      return index;
     }
     it = rules_.emplace(rule, index).first;
   }
-  counts_[it->second]++;
+  return it->second;
+}
+
+void Fcov::rule_spacing(const char* rule, int64_t slack) {
+  const size_t index = rule_index(rule);
+  if (index >= names_.size()) return;
+  if (slack == 0) counts_[index]++;
+  auto it = closest_.find(index);
+  if (it == closest_.end()) closest_.emplace(index, std::make_pair(slack, int64_t{1}));
+  else {
+    it->second.first = std::min(it->second.first, slack);
+    it->second.second++;
+  }
+}
+
+void Fcov::print_closest() const {
+  for (const RuleBin& r : kRuleBins) {
+    const size_t index = index_.at(cat({"timing_at_bound", r.bin}));
+    auto it = closest_.find(index);
+    if (it == closest_.end() || counts_[index] > 0) continue;
+    std::printf("fcov: %s never at its bound, closest %lld cycles past it in %lld spacings\n", names_[index].c_str(),
+                (long long)it->second.first, (long long)it->second.second);
+  }
 }
 
 void Fcov::phy_row(const char* command, const char* state) { hit(cat({"cmd", command, state})); }

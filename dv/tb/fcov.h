@@ -19,8 +19,11 @@ class Fcov {
 
   // Count one hit of a declared bin; an undeclared name is a harness error
   void hit(const std::string& name, int64_t count = 1);
-  // Same, keyed by a string literal that names a timing rule of the checker
-  void rule_at_bound(const char* rule);
+  // Record a legal spacing of a timing rule of the checker, keyed by the rule's string literal, by its cycles
+  // past the bound; a spacing at the bound hits the rule's bin
+  void rule_spacing(const char* rule, int64_t slack);
+  // Print the closest spacing of every rule that was seen but never at its bound
+  void print_closest() const;
 
   // Groups filled by the monitors
   void phy_row(const char* command, const char* state);
@@ -51,11 +54,14 @@ class Fcov {
  private:
   Fcov();
   void declare(const std::string& name);
+  size_t rule_index(const char* rule);
 
   std::vector<std::string> names_;
   std::vector<int64_t> counts_;
   std::unordered_map<std::string, size_t> index_;
   std::unordered_map<const char*, size_t> rules_;
+  // Smallest slack and number of spacings per bin, for the rule bins only
+  std::unordered_map<size_t, std::pair<int64_t, int64_t>> closest_;
 };
 
 }  // namespace tb

@@ -5,7 +5,10 @@ import collections
 import csv
 import glob
 import os
+import re
 import sys
+
+CLOSEST = re.compile(r"^fcov: (\S+) never at its bound, closest (\d+) cycles past it in (\d+) spacings$")
 
 
 def read_bins(path):
@@ -19,6 +22,20 @@ def read_bins(path):
     if not bins:
         raise ValueError(f"{path}: no bins")
     return bins
+
+
+def read_closest(path):
+    # Closest spacing of each rule bin that the run never saw at its bound
+    closest = {}
+    try:
+        with open(path, errors="replace") as handle:
+            for line in handle:
+                match = CLOSEST.match(line.strip())
+                if match:
+                    closest[match.group(1)] = (int(match.group(2)), int(match.group(3)))
+    except OSError:
+        pass
+    return closest
 
 
 def read_unhit(path):
@@ -48,8 +65,14 @@ def main():
     merged = {}
     order = []
     problems = []
+    closest = {}
     for status in results:
         path = status[: -len(".status")] + ".fcov"
+        test = os.path.basename(status)[: -len(".status")]
+        for name, (slack, spacings) in read_closest(status[: -len(".status")] + ".log").items():
+            best = closest.get(name)
+            if best is None or slack < best[0]:
+                closest[name] = (slack, spacings, test)
         try:
             bins = read_bins(path)
         except (OSError, ValueError) as error:
@@ -78,6 +101,14 @@ def main():
     for name in missed:
         reason = listed.get(name)
         print(f"missed: {name}" + (f" (listed: {reason})" if reason else " (not listed)"))
+
+    # Show how near each missed rule bin came to its bound
+    for name in missed:
+        if name in closest:
+            slack, spacings, test = closest[name]
+            print(f"closest: {name} {slack} cycles past its bound in {test} ({spacings} spacings in that run)")
+        elif name.startswith("timing_at_bound."):
+            print(f"closest: {name} no legal spacing seen in any run")
 
     # A listed bin needs a reason and must still exist; a bin that a test now hits is only reported
     for name, reason in listed.items():

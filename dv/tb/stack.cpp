@@ -396,6 +396,11 @@ void StackModel::column_read(int64_t cycle, uint32_t key) {
               pc_, (long long)cycle, a.bank, a.row, a.col, (long long)(cycle - fill->second));
     }
 
+    // Count a read that meets its column between a failed fill and the repeat
+    auto streak = ccol_ue_streak_.find(ccol);
+    if (region->slot_class > 0 && streak != ccol_ue_streak_.end() && streak->second == 1)
+      Fcov::get().ccol("held_read");
+
     // Decode with the slot that the cache holds for the line
     auto state = slots_.find(key);
     const bool inline_rows = region->slot_class > 0;

@@ -125,11 +125,11 @@ void TimingChecker::state_violation(int64_t cycle, const char* rule, const Cmd& 
 void TimingChecker::spacing(const char* rule, const Cmd& from, const Cmd& to, int64_t need) {
   if (!from.valid()) return;
   if (to.cycle - from.cycle < need) violation(to.cycle, rule, from, to, need);
-  else if (to.cycle - from.cycle == need) Fcov::get().rule_at_bound(rule);
+  else Fcov::get().rule_spacing(rule, to.cycle - from.cycle - need);
 }
 
 void TimingChecker::spacing_at(const char* rule, int64_t from_cycle, const Cmd& cause, const Cmd& to, int64_t need) {
-  if (from_cycle != kNever && to.cycle - from_cycle == need) Fcov::get().rule_at_bound(rule);
+  if (from_cycle != kNever && to.cycle - from_cycle >= need) Fcov::get().rule_spacing(rule, to.cycle - from_cycle - need);
   if (from_cycle != kNever && to.cycle - from_cycle < need) {
     violations_++;
     TB_FAIL("PC %d cycle %lld: timing rule %s: precharge at %lld by %s -> %s, spacing %lld, needs %lld", pc_,
