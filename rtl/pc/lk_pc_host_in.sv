@@ -60,6 +60,9 @@ module lk_pc_host_in
   localparam int unsigned LOOK_DEPTH = 2;
   localparam int unsigned LOOK_IDX_W = $clog2(LOOK_DEPTH);
   localparam int unsigned LOOK_COUNT_W = $clog2(LOOK_DEPTH + 1);
+  // Two head entries in flops cover the cycle that a read of the queue RAM takes
+  localparam int unsigned HEAD_DEPTH = 2;
+  localparam int unsigned HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
 
   // A request with the check column that its lookup names
   typedef struct packed {
@@ -92,13 +95,25 @@ module lk_pc_host_in
   region_t                            table_waddr;
   region_entry_t                      table_wdata;
 
-  intake_t       [   QUEUE_DEPTH-1:0] queue_q;
   queue_ptr_t                         queue_wptr_q;
   queue_ptr_t                         queue_rptr_q;
   logic          [ QUEUE_COUNT_W-1:0] queue_count_q;
   logic                               queue_push;
   logic                               queue_pop;
   logic                               queue_empty;
+
+  // Queue head in flops, oldest in entry 0, and the rest of the queue in the RAM
+  intake_t       [    HEAD_DEPTH-1:0] head_q;
+  intake_t       [    HEAD_DEPTH-1:0] head_d;
+  logic          [  HEAD_COUNT_W-1:0] head_count_q;
+  logic          [  HEAD_COUNT_W-1:0] head_kept;
+  logic          [  HEAD_COUNT_W-1:0] head_filled;
+  logic          [ QUEUE_COUNT_W-1:0] stored_count_q;
+  logic                               fetch;
+  logic                               fetch_q;
+  intake_t                            fetched;
+  logic                               push_head;
+  logic                               push_stored;
 
   intake_t                            next;
   logic                               next_valid;
@@ -225,7 +240,7 @@ module lk_pc_host_in
 
   // The oldest request not yet in the lookup window
   assign queue_empty = (queue_count_q == '0);
-  assign next = queue_empty ? in_entry : queue_q[queue_rptr_q];
+  assign next = queue_empty ? in_entry : head_q[0];
   assign next_valid = in_valid_q || !queue_empty;
   assign next_lookup = (bound.req.ccol.cls != 2'd0);
 
@@ -314,6 +329,42 @@ module lk_pc_host_in
       sched_req_o   = bound.req;
     end
   end
+
+  // Refill the head from the RAM a cycle ahead of its need, and write a request there only while the
+  // RAM holds older ones or the head is full, so that entry 0 holds the oldest request whenever the
+  // queue is not empty
+  assign head_kept = head_count_q - HEAD_COUNT_W'(queue_pop);
+  assign head_filled = head_kept + HEAD_COUNT_W'(fetch_q);
+  assign push_head = queue_push && (stored_count_q == '0) && (head_filled < HEAD_COUNT_W'(HEAD_DEPTH));
+  assign push_stored = queue_push && !push_head;
+  assign fetch = (stored_count_q != '0) && (head_filled < HEAD_COUNT_W'(HEAD_DEPTH));
+
+  always_comb begin
+    head_d = head_q;
+    if (queue_pop) begin
+      for (int unsigned entry = 0; entry + 1 < HEAD_DEPTH; entry++) head_d[entry] = head_q[entry+1];
+    end
+    for (int unsigned entry = 0; entry < HEAD_DEPTH; entry++) begin
+      if (fetch_q && head_kept == HEAD_COUNT_W'(entry)) head_d[entry] = fetched;
+      if (push_head && head_filled == HEAD_COUNT_W'(entry)) head_d[entry] = in_entry;
+    end
+  end
+
+  // Queue RAM. It becomes register file macros only while the queue holds more than the 4,096 bits
+  // that lk_ram_1r1w keeps in flops, so an entry narrower than 74 bits would bring the flops back.
+  lk_ram_1r1w #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(intake_t))
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (push_stored),
+      .waddr_i(queue_wptr_q),
+      .wdata_i(in_entry),
+      .re_i   (fetch),
+      .raddr_i(queue_rptr_q),
+      .rdata_o(fetched)
+  );
 
   // Update the window, shift out the head and append the next request
   always_comb begin
@@ -406,6 +457,9 @@ module lk_pc_host_in
       queue_wptr_q    <= '0;
       queue_rptr_q    <= '0;
       queue_count_q   <= '0;
+      head_count_q    <= '0;
+      stored_count_q  <= '0;
+      fetch_q         <= 1'b0;
       look_valid_q    <= '0;
       look_needs_q    <= '0;
       look_pinned_q   <= '0;
@@ -415,13 +469,16 @@ module lk_pc_host_in
     end else begin
       in_valid_q <= host_req_valid_i;
       if (!sweep_done && !region_wr_valid_i) sweep_q <= sweep_q + 1'b1;
-      if (queue_push) begin
+      if (push_stored) begin
         queue_wptr_q <= (queue_wptr_q == queue_ptr_t'(QUEUE_DEPTH - 1)) ? '0 : queue_wptr_q + 1'b1;
       end
-      if (queue_pop) begin
+      if (fetch) begin
         queue_rptr_q <= (queue_rptr_q == queue_ptr_t'(QUEUE_DEPTH - 1)) ? '0 : queue_rptr_q + 1'b1;
       end
       queue_count_q   <= queue_count_q + QUEUE_COUNT_W'(queue_push) - QUEUE_COUNT_W'(queue_pop);
+      head_count_q    <= head_filled + HEAD_COUNT_W'(push_head);
+      stored_count_q  <= stored_count_q + QUEUE_COUNT_W'(push_stored) - QUEUE_COUNT_W'(fetch);
+      fetch_q         <= fetch;
       look_valid_q    <= look_valid_d;
       look_needs_q    <= look_needs_d;
       look_pinned_q   <= look_pinned_d;
@@ -431,14 +488,14 @@ module lk_pc_host_in
     end
   end
 
-  // Descriptor register, queue entries and the lookup window
+  // Descriptor register, queue head and the lookup window
   always_ff @(posedge clk_i) begin
     if (host_req_valid_i) begin
       in_req_q <= host_req_i;
       in_slot_q <= slot_i;
       in_cleared_q <= sweep_done || (host_req_i.addr.row[ROW_W-1:REGION_ROW_LSB] < sweep_q[REGION_W-1:0]);
     end
-    if (queue_push) queue_q[queue_wptr_q] <= in_entry;
+    head_q      <= head_d;
     look_q      <= look_d;
     look_line_q <= look_line_d;
   end
@@ -453,6 +510,11 @@ module lk_pc_host_in
   `LK_ASSERT(WriteHasSlot, slot_alloc_o |-> slot_ok_i)
   `LK_ASSERT(DataFollowsWrite, host_wdata_valid_i == (in_valid_q && in_req_q.write))
   `LK_ASSERT(QueueNotFull, queue_push |-> queue_count_q < QUEUE_COUNT_W'(QUEUE_DEPTH))
+  `LK_ASSERT(
+      QueueCountSplit,
+      queue_count_q == QUEUE_COUNT_W'(head_count_q) + QUEUE_COUNT_W'(fetch_q) + stored_count_q)
+  `LK_ASSERT(HeadHoldsOldest, !queue_empty |-> head_count_q != '0)
+  `LK_ASSERT(HeadNotOverfilled, head_filled + HEAD_COUNT_W'(push_head) <= HEAD_COUNT_W'(HEAD_DEPTH))
   `LK_ASSERT(RegionWriteAfterSweep, region_wr_valid_i |-> sweep_done)
   `LK_ASSERT(CreditBounded, credit_q <= CREDIT_W'(HOST_IN_DEPTH + HOST_SLOTS))
   `LK_ASSERT(WindowInOrder, look_valid_q[LOOK_DEPTH-1] |-> look_valid_q[0])
