@@ -147,8 +147,10 @@ struct PowerTrack {
   std::array<int, kPcs> refresh_count{};
   std::array<int, kPcs> ack_count{};
   std::array<double, kPcs> peak{};
+  int64_t attached = kNever;
 
   void attach(Env& env) {
+    attached = env.cycle();
     for (int pc = 0; pc < kPcs; pc++) refresh_count[pc] = env.pc(pc).checker().refreshes();
     for (int pc = 0; pc < kPcs; pc++) ack_count[pc] = env.pc(pc).checker().upd_acks();
     env.monitor = [this, &env] {
@@ -1123,17 +1125,83 @@ int count_refreshes(const PowerTrack& track, int pc, int64_t from, int64_t until
   return n;
 }
 
+// Owed refresh counts of PC 0, replayed from the end of the init sequence
+// A switch to all-bank refresh is not replayed. Its raise lifts the design's counts above these, and the highest
+// count by at most one, because the banks are dealt in turn.
+class OwedCount {
+ public:
+  OwedCount(const PowerTrack& track, int refi) : track_(track), refi_(refi), cycle_(track.attached) {}
+
+  // Replay every cycle up to the current one, reporting each refresh with the count it paid from
+  void advance(Env& env, const std::function<void(const PowerTrack::Refresh&, int owed)>& seen = nullptr) {
+    const int64_t until = env.cycle();
+    for (; cycle_ < until; cycle_++) {
+      for (; change_ < track_.changes.size() && track_.changes[change_].cycle <= cycle_; change_++)
+        if (track_.changes[change_].pc == 0) self_refresh_ = track_.changes[change_].state == 2;
+
+      // Pay the refreshes of this cycle
+      for (; refresh_ < track_.refreshes.size() && track_.refreshes[refresh_].cycle <= cycle_; refresh_++) {
+        const PowerTrack::Refresh& r = track_.refreshes[refresh_];
+        if (r.pc != 0) continue;
+        if (seen) seen(r, r.bank < 0 ? highest() : owed_[size_t(r.bank)]);
+        for (int b = 0; b < kBanks; b++)
+          if ((r.bank < 0 || r.bank == b) && owed_[size_t(b)] > 0) owed_[size_t(b)]--;
+        for (int b = 0; b < kBanks; b++) paid_[size_t(b)] += r.bank < 0 || r.bank == b;
+      }
+
+      // Deal one refresh per tREFI / (64 x R) cycles
+      if (self_refresh_) continue;
+      const int rate = temp_ == 0 ? 1 : temp_ == 1 ? 2 : 4;
+      growth_ += double(rate) / double(refi_);
+      accumulator_ += 64 * rate;
+      if (accumulator_ >= refi_) {
+        accumulator_ -= refi_;
+        owed_[size_t(next_)]++;
+        next_ = (next_ + 1) % kBanks;
+      }
+    }
+  }
+
+  void set_temp(Env& env, int code) {
+    advance(env);
+    temp_ = code;
+    env.temp = code;
+  }
+
+  int owed(int bank) const { return owed_[size_t(bank)]; }
+  int highest() const { return *std::max_element(owed_.begin(), owed_.end()); }
+  // Debt counted from zero at the end of the init sequence
+  double debt(int bank) const { return growth_ - double(paid_[size_t(bank)]); }
+  double highest_debt() const { return growth_ - double(*std::min_element(paid_.begin(), paid_.end())); }
+
+ private:
+  const PowerTrack& track_;
+  const int refi_;
+  int64_t cycle_;
+  size_t change_ = 0;
+  size_t refresh_ = 0;
+  bool self_refresh_ = false;
+  int temp_ = 0;
+  int64_t accumulator_ = 0;
+  int next_ = 0;
+  double growth_ = 0;
+  std::array<int, kBanks> owed_{};
+  std::array<int, kBanks> paid_{};
+};
+
 // Refreshes owed 6 and 8 and the REFAB rate at the 2x and 4x rates
-// A row-hit streak is stopped once the streak's bank owes 6, and a second streak runs until the bank is urgent,
-// which the microarchitecture chapter puts at 8 owed, so the debt must pass 8 before the bank is refreshed.
+// A row-hit streak is stopped once the streak's bank owes 6, and a second streak runs until the bank is refreshed.
+// The bank never goes idle inside the streak, so that refresh must be the urgent one at 8 owed. In all-bank refresh
+// the highest count decides, and it may read 7 here because the raise is not replayed.
 TB_TEST(refresh_owed_rates, kBothBuilds, 300000,
         "row-hit streaks at the 4x rate in per-bank and all-bank refresh, stopped with 6 refreshes owed and run on "
-        "until the bank owes 8; the debt passes 8 and stays within 9; all-bank refresh at the 2x and 4x rates "
-        "issues one REFAB per interval of the rate") {
+        "until the bank is refreshed; that refresh comes when the bank owes 8 and the debt stays within 9; all-bank "
+        "refresh at the 2x and 4x rates issues one REFAB per interval of the rate") {
   PowerTrack track;
   WakeCheck wake;
   std::vector<uint64_t> lines;
   power_setup(env, track, wake, lines);
+  OwedCount counts(track, env.pc(0).checker().params().refi);
   const int bank = 3;
   const int row = 77;
   const int64_t streak_limit = 5L * kRefi / 2;
@@ -1142,50 +1210,82 @@ TB_TEST(refresh_owed_rates, kBothBuilds, 300000,
     const bool all_bank = mode == 1;
     const char* label = all_bank ? "all-bank" : "per-bank";
     refresh_mode(env, all_bank);
-    env.temp = 3;
+    counts.set_temp(env, 3);
+    auto owed_now = [&] {
+      counts.advance(env);
+      return all_bank ? counts.highest() : counts.owed(bank);
+    };
 
     // Stop at 6 owed, then let the PC pay
     attach_streak(env, bank, row);
     int64_t start = env.cycle();
-    env.wait([&] { return env.pc(0).checker().current_debt() >= 6.0 || env.cycle() - start > streak_limit; },
-             streak_limit + 10, "refresh debt to build");
-    const double six = env.pc(0).checker().current_debt();
+    env.wait([&] { return owed_now() >= 6 || env.cycle() - start > streak_limit; }, streak_limit + 10,
+             "refresh debt to build");
+    const int stopped = owed_now();
     detach_all(env);
     env.drain();
     int64_t from = env.cycle();
     env.wait([&] { return env.pc(0).checker().current_debt() < 2.0; }, 2L * kRefi, "owed refreshes to be paid");
-    std::printf("refresh_owed_rates: %s: streak stopped at debt %.2f after %lld cycles, paid down to %.2f in %lld "
+    std::printf("refresh_owed_rates: %s: streak stopped at %d owed after %lld cycles, paid down to %d owed in %lld "
                 "cycles by %d refreshes\n",
-                label, six, (long long)(from - start), env.pc(0).checker().current_debt(),
-                (long long)(env.cycle() - from), track.refreshes_between(0, from, env.cycle()));
+                label, stopped, (long long)(from - start), owed_now(), (long long)(env.cycle() - from),
+                track.refreshes_between(0, from, env.cycle()));
+    check(stopped >= 6, "the first streak did not build 6 owed refreshes");
 
-    // Run on until the bank is urgent and refreshed inside the streak
+    // Run on until the streak's bank is refreshed, once its first read has returned and the bank stays busy
+    int64_t reads_before = 0;
+    for (int p = 0; p < kPorts; p++) reads_before += env.port(p).reads_done();
     attach_streak(env, bank, row);
     start = env.cycle();
-    const int refreshes = track.refreshes_between(0, 0, start);
+    int64_t busy = kNever;
+    int refreshed = 0;
+    int early = 0;
+    int owed_at = -1;
+    double debt_at = 0;
     double peak = 0;
+    int64_t refreshed_at = kNever;
+    auto seen = [&](const PowerTrack::Refresh& r, int owed) {
+      if (busy == kNever || r.cycle < busy || (!all_bank && r.bank != bank) || (all_bank && r.bank >= 0)) return;
+      refreshed++;
+      if (refreshed == 1) {
+        owed_at = owed;
+        debt_at = all_bank ? counts.highest_debt() : counts.debt(bank);
+        refreshed_at = r.cycle;
+      }
+      const bool urgent = all_bank ? owed >= 7 && owed <= 8 : owed == 8;
+      if (!urgent && ++early <= 3)
+        TB_FAIL("%s: cycle %lld: the streak's %s came with %d owed, where the bank is refreshed only at 8", label,
+                (long long)r.cycle, all_bank ? "REFAB" : "REFPB", owed);
+    };
     env.wait(
         [&] {
-          peak = std::max(peak, env.pc(0).checker().current_debt());
-          return peak >= 8.0 || env.cycle() - start > streak_limit;
+          if (busy == kNever) {
+            int64_t reads = 0;
+            for (int p = 0; p < kPorts; p++) reads += env.port(p).reads_done();
+            if (reads > reads_before) busy = env.cycle();
+          }
+          counts.advance(env, seen);
+          peak = std::max(peak, all_bank ? counts.highest_debt() : counts.debt(bank));
+          return refreshed > 0 || env.cycle() - start > streak_limit;
         },
-        streak_limit + 10, "refresh debt to reach 8");
-    if (peak >= 8.0) env.wait([&] { return env.pc(0).checker().current_debt() < 8.0; }, kRefi, "refresh at urgency");
+        streak_limit + 10, "urgent refresh inside the streak");
     detach_all(env);
     env.drain();
-    std::printf("refresh_owed_rates: %s: second streak reached debt %.2f in %lld cycles, %d refreshes meanwhile\n",
-                label, peak, (long long)(env.cycle() - start), track.refreshes_between(0, 0, env.cycle()) - refreshes);
-    if (peak < 8.0)
-      TB_FAIL("%s: a row-hit streak at the 4x rate left its bank with a refresh debt of at most %.2f in %lld cycles; "
-              "a bank is urgent only when it owes 8",
-              label, peak, (long long)streak_limit);
-    else Report::get().pass_check();
+    std::printf("refresh_owed_rates: %s: second streak refreshed %s at cycle %lld, %lld cycles after it started, "
+                "with %d owed and a debt of %.2f, peak debt %.2f\n",
+                label, all_bank ? "every bank" : "its bank", (long long)refreshed_at, (long long)(refreshed_at - start),
+                owed_at, debt_at, peak);
+    if (refreshed == 0)
+      TB_FAIL("%s: the streak's bank was not refreshed within %lld cycles at the 4x rate", label,
+              (long long)streak_limit);
+    else if (early == 0) Report::get().pass_check();
+    check(peak <= 9.0, "the streak's refresh debt passed 9");
     check(env.pc(0).checker().max_debt() <= 9.0, "the refresh debt passed 9");
   }
 
   // One REFAB per interval of the rate, counted after half an interval to settle
   for (int code : {1, 2}) {
-    env.temp = code;
+    counts.set_temp(env, code);
     env.run(kRefi / 2);
     const int rate = code == 1 ? 2 : 4;
     const int intervals = code == 1 ? 3 : 2;
