@@ -106,38 +106,41 @@ module lk_timing
     return rule;
   endfunction
 
-  // Spacings from command to command, as loads
-  assign t_rcd   = T_W'(load(wait_t'(timing_i.rcd)));
-  assign t_rp    = T_W'(load(wait_t'(timing_i.rp)));
-  assign t_ras   = T_W'(load(wait_t'(timing_i.ras)));
-  assign t_rc    = T_W'(load(wait_t'(timing_i.rc)));
-  assign t_rrd_s = T_W'(load(wait_t'(timing_i.rrd_s)));
-  assign t_rrd_l = T_W'(load(wait_t'(timing_i.rrd_l)));
-  assign t_faw   = T_W'(load(wait_t'(timing_i.faw)));
-  assign t_ccd_s = T_W'(load(wait_t'(timing_i.ccd_s)));
-  assign t_ccd_l = T_W'(load(wait_t'(timing_i.ccd_l)));
-  assign t_wtr_s = WTR_W'(timing_i.wl) + WTR_W'(timing_i.wtr_s);
-  assign t_wtr_l = WTR_W'(timing_i.wl) + WTR_W'(timing_i.wtr_l);
-  assign t_wr    = WTR_W'(timing_i.wl) + WTR_W'(timing_i.wr);
-  assign t_rtp   = T_W'(load(wait_t'(timing_i.rtp)));
-  assign t_rfcab = T_LONG_W'(load(wait_t'(timing_i.rfcab)));
-  assign t_rfcpb = T_LONG_W'(load(wait_t'(timing_i.rfcpb)));
-  assign t_rrefd = T_W'(load(wait_t'(timing_i.rrefd)));
-  assign t_xp    = T_W'(load(wait_t'(timing_i.xp)));
-  assign t_xs    = T_LONG_W'(load(wait_t'(timing_i.xs)));
+  // Spacings from command to command, as loads. They are taken from the registered set, which is
+  // the new one from the cycle after a change on, because nothing issues in the cycle of a change.
+  assign t_rcd   = T_W'(load(wait_t'(set_q.rcd)));
+  assign t_rp    = T_W'(load(wait_t'(set_q.rp)));
+  assign t_ras   = T_W'(load(wait_t'(set_q.ras)));
+  assign t_rc    = T_W'(load(wait_t'(set_q.rc)));
+  assign t_rrd_s = T_W'(load(wait_t'(set_q.rrd_s)));
+  assign t_rrd_l = T_W'(load(wait_t'(set_q.rrd_l)));
+  assign t_faw   = T_W'(load(wait_t'(set_q.faw)));
+  assign t_ccd_s = T_W'(load(wait_t'(set_q.ccd_s)));
+  assign t_ccd_l = T_W'(load(wait_t'(set_q.ccd_l)));
+  assign t_wtr_s = WTR_W'(set_q.wl) + WTR_W'(set_q.wtr_s);
+  assign t_wtr_l = WTR_W'(set_q.wl) + WTR_W'(set_q.wtr_l);
+  assign t_wr    = WTR_W'(set_q.wl) + WTR_W'(set_q.wr);
+  assign t_rtp   = T_W'(load(wait_t'(set_q.rtp)));
+  assign t_rfcab = T_LONG_W'(load(wait_t'(set_q.rfcab)));
+  assign t_rfcpb = T_LONG_W'(load(wait_t'(set_q.rfcpb)));
+  assign t_rrefd = T_W'(load(wait_t'(set_q.rrefd)));
+  assign t_xp    = T_W'(load(wait_t'(set_q.xp)));
+  assign t_xs    = T_LONG_W'(load(wait_t'(set_q.xs)));
 
   // Load the RD to WR spacing RL + 1 + tRTW - WL, which keeps the two bursts tRTW apart on the
   // data bus, and clamp it at zero for a WL above RL + tRTW
   always_comb begin
     logic [WTR_W-1:0] read_end;
-    read_end = WTR_W'(timing_i.rl) + WTR_W'(timing_i.rtw);
-    t_rtw = (read_end > WTR_W'(timing_i.wl)) ? read_end - WTR_W'(timing_i.wl) : '0;
+    read_end = WTR_W'(set_q.rl) + WTR_W'(set_q.rtw);
+    t_rtw = (read_end > WTR_W'(set_q.wl)) ? read_end - WTR_W'(set_q.wl) : '0;
   end
 
   // A new set finds every counter at zero, but an expired counter does not tell how long ago its
   // command issued. Hold every command until the largest growth of a spacing has passed since the
   // set arrived, so that the commands before the change also keep the new spacings. The growth is
   // registered twice on its way, and the status blocks the three cycles before it is known.
+  // The change itself reaches the status only through change_q, which blocks the outputs in the
+  // cycle after the change, so that no path runs from timing_i through the compare to the status.
   assign change = timing_i != set_q;
 
   // Take the largest growth through a tree of compares
@@ -161,8 +164,8 @@ module lk_timing
       grace_d = grow_q - wait_t'(3);
   end
 
-  assign settled = !change && !change_q && !later_q && grace_d <= wait_t'(1);
-  assign settled_early = !change && !change_q && grace_d <= wait_t'(2);
+  assign settled = !change_q && !later_q && grace_d <= wait_t'(1);
+  assign settled_early = !change_q && grace_d <= wait_t'(2);
 
   // A legal command finds its own counters at zero, and a later command of one kind always ends
   // its window last, so most counters are loaded rather than compared. Only a precharge against
@@ -254,10 +257,12 @@ module lk_timing
 
   // Status for a command placed in the cycle after next, from the state of the next cycle
   always_comb begin
-    logic free, all_closed, prea_ok, idle;
+    logic free, all_closed, idle;
+    logic [NUM_BANKS-1:0] bank_prea_ok, bank_idle;
+    logic [NUM_GROUPS-1:0] group_idle;
+    logic [  NUM_SIDS-1:0] sid_idle;
     free = settled && !pd_d && !sr_d && all_d <= ALL_W'(1);
     all_closed = !(|open_d);
-    prea_ok = free;
     idle       = free && all_closed && prechg_d <= T_W'(1) && ccd_s_d <= T_W'(1)
         && wtr_s_d <= WTR_W'(1) && rtw_d <= WTR_W'(1) && pdx_d <= T_W'(1) && srx_d <= T_W'(1);
 
@@ -279,25 +284,26 @@ module lk_timing
           && wtr_l_d[group] <= WTR_W'(1) && wtr_s_d <= WTR_W'(1);
       status_d.wr_ok[b] = free && open_d[b] && !ap_d[b] && !col_wait && rtw_d <= WTR_W'(1);
 
-      prea_ok = prea_ok && !ap_d[b] && (!open_d[b] || pre_d[b] <= PRE_W'(1));
-      idle = idle && act_d[b] <= ACT_W'(1) && pre_d[b] <= PRE_W'(1) && rcd_d[b] <= RCD_W'(1);
+      bank_prea_ok[b] = !ap_d[b] && (!open_d[b] || pre_d[b] <= PRE_W'(1));
+      bank_idle[b] = act_d[b] <= ACT_W'(1) && pre_d[b] <= PRE_W'(1) && rcd_d[b] <= RCD_W'(1);
     end
 
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      idle = idle && ccd_l_d[g] <= T_W'(1) && wtr_l_d[g] <= WTR_W'(1) && rrd_l_d[g] <= T_W'(1);
+      group_idle[g] = ccd_l_d[g] <= T_W'(1) && wtr_l_d[g] <= WTR_W'(1) && rrd_l_d[g] <= T_W'(1);
     end
     for (int s = 0; s < NUM_SIDS; s++) begin
-      idle = idle && rrd_s_d[s] <= T_W'(1) && rrefd_d[s] <= T_W'(1)
+      sid_idle[s] = rrd_s_d[s] <= T_W'(1) && rrefd_d[s] <= T_W'(1)
           && faw_d[s][FAW_SLOTS-1] <= T_W'(1);
     end
 
-    status_d.prea_ok  = prea_ok;
+    // Reduce the banks as vectors, which gives a tree rather than a chain
+    status_d.idle     = idle && (&bank_idle) && (&group_idle) && (&sid_idle);
+    status_d.prea_ok  = free && (&bank_prea_ok);
     status_d.refab_ok = free && all_closed && prechg_d <= T_W'(1);
     status_d.pde_ok   = free && all_closed;
     status_d.pdx_ok   = settled && pd_d && pdx_d <= T_W'(1);
     status_d.sre_ok   = free && all_closed && prechg_d <= T_W'(1);
     status_d.srx_ok   = settled && sr_d && srx_d <= T_W'(1);
-    status_d.idle     = idle;
   end
 
   // Readiness one cycle further ahead, for the registered first pick level. It leaves out the
@@ -387,8 +393,16 @@ module lk_timing
     end
   end
 
-  assign status_o = status_q;
-  assign early_o  = early_q;
+  // Block a status and an early readiness that were computed in the cycle of a change
+  always_comb begin
+    status_o = status_q;
+    early_o  = early_q;
+    if (change_q) begin
+      status_o      = '0;
+      status_o.open = status_q.open;
+      early_o       = '0;
+    end
+  end
 
 `ifndef SYNTHESIS
   // Check every command against the exact state of its own cycle
@@ -444,10 +458,10 @@ module lk_timing
   logic [NUM_BANKS-1:0] early_missed;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) early_past_q <= '0;
-    else early_past_q <= early_q;
+    else early_past_q <= early_o;
   end
-  assign early_missed = (status_q.act_ok & ~early_past_q.act_ok) | (status_q.pre_ok & ~early_past_q.pre_ok)
-      | (status_q.rd_ok & ~early_past_q.rd_ok) | (status_q.wr_ok & ~early_past_q.wr_ok);
+  assign early_missed = (status_o.act_ok & ~early_past_q.act_ok) | (status_o.pre_ok & ~early_past_q.pre_ok)
+      | (status_o.rd_ok & ~early_past_q.rd_ok) | (status_o.wr_ok & ~early_past_q.wr_ok);
 
   // Check the status against the early readiness, except the first status after reset
   `LK_ASSERT(EarlyCovers, $past(rst_ni, 2) |-> early_missed == '0)
