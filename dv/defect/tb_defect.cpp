@@ -1480,7 +1480,12 @@ bool run_boot(Bench& bench, Checker& checker, const BootCase& test) {
   uint32_t steps_seen = 0;
   uint64_t waited = 0;
   uint32_t status = bench.read(LK_DEFECT_BOOT_STATUS);
-  while ((status & LK_DEFECT_BOOT_STATUS_BUSY_MASK) && waited < 400 * kWatchdogCycles) {
+
+  // Allow each region kWatchdogCycles and 1,000 cycles per march block, five times what the whole-region
+  // case needs, so that a hung flow fails well inside the wall-clock limit of a mutant run
+  const uint64_t regions = uint64_t(test.last - test.first + 1) * __builtin_popcount(test.pc_mask);
+  const uint64_t boot_limit = regions * (kWatchdogCycles + 1000ull * test.blocks);
+  while ((status & LK_DEFECT_BOOT_STATUS_BUSY_MASK) && waited < boot_limit) {
     const uint32_t pc = (status & LK_DEFECT_BOOT_STATUS_PC_MASK) >> LK_DEFECT_BOOT_STATUS_PC_SHIFT;
     const uint32_t region = (status & LK_DEFECT_BOOT_STATUS_REGION_MASK) >> LK_DEFECT_BOOT_STATUS_REGION_SHIFT;
     steps_seen |= 1u << ((status & LK_DEFECT_BOOT_STATUS_STEP_MASK) >> LK_DEFECT_BOOT_STATUS_STEP_SHIFT);
