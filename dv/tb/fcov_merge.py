@@ -106,7 +106,8 @@ def main():
     for name in missed:
         if name in closest:
             slack, spacings, test = closest[name]
-            print(f"closest: {name} {slack} cycles past its bound in {test} ({spacings} spacings in that run)")
+            unit = "cycle" if slack == 1 else "cycles"
+            print(f"closest: {name} {slack} {unit} past its bound in {test} ({spacings} spacings in that run)")
         elif name.startswith("timing_at_bound."):
             print(f"closest: {name} no legal spacing seen in any run")
 
