@@ -242,7 +242,6 @@ for side in ("gold", "gate"):
     lines.append(f"  {side} u_{side} (\n" + ",\n".join(connections) + "\n  );")
 lines.append("  always @* begin")
 lines.append(f"    assume ({condition('@q')});")
-lines.append(f"    assert ({condition('@v', 'gold:')});")
 for name, (direction, _) in gold.items():
     if direction != "output":
         continue
@@ -253,13 +252,29 @@ for name, (direction, _) in gold.items():
 lines.append("  end")
 lines.append("endmodule")
 open(f"{work}/guard_check.v", "w").write("\n".join(lines) + "\n")
+
+# Check the guard on the reset values without the assumption, which would make an unsatisfiable guard pass
+inputs = [name for name, (direction, _) in gold.items() if direction == "input"]
+start = ["module guard_start (" + ", ".join(f"\\{name} " for name in inputs) + ");"]
+start += [f"  input [{gold[name][1] - 1}:0] \\{name} ;" for name in inputs]
+start += [f"  wire [{width - 1}:0] \\gold:{name} ;" for name, (direction, width) in gold.items()
+          if direction == "output"]
+start.append("  gold u_gold (\n" + ",\n".join(
+    f"    .\\{name} (\\{name if direction == 'input' else 'gold:' + name} )"
+    for name, (direction, _) in gold.items()) + "\n  );")
+start.append(f"  always @* assert ({condition('@v', 'gold:')});")
+start.append("endmodule")
+open(f"{work}/guard_start.v", "w").write("\n".join(start) + "\n")
 PY
   checks=step
   if grep -q . "$work/unmatched.txt"; then checks="step reset"; fi
-  if grep -q . "$work/guard.txt"; then checks="step guard"; fi
+  if grep -q . "$work/guard.txt"; then checks="step start guard"; fi
   for check in $checks; do
-    # Run proc on the guard check, because without it the enables of its assume and asserts stay free
-    if [ "$check" = guard ]; then
+    # Run proc on the guard checks, because without it the enables of their assume and asserts stay free
+    if [ "$check" = start ]; then
+      script="read_rtlil $work/gold.step.il; read_verilog -formal $work/guard_start.v
+        hierarchy -top guard_start; proc; flatten; chformal -lower; opt -fast; sat -verify -prove-asserts guard_start"
+    elif [ "$check" = guard ]; then
       script="read_rtlil $work/gold.step.il; read_rtlil $work/gate.step.il; read_verilog -formal $work/guard_check.v
         hierarchy -top guard_check; proc; flatten; chformal -lower; opt -fast; sat -verify -prove-asserts -set-assumes guard_check"
     else
