@@ -172,8 +172,10 @@ after the descriptor and is stored raw with its strobes. A full write whose stro
 region pins its check column in ``lk_cbcache`` before it enters the queue, which adds one cycle (Inline
 ECC chapter, "Connection in the pseudo-channel"). Descriptors wait in arrival order in a 56-entry input
 queue, one entry per host credit, when ``lk_sched`` takes a check-column or maintenance request instead
-or a lookup ahead of them waits. ``buf_ready_valid_i`` tells the scheduler that the data of a WDS slot
-has been written, and a write may not issue, or be forwarded from, before that.
+or a lookup ahead of them waits. The two oldest entries are held in flops and the rest in ``lk_ram_1r1w``,
+which synthesis maps to register-file macros. The RAM is read one cycle before the flops need its entry, so
+the queue still passes one descriptor per cycle. ``buf_ready_valid_i`` tells the scheduler that the data of
+a WDS slot has been written, and a write may not issue, or be forwarded from, before that.
 
 While the logic is in reset, ``host_credit_o``, ``wr_credit_o``, ``maint_req_ready_o``, ``rsp_avail_o``
 and every valid output of ``lk_pc`` are low, and both PHY slots carry NOP. Host and maintenance requests
@@ -480,14 +482,19 @@ Each bank has an owed count (0 to 15). An accumulator adds 64 x R in every cycle
 and each time it reaches tREFI it drops by tREFI and deals one refresh to the next bank in turn (0, 1, and
 so on to 63, then 0 again). Every bank is therefore dealt one refresh per tREFI / R cycles, and each dealt
 refresh adds one to its owed count. A REFPB to the bank, and every REFAB, pays one owed refresh. Clearing
-``REFRESH_CFG.ENABLE`` clears the counts and the accumulator. The debt of the interface chapter never
-exceeds the owed count plus one, so the PC meets the limit of 9 by treating a bank that owes 8 as urgent.
+``REFRESH_CFG.ENABLE`` clears the counts and the accumulator. Bank b is dealt a refresh each time the
+growth of the interface chapter's debt passes a whole number plus (b + 1) / 64. A bank that comes to owe 8
+therefore has a debt between 7 and 8, and the debt never exceeds the owed count plus one, so the PC meets
+the limit of 9 by treating a bank that owes 8 as urgent.
 
-When ``REFRESH_CFG.ALL_BANK`` is set, every count is raised to the highest count of any bank. The search
-over the 64 counts has a pipeline stage of its own, so it uses the highest count of the cycle before. A
-refresh dealt in that cycle can leave its bank one above the others, which the round-robin dealing
-produces anyway, and a REFPB paid in that cycle can raise the other banks one count too high, which costs
-one more REFAB before the PC is idle. Neither lets a bank's count fall below what the bank owes.
+When ``REFRESH_CFG.ALL_BANK`` is set, every count is raised to the highest count of any bank, but to no
+more than 7. A bank that is urgent at the switch keeps its 8 and calls for the PREA and REFAB at once. Had
+every bank been raised to 8, the next refresh dealt, which follows within tREFI / (64 x R) cycles, would
+have left a bank owing 9 before the REFAB could issue. The search over the 64 counts has a pipeline stage
+of its own, so it uses the highest count of the cycle before. A refresh dealt in that cycle can leave its
+bank one above the others, which the round-robin dealing produces anyway, and a REFPB paid in that cycle
+can raise the other banks one count too high, which costs one more REFAB before the PC is idle. Neither
+lets a bank's count fall below what the bank owes.
 
 In per-bank mode a bank is blocked when any of these holds:
 
