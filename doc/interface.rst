@@ -523,9 +523,10 @@ postponement credit in units of the 4x interval, so a rise of ``temp_i`` never f
 than the new rate allows.
 
 You can change ``REFRESH_CFG.ALL_BANK`` at any time. When it is set, the controller raises the owed count
-of every bank to the highest count of any bank in the PC, because a REFAB pays one refresh of every bank
-and banks left apart by per-bank refresh would never all owe at once. The PC may therefore issue a few
-REFABs before it is idle again. Clearing ``ALL_BANK`` keeps the counts.
+of every bank to the highest count of any bank in the PC, but to no more than 7, because a REFAB pays one
+refresh of every bank and banks left apart by per-bank refresh would never all owe at once. A bank that owes
+8 at the switch keeps its count and is refreshed at once. The PC may therefore issue a few REFABs before it
+is idle again. Clearing ``ALL_BANK`` keeps the counts.
 
 Default parameter set
 ---------------------
