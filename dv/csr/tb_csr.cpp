@@ -1700,6 +1700,358 @@ void test_resets(Bench& b) {
   b.end();
 }
 
+// Hand-driven APB transfer
+struct CycleAccess {
+  bool write = false;
+  uint32_t addr = 0;
+  uint32_t wdata = 0;
+  uint8_t strb = 0xF;
+  int setup_cycle = -1;
+  bool done = false;
+  bool error = false;
+  uint32_t data = 0;
+  int ready_cycle = -1;
+};
+
+// Drive one cycle of it and sample PREADY before the edge
+void drive_cycle(Bench& b, CycleAccess& access, int cycle) {
+  Vtb_csr_top& top = b.top();
+  if (cycle == access.setup_cycle) {
+    top.psel_i = 1;
+    top.penable_i = 0;
+    top.pwrite_i = access.write;
+    top.paddr_i = access.addr;
+    top.pwdata_i = access.write ? access.wdata : 0;
+    top.pstrb_i = access.write ? access.strb : 0;
+  } else if (cycle > access.setup_cycle && !access.done) {
+    top.penable_i = 1;
+  } else {
+    top.psel_i = 0;
+    top.penable_i = 0;
+  }
+  top.clk_i = 0;
+  top.eval();
+  if (top.psel_i && top.penable_i && top.pready_o) {
+    access.done = true;
+    access.error = top.pslverr_o;
+    access.data = top.prdata_o;
+    access.ready_cycle = cycle;
+  }
+}
+
+void test_error_wait_states(Bench& b) {
+  b.begin("error_wait_states");
+  set_idle(b, true);
+
+  // Check wait states of refused transfers
+  struct Case {
+    const char* what;
+    bool write;
+    uint32_t addr;
+    uint8_t strb;
+  };
+  const std::vector<Case> decoded = {
+      {"controller hole read", false, 0x0008, 0xF},
+      {"controller hole write", true, 0x00B0, 0xF},
+      {"controller unaligned read", false, 0x0013, 0xF},
+      {"controller read-only write", true, LK_CSR_ID, 0xF},
+      {"controller profile mask write", true, LK_CSR_PROFILE_MASK(7, 3), 0xF},
+      {"RAS hole read", false, 0x100C, 0xF},
+      {"RAS hole write", true, 0x1FFC, 0xF},
+      {"RAS read-only write", true, LK_RAS_LOG_STATUS, 0xF},
+      {"defect hole read", false, 0x2100, 0xF},
+      {"defect read-only write", true, LK_DEFECT_PROFILE_BUSY, 0xF},
+  };
+  const uint32_t threshold = b.read(LK_RAS_CE_THRESHOLD);
+  const uint32_t interval = b.read(LK_RAS_SCRUB_INTERVAL);
+  const uint32_t slot = b.read(LK_DEFECT_ASSIGN_SLOT);
+  for (const auto& c : decoded) {
+    const Bench::ApbResult r = b.apb(c.write, c.addr, 0xA5A5A5A5u, c.strb);
+    b.check(r.error, "%s at 0x%04x: no pslverr", c.what, c.addr);
+    b.check_eq(r.waits, Bench::expected_waits(c.addr), c.what);
+  }
+
+  // Check only the error of unaligned and partial-strobe transfers to the forwarded windows. The sub-bus
+  // cannot carry them, and the register chapter gives no wait states for a transfer that is not forwarded.
+  const std::vector<Case> uncarried = {
+      {"RAS unaligned read", false, 0x1002, 0xF},
+      {"RAS partial strobe", true, LK_RAS_CE_THRESHOLD, 0x7},
+      {"RAS empty strobe", true, LK_RAS_SCRUB_INTERVAL, 0x0},
+      {"defect unaligned write", true, 0x2001, 0xF},
+      {"defect partial strobe", true, LK_DEFECT_ASSIGN_SLOT, 0xE},
+  };
+  for (const auto& c : uncarried) {
+    const Bench::ApbResult r = b.apb(c.write, c.addr, 0xA5A5A5A5u, c.strb);
+    b.check(r.error, "%s at 0x%04x: no pslverr", c.what, c.addr);
+    b.check(r.waits <= 1, "%s at 0x%04x: %d wait states", c.what, c.addr, r.waits);
+  }
+  for (uint32_t pc = kPcs; pc < 8; pc++) {
+    const Bench::ApbResult r = b.apb(false, LK_RAS_SCRUB_ADDR(pc), 0, 0);
+    b.check(r.error, "SCRUB_ADDR of absent PC %u: no pslverr", pc);
+    b.check_eq(r.waits, 1, "wait states of an absent PC's register");
+  }
+
+  // Check the forwarded registers
+  b.check_eq(b.read(LK_RAS_CE_THRESHOLD), threshold, "CE_THRESHOLD after refused writes");
+  b.check_eq(b.read(LK_RAS_SCRUB_INTERVAL), interval, "SCRUB_INTERVAL after refused writes");
+  b.check_eq(b.read(LK_DEFECT_ASSIGN_SLOT), slot, "ASSIGN_SLOT after refused writes");
+  b.end();
+}
+
+void test_back_to_back(Bench& b) {
+  b.begin("back_to_back");
+  set_idle(b, true);
+
+  // Chain transfers without idle cycles
+  struct Step {
+    bool write;
+    uint32_t addr;
+    uint32_t data;
+    bool error;
+  };
+  const uint32_t threshold = 0x0BADF00Du;
+  const uint32_t slot = 0x1357u;
+  const uint32_t pd_idle = 0x2468u;
+  const std::vector<Step> steps = {
+      {true, LK_RAS_CE_THRESHOLD, threshold, false},
+      {false, LK_RAS_CE_THRESHOLD, threshold, false},
+      {true, LK_CSR_PD_IDLE, pd_idle, false},
+      {false, LK_CSR_PD_IDLE, pd_idle, false},
+      {true, LK_DEFECT_ASSIGN_SLOT, slot, false},
+      {false, LK_CSR_ID, LK_CSR_ID_RESET, false},
+      {false, LK_DEFECT_ASSIGN_SLOT, slot, false},
+      {true, LK_CSR_ID, 0, true},
+      {false, LK_RAS_CE_THRESHOLD, threshold, false},
+      {true, 0x1FFC, 0, true},
+      {false, LK_CSR_PD_IDLE, pd_idle, false},
+  };
+  Vtb_csr_top& top = b.top();
+  for (size_t i = 0; i < steps.size(); i++) {
+    const Step& s = steps[i];
+    top.psel_i = 1;
+    top.penable_i = 0;
+    top.pwrite_i = s.write;
+    top.paddr_i = s.addr;
+    top.pwdata_i = s.write ? s.data : 0;
+    top.pstrb_i = s.write ? 0xF : 0;
+    b.tick();
+    top.penable_i = 1;
+    int waits = 0;
+    for (;;) {
+      top.clk_i = 0;
+      top.eval();
+      if (top.pready_o || waits > kMaxWaits) break;
+      b.tick();
+      waits++;
+    }
+    b.check_eq(waits, Bench::expected_waits(s.addr), "back-to-back wait states");
+    b.check_eq(top.pslverr_o, s.error, "back-to-back pslverr");
+    if (!s.write && !s.error) b.check_eq(top.prdata_o, s.data, "back-to-back read data");
+    b.tick();
+  }
+  top.psel_i = 0;
+  top.penable_i = 0;
+  b.write(LK_RAS_CE_THRESHOLD, 0);
+  b.write(LK_CSR_PD_IDLE, LK_CSR_PD_IDLE_RESET);
+  b.write(LK_DEFECT_ASSIGN_SLOT, 0);
+  b.end();
+}
+
+void test_pending_locks(Bench& b) {
+  b.begin("pending_locks");
+  set_idle(b, true);
+  b.write(LK_CSR_IRQ_STATUS, 0xF);
+  const uint32_t all = (1u << kPcs) - 1;
+
+  // Lock timing registers during an apply
+  b.write(LK_CSR_TIMING_APPLY, LK_CSR_TIMING_APPLY_GO_MASK);
+  b.check_eq(b.read(LK_CSR_TIMING_APPLY), 0, "TIMING_APPLY reads zero while pending");
+  for (uint32_t reg : kTimingRegs) {
+    b.write(reg, reset_registers().at(reg), true);
+    b.write(reg, reset_registers().at(reg), true, 0x1);
+  }
+  b.write(LK_CSR_TIMING_APPLY, LK_CSR_TIMING_APPLY_GO_MASK, true);
+  b.check_eq(b.read(LK_CSR_TIMING_STATUS), all, "TIMING_STATUS while locked");
+
+  // Write other registers meanwhile
+  b.write(LK_CSR_PD_IDLE, 0x77);
+  b.check_eq(b.read(LK_CSR_PD_IDLE), 0x77, "PD_IDLE during a timing apply");
+  b.write(LK_CSR_PD_IDLE, LK_CSR_PD_IDLE_RESET);
+  b.top().timing_apply_ack_i = all;
+  b.tick();
+  b.top().timing_apply_ack_i = 0;
+  b.check_eq(b.read(LK_CSR_TIMING_STATUS), 0, "TIMING_STATUS after every acknowledge");
+  b.check_eq(b.read(LK_CSR_TIMING_APPLY), 0, "TIMING_APPLY reads zero after the apply");
+  const uint32_t t6 = (5u << LK_CSR_TIMING6_XP_SHIFT) | (12u << LK_CSR_TIMING6_RL_SHIFT) |
+                      (6u << LK_CSR_TIMING6_WL_SHIFT);
+  b.write(LK_CSR_TIMING6, t6);
+  b.check_eq(b.read(LK_CSR_TIMING6), t6, "TIMING6 unlocked");
+  b.write(LK_CSR_TIMING6, LK_CSR_TIMING6_RESET);
+
+  // Refuse bad values while a map change is held
+  b.top().pc_idle_i = 0;
+  const uint32_t held = (2u << LK_CSR_MAP_CFG_GRANULE_SHIFT) | (40u << LK_CSR_MAP_CFG_CARVE_K_SHIFT);
+  b.write(LK_CSR_MAP_CFG, held);
+  b.write(LK_CSR_MAP_CFG, 7u << LK_CSR_MAP_CFG_GRANULE_SHIFT, true);
+  b.write(LK_CSR_MAP_CFG, 0x7FFu << LK_CSR_MAP_CFG_CARVE_K_SHIFT, true, 0xC);
+  b.check_eq(b.read(LK_CSR_MAP_CFG), held, "held MAP_CFG after refused writes");
+  b.check_eq(b.read(LK_CSR_MAP_STATUS), LK_CSR_MAP_STATUS_PENDING_MASK, "MAP_STATUS still pending");
+
+  // Merge a byte write into the held value
+  const uint32_t merged = (held & ~0xFFu) | LK_CSR_MAP_CFG_ORDER_MASK | 4u;
+  b.write(LK_CSR_MAP_CFG, 0xFFFF0000u | LK_CSR_MAP_CFG_ORDER_MASK | 4u, false, 0x1);
+  b.check_eq(b.read(LK_CSR_MAP_CFG), merged, "held MAP_CFG after a byte write");
+  set_idle(b, true);
+  b.ticks(2);
+  auto regs = reset_registers();
+  regs[LK_CSR_MAP_CFG] = merged;
+  check_outputs(b, regs, true);
+  b.check_eq(b.read(LK_CSR_MAP_STATUS), 0, "MAP_STATUS after apply");
+  b.write(LK_CSR_MAP_CFG, LK_CSR_MAP_CFG_RESET);
+  b.ticks(2);
+  b.write(LK_CSR_IRQ_STATUS, 0xF);
+  check_outputs(b, reset_registers(), true);
+  b.end();
+}
+
+void test_irq_timing(Bench& b) {
+  b.begin("irq_timing");
+  set_idle(b, true);
+  Vtb_csr_top& top = b.top();
+  const uint32_t all = (1u << kPcs) - 1;
+  top.init_done_i = 0;
+  b.write(LK_CSR_IRQ_ENABLE, 0);
+  b.write(LK_CSR_IRQ_STATUS, 0xF);
+  b.check_eq(b.read(LK_CSR_IRQ_RAW), 0, "IRQ_RAW before the timing checks");
+
+  // Latch TIMING_APPLIED while disabled
+  b.write(LK_CSR_TIMING_APPLY, LK_CSR_TIMING_APPLY_GO_MASK);
+  top.timing_apply_ack_i = all;
+  b.tick();
+  top.timing_apply_ack_i = 0;
+  b.ticks(2);
+  b.check_eq(b.read(LK_CSR_IRQ_RAW), LK_CSR_IRQ_TIMING_APPLIED_MASK, "TIMING_APPLIED latched");
+  b.check_eq(top.irq_o, 0, "irq_o with the source disabled");
+
+  // Watch irq_o rise after the enable
+  CycleAccess enable;
+  enable.write = true;
+  enable.addr = LK_CSR_IRQ_ENABLE;
+  enable.wdata = LK_CSR_IRQ_TIMING_APPLIED_MASK;
+  enable.setup_cycle = 0;
+  std::vector<int> irq;
+  for (int cycle = 0; cycle < 5; cycle++) {
+    drive_cycle(b, enable, cycle);
+    irq.push_back(top.irq_o);
+    b.tick();
+  }
+  b.check(enable.done && !enable.error, "IRQ_ENABLE write did not complete");
+  b.check_eq(enable.ready_cycle, 1, "IRQ_ENABLE access cycle");
+  b.check_eq(irq[1], 0, "irq_o in the access cycle");
+  b.check_eq(irq[2], 0, "irq_o in the cycle IRQ_STATUS sets");
+  b.check_eq(irq[3], 1, "irq_o one cycle after IRQ_STATUS");
+
+  // Watch irq_o fall after the clear
+  CycleAccess clear;
+  clear.write = true;
+  clear.addr = LK_CSR_IRQ_STATUS;
+  clear.wdata = LK_CSR_IRQ_TIMING_APPLIED_MASK;
+  clear.setup_cycle = 0;
+  irq.clear();
+  for (int cycle = 0; cycle < 5; cycle++) {
+    drive_cycle(b, clear, cycle);
+    irq.push_back(top.irq_o);
+    b.tick();
+  }
+  b.check_eq(irq[1], 1, "irq_o in the clearing access cycle");
+  b.check_eq(irq[2], 1, "irq_o in the cycle IRQ_STATUS clears");
+  b.check_eq(irq[3], 0, "irq_o one cycle after the clear");
+  b.write(LK_CSR_IRQ_ENABLE, 0);
+
+  // Race the last acknowledge against a clear
+  const int access_cycle = 4;
+  for (int shift = -1; shift <= 1; shift++) {
+    b.write(LK_CSR_IRQ_STATUS, 0xF);
+    b.write(LK_CSR_TIMING_APPLY, LK_CSR_TIMING_APPLY_GO_MASK);
+    CycleAccess w1c;
+    w1c.write = true;
+    w1c.addr = LK_CSR_IRQ_STATUS;
+    w1c.wdata = LK_CSR_IRQ_TIMING_APPLIED_MASK;
+    w1c.setup_cycle = access_cycle - 1;
+    for (int cycle = 0; cycle < access_cycle + 4; cycle++) {
+      top.timing_apply_ack_i = cycle == access_cycle + shift ? all : 0;
+      drive_cycle(b, w1c, cycle);
+      b.tick();
+    }
+    top.timing_apply_ack_i = 0;
+    b.check_eq(w1c.ready_cycle, access_cycle, "IRQ_STATUS clear access cycle");
+    const uint32_t want = shift >= 0 ? LK_CSR_IRQ_TIMING_APPLIED_MASK : 0;
+    const uint32_t got = b.read(LK_CSR_IRQ_RAW) & LK_CSR_IRQ_TIMING_APPLIED_MASK;
+    b.check(got == want, "acknowledge %d cycle(s) from the clear: TIMING_APPLIED 0x%x, want 0x%x",
+            shift, got, want);
+    b.check_eq(b.read(LK_CSR_TIMING_STATUS), 0, "TIMING_STATUS after the acknowledge");
+  }
+
+  // Clear INIT_DONE while it is disabled
+  top.init_done_i = all;
+  b.ticks(3);
+  b.check_eq(b.read(LK_CSR_IRQ_RAW) & LK_CSR_IRQ_INIT_DONE_MASK, LK_CSR_IRQ_INIT_DONE_MASK,
+             "INIT_DONE latched");
+  b.write(LK_CSR_IRQ_STATUS, LK_CSR_IRQ_INIT_DONE_MASK);
+  b.check_eq(b.read(LK_CSR_IRQ_RAW) & LK_CSR_IRQ_INIT_DONE_MASK, 0, "INIT_DONE cleared while disabled");
+  top.init_done_i = all & ~1u;
+  b.ticks(3);
+  b.check_eq(b.read(LK_CSR_IRQ_RAW) & LK_CSR_IRQ_INIT_DONE_MASK, 0, "INIT_DONE with a PC not done");
+  top.init_done_i = 0;
+  b.write(LK_CSR_IRQ_STATUS, 0xF);
+  b.check_eq(b.read(LK_CSR_IRQ_RAW), 0, "IRQ_RAW at the end");
+  b.end();
+}
+
+void test_reset_after_writes(Bench& b) {
+  b.begin("reset_after_writes");
+  set_idle(b, true);
+  b.top().init_done_i = 0;
+
+  // Move every register off its reset value
+  std::map<uint32_t, uint32_t> moved;
+  for (const auto& f : kTimingFields) {
+    moved[f.reg] |= ((f.default_value + 1) << f.shift) & f.mask;
+  }
+  moved[LK_CSR_INIT_CTRL] = 0;
+  moved[LK_CSR_MAP_CFG] = (2u << LK_CSR_MAP_CFG_GRANULE_SHIFT) | LK_CSR_MAP_CFG_ORDER_MASK |
+                          LK_CSR_MAP_CFG_XOR_EN_MASK | (9u << LK_CSR_MAP_CFG_CARVE_K_SHIFT);
+  moved[LK_CSR_SCHED_CFG] = (100u << LK_CSR_SCHED_CFG_AGE_CAP_SHIFT) |
+                            (20u << LK_CSR_SCHED_CFG_WR_HIGH_SHIFT) |
+                            (4u << LK_CSR_SCHED_CFG_WR_LOW_SHIFT);
+  moved[LK_CSR_REFRESH_CFG] = LK_CSR_REFRESH_CFG_ALL_BANK_MASK;
+  moved[LK_CSR_POWER_CFG] = 0;
+  moved[LK_CSR_PD_IDLE] = 0x1111;
+  moved[LK_CSR_SR_IDLE] = 0x22222;
+  moved[LK_CSR_ECC_CFG] = 2;
+  moved[LK_CSR_MAINT_CFG] = 17;
+  moved[LK_CSR_CCOL_IDLE] = 0x333;
+  moved[LK_CSR_IRQ_ENABLE] = 0xF;
+  b.check(registers_legal(moved), "moved values break the write rules");
+  for (const auto& r : rw_registers()) {
+    b.check(moved.at(r.addr) != r.reset, "%s was not moved off its reset value", r.name);
+    b.write(r.addr, moved.at(r.addr));
+    b.check_eq(b.read(r.addr), moved.at(r.addr), r.name);
+  }
+  b.ticks(2);
+  check_outputs(b, moved, true);
+
+  // Reset and compare with the header
+  b.reset(3, false);
+  b.ras = RasModel{};
+  set_idle(b, true);
+  for (const auto& r : rw_registers()) b.check_eq(b.read(r.addr), r.reset, r.name);
+  check_outputs(b, reset_registers(), true);
+  b.check_eq(b.top().irq_o, 0, "irq_o after reset");
+  wait_table_clear(b);
+  b.end();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1727,6 +2079,11 @@ int main(int argc, char** argv) {
   test_maint_arbiter(b);
   test_defect(b);
   test_resets(b);
+  test_error_wait_states(b);
+  test_back_to_back(b);
+  test_pending_locks(b);
+  test_irq_timing(b);
+  test_reset_after_writes(b);
   lk::write_coverage("csr");
   return b.summary();
 }
