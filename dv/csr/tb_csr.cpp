@@ -2052,6 +2052,47 @@ void test_reset_after_writes(Bench& b) {
   b.end();
 }
 
+void test_status_sampling(Bench& b) {
+  b.begin("status_sampling");
+  set_idle(b, true);
+  Vtb_csr_top& top = b.top();
+
+  // Change the inputs between setup and access; the setup cycle's value must be read
+  for (int round = 0; round < 20; round++) {
+    uint32_t power_setup = 0;
+    uint32_t power_access = 0;
+    for (unsigned c = 0; c < kPcs; c++) {
+      power_setup |= b.random(4) << (2 * c);
+      power_access |= b.random(4) << (2 * c);
+    }
+    const uint32_t temp_setup = b.random(4);
+    const uint32_t temp_access = (temp_setup + 1 + b.random(3)) & 3u;
+    if (power_access == power_setup) power_access ^= 1u;
+
+    CycleAccess power;
+    power.addr = LK_CSR_POWER_STATUS;
+    power.setup_cycle = 0;
+    CycleAccess temp;
+    temp.addr = LK_CSR_TEMP;
+    temp.setup_cycle = 0;
+    for (CycleAccess* access : {&power, &temp}) {
+      for (int cycle = 0; cycle < 3; cycle++) {
+        set_bits(top.power_state_i, 0, 2 * kPcs, cycle == 0 ? power_setup : power_access);
+        top.temp_i = cycle == 0 ? temp_setup : temp_access;
+        drive_cycle(b, *access, cycle);
+        b.tick();
+      }
+    }
+    b.check_eq(power.ready_cycle, 1, "POWER_STATUS access cycle");
+    b.check_eq(power.data, power_setup, "POWER_STATUS from the setup cycle");
+    b.check_eq(temp.ready_cycle, 1, "TEMP access cycle");
+    b.check_eq(temp.data, temp_setup, "TEMP from the setup cycle");
+  }
+  top.power_state_i = 0;
+  top.temp_i = 0;
+  b.end();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2084,6 +2125,7 @@ int main(int argc, char** argv) {
   test_pending_locks(b);
   test_irq_timing(b);
   test_reset_after_writes(b);
+  test_status_sampling(b);
   lk::write_coverage("csr");
   return b.summary();
 }
