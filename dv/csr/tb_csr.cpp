@@ -2093,6 +2093,51 @@ void test_status_sampling(Bench& b) {
   b.end();
 }
 
+void test_reset_held_windows(Bench& b) {
+  b.begin("reset_held_windows");
+  set_idle(b, true);
+  Vtb_csr_top& top = b.top();
+
+  // Hold one transfer of each kind through reset and finish it after reset
+  struct Held {
+    const char* what;
+    bool write;
+    uint32_t addr;
+    uint32_t data;
+    uint32_t reset;
+    int waits;
+  };
+  const std::vector<Held> held = {
+      {"RAS read", false, LK_RAS_CE_THRESHOLD, 0, LK_RAS_CE_THRESHOLD_RESET, 2},
+      {"defect read", false, LK_DEFECT_ASSIGN_SLOT, 0, LK_DEFECT_ASSIGN_SLOT_RESET, 2},
+      {"controller write", true, LK_CSR_PD_IDLE, 0x0135, LK_CSR_PD_IDLE_RESET, 1},
+      {"RAS write", true, LK_RAS_CE_THRESHOLD, 0x0246, LK_RAS_CE_THRESHOLD_RESET, 2},
+      {"defect write", true, LK_DEFECT_ASSIGN_SLOT, 0x0357, LK_DEFECT_ASSIGN_SLOT_RESET, 2},
+  };
+  for (const auto& h : held) {
+    b.write(h.addr, h.reset ^ 0x11u);
+    top.pwrite_i = h.write;
+    top.paddr_i = h.addr;
+    top.pwdata_i = h.data;
+    top.pstrb_i = 0xF;
+    b.reset(3, true);
+    b.ras = RasModel{};
+    const Bench::ApbResult r = b.apb(h.write, h.addr, h.data, 0xF, true);
+    b.check(!r.error, "%s held through reset: pslverr", h.what);
+    b.check_eq(r.waits, h.waits, h.what);
+    if (h.write) {
+      b.check_eq(b.read(h.addr), h.data, h.what);
+    } else {
+      b.check_eq(r.data, h.reset, h.what);
+    }
+  }
+  b.write(LK_CSR_PD_IDLE, LK_CSR_PD_IDLE_RESET);
+  b.write(LK_RAS_CE_THRESHOLD, LK_RAS_CE_THRESHOLD_RESET);
+  b.write(LK_DEFECT_ASSIGN_SLOT, LK_DEFECT_ASSIGN_SLOT_RESET);
+  wait_table_clear(b);
+  b.end();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2126,6 +2171,7 @@ int main(int argc, char** argv) {
   test_irq_timing(b);
   test_reset_after_writes(b);
   test_status_sampling(b);
+  test_reset_held_windows(b);
   lk::write_coverage("csr");
   return b.summary();
 }
