@@ -80,6 +80,7 @@ module lk_sched
   resolve_t                                      resolve_info;
 
   logic [SCHED_DEPTH-1:0] col_sel, row_sel;
+  logic [SCHED_DEPTH-1:0][NUM_BANKS-1:0] bank_hot;
   logic [SCHED_DEPTH-1:0] shared;
   logic [SCHED_DEPTH-1:0] write_ready, read_ready;
   logic [SCHED_DEPTH-1:0] maint_block, maint_first;
@@ -266,6 +267,7 @@ module lk_sched
       .urgent_i     (urgent),
       .urgent_idx_i (urgent_idx),
       .urgent_bank_i(urgent_bank),
+      .bank_hot_o   (bank_hot),
       .col_sel_o    (col_sel),
       .row_sel_o    (row_sel),
       .shared_o     (shared),
@@ -281,6 +283,7 @@ module lk_sched
       .timing_i         (timing_i),
       .entry_i          (entry),
       .order_i          (order),
+      .bank_hot_i       (bank_hot),
       .col_sel_i        (col_sel),
       .row_sel_i        (row_sel),
       .tim_i            (tim_i),

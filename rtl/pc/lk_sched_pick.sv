@@ -12,6 +12,7 @@ module lk_sched_pick
     input  tim_status_t                                    tim_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] order_i,
+    input  logic        [SCHED_DEPTH-1:0][  NUM_BANKS-1:0] bank_hot_i,
     input  logic        [SCHED_DEPTH-1:0]                  col_sel_i,
     input  logic        [SCHED_DEPTH-1:0]                  row_sel_i,
     input  logic        [  NUM_BANKS-1:0]                  block_bank_i,
@@ -73,6 +74,7 @@ module lk_sched_pick
   logic [SCHED_DEPTH-1:0] col_live, col_win;
   logic [SCHED_DEPTH-1:0] row_live, row_win;
   logic [SCHED_DEPTH-1:0] col_ready;
+  logic [NUM_BANKS-1:0] rd_now, wr_now;
   logic ccd_s_1_d, ccd_s_2_d, ccd_l_2_d, wtr_s_1_d, wtr_s_2_d, wtr_l_2_d, rtw_1_d, rtw_2_d;
   logic ccd_s_1, ccd_s_2, ccd_l_2, wtr_s_1, wtr_s_2, wtr_l_2, rtw_1, rtw_2;
 
@@ -200,6 +202,9 @@ module lk_sched_pick
       && !aux_conflict;
   assign aux_ready_o = aux_ack_q;
 
+  assign rd_now = tim_i.rd_ok & ~block_bank_i;
+  assign wr_now = tim_i.wr_ok & ~block_bank_i;
+
   // Mask the column candidates that this cycle's commands have made illegal
   always_comb begin
     for (int i = 0; i < SCHED_DEPTH; i++) begin
@@ -230,8 +235,8 @@ module lk_sched_pick
 
       // Look up the bank status before the pick, not after it
       if (is_forward) col_ready[i] = 1'b1;
-      else if (entry_i[i].phase == PH_READ) col_ready[i] = tim_i.rd_ok[bank] && !block_bank_i[bank];
-      else col_ready[i] = tim_i.wr_ok[bank] && !block_bank_i[bank];
+      else if (entry_i[i].phase == PH_READ) col_ready[i] = |(bank_hot_i[i] & rd_now);
+      else col_ready[i] = |(bank_hot_i[i] & wr_now);
     end
   end
 

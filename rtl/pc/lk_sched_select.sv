@@ -22,6 +22,7 @@ module lk_sched_select
     input  logic                                      urgent_i,
     input  logic   [    ENTRY_W-1:0]                  urgent_idx_i,
     input  bank_t                                     urgent_bank_i,
+    output logic   [SCHED_DEPTH-1:0][  NUM_BANKS-1:0] bank_hot_o,
     output logic   [SCHED_DEPTH-1:0]                  col_sel_o,
     output logic   [SCHED_DEPTH-1:0]                  row_sel_o,
     output logic   [SCHED_DEPTH-1:0]                  shared_o,
@@ -30,46 +31,59 @@ module lk_sched_select
     output logic   [SCHED_DEPTH-1:0]                  maint_block_o,
     output logic   [SCHED_DEPTH-1:0]                  maint_first_o
 );
+  `include "lk_assert.svh"
+
   logic [SCHED_DEPTH-1:0] col_ok, fwd_ok, row_need, is_fwd;
   logic [SCHED_DEPTH-1:0] eligible_hit, row_user;
-  logic [SCHED_DEPTH-1:0] bank_act, bank_pre;
+  logic [SCHED_DEPTH-1:0] bank_row;
   logic [SCHED_DEPTH-1:0] col_set, row_ok;
+  logic [SCHED_DEPTH-1:0] fwd_set, access_set;
   logic [SCHED_DEPTH-1:0] col_sel_d, col_sel_q;
   logic [SCHED_DEPTH-1:0] row_sel_d, row_sel_q;
-  logic [SCHED_DEPTH-1:0] eligible_d, eligible_q;
+  logic [SCHED_DEPTH-1:0][NUM_BANKS-1:0] bank_hot;
+  logic [NUM_BANKS-1:0][SCHED_DEPTH-1:0] bank_member;
+  logic [NUM_BANKS-1:0] eligible_d, eligible_q;
   logic [SCHED_DEPTH-1:0] shared_d, shared_q;
   logic [SCHED_DEPTH-1:0] maint_urgent;
   logic [SCHED_DEPTH-1:0] maint_block_d, maint_block_q;
   logic [SCHED_DEPTH-1:0] maint_urgent_q;
   logic [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] same_sid, same_group, same_bank;
-  logic [NUM_BANKS-1:0] rd_ready, wr_ready, act_ready, pre_ready;
+  logic [NUM_BANKS-1:0] rd_ready, wr_ready, row_ready;
 
-  // Combine the bank flags first, so that each entry looks up four of them
+  // Combine the bank flags first, so that each entry looks up three of them. A bank is precharged
+  // only while it held no eligible hit in the previous cycle.
   assign rd_ready  = rd_ok_i & ~block_bank_i;
   assign wr_ready  = wr_ok_i & ~block_bank_i;
-  assign act_ready = ~open_i & act_ok_i & ~block_bank_i;
-  assign pre_ready = open_i & pre_ok_i;
+  assign row_ready = (~open_i & act_ok_i & ~block_bank_i) | (open_i & pre_ok_i & ~eligible_q);
+
+  // Decode the bank of every entry once. The look-ups below are AND-OR trees over the one-hot bank,
+  // which map to far fewer cells than a multiplexer tree per entry.
+  for (genvar i = 0; i < SCHED_DEPTH; i++) begin : g_hot
+    assign bank_hot[i] = NUM_BANKS'(1) << bank_of(entry_i[i].addr);
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_member
+      assign bank_member[b][i] = bank_hot[i][b];
+    end
+  end
 
   // Classify every entry against its bank
   always_comb begin
     for (int i = 0; i < SCHED_DEPTH; i++) begin
-      bank_t bank;
       logic ready, data_ok, read_pend, write_ready, read_mode, urgent_block;
-      bank = bank_of(entry_i[i].addr);
       ready = entry_i[i].valid && entry_i[i].resolved && !entry_i[i].waits;
       data_ok = !kind_wds(entry_i[i].kind) || entry_i[i].data_ready;
       read_pend = ready && entry_i[i].phase == PH_READ && entry_i[i].ccol_read_ok;
       write_ready = ready && entry_i[i].phase == PH_WRITE && data_ok && !entry_i[i].fwd_pending
           && entry_i[i].ccol_write_ok;
       read_mode = !write_mode_i || kind_any_dir(entry_i[i].kind);
-      urgent_block = (urgent_i && urgent_bank_i == bank && urgent_idx_i != ENTRY_W'(i))
-          || maint_block_q[i];
+      urgent_block = (urgent_i && urgent_bank_i == bank_of(entry_i[i].addr)
+          && urgent_idx_i != ENTRY_W'(i)) || maint_block_q[i];
       maint_urgent[i] = read_pend && entry_i[i].maint_aged;
 
       // Column command ready now
       col_ok[i] = entry_i[i].hit && !urgent_block
-          && ((read_pend && read_mode && (entry_i[i].kind != REQ_HOST_RD || credit_i) && rd_ready[bank])
-          || (write_ready && write_mode_i && wr_ready[bank]));
+          && ((read_pend && read_mode && (entry_i[i].kind != REQ_HOST_RD || credit_i)
+          && |(bank_hot[i] & rd_ready))
+          || (write_ready && write_mode_i && |(bank_hot[i] & wr_ready)));
       is_fwd[i] = entry_i[i].phase == PH_FORWARD;
       fwd_ok[i] = entry_i[i].valid && is_fwd[i] && entry_i[i].data_ready && credit_i;
 
@@ -86,14 +100,11 @@ module lk_sched_select
       // asks for its row, so that a row is never opened for an entry that still waits.
       row_need[i] = !entry_i[i].hit && !urgent_block
           && ((read_pend && read_mode) || (write_ready && write_mode_i));
-      bank_act[i] = act_ready[bank];
-      bank_pre[i] = pre_ready[bank];
+      bank_row[i] = |(bank_hot[i] & row_ready);
     end
   end
 
-  // Precharge only a bank without an eligible hit, which the previous cycle's pair terms tell
-  assign row_ok  = row_need & (bank_act | (bank_pre & ~eligible_q));
-
+  assign row_ok  = row_need & bank_row;
   assign col_set = col_ok | fwd_ok;
 
   // Compare the banks of every pair of entries once
@@ -115,26 +126,29 @@ module lk_sched_select
     end
   end
 
-  // Keep the first column candidate of each group in pick order, forwards forming a group of their own
-  for (genvar i = 0; i < SCHED_DEPTH; i++) begin : g_col
-    always_comb begin
+  // Keep the first column candidate of each group in pick order, forwards forming a group of their own.
+  // Split the candidates by kind first, so that no pair term needs a multiplexer.
+  assign fwd_set    = col_set & is_fwd;
+  assign access_set = col_set & ~is_fwd;
+
+  always_comb begin
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
       logic beaten;
-      beaten = 1'b0;
-      for (int j = 0; j < SCHED_DEPTH; j++) begin
-        logic same_key;
-        same_key = is_fwd[i] ? is_fwd[j] : !is_fwd[j] && same_group[i][j];
-        beaten   = beaten | (col_set[j] && order_i[i][j] && same_key);
-      end
+      if (is_fwd[i]) beaten = |(fwd_set & order_i[i]);
+      else beaten = |(access_set & order_i[i] & same_group[i]);
       col_sel_d[i] = col_set[i] && !beaten;
     end
   end
 
-  // Look for eligible hits and for other users of the row in the same bank
+  // Look for eligible hits per bank. An entry that lost its hit at the last edge finds its bank
+  // closed, so its own hit never holds back its precharge.
   always_comb begin
-    for (int i = 0; i < SCHED_DEPTH; i++) begin
-      eligible_d[i] = |(eligible_hit & same_bank[i]);
-      shared_d[i]   = |(row_user & same_bank[i]);
-    end
+    for (int b = 0; b < NUM_BANKS; b++) eligible_d[b] = |(eligible_hit & bank_member[b]);
+  end
+
+  // Look for other users of the row in the same bank
+  always_comb begin
+    for (int i = 0; i < SCHED_DEPTH; i++) shared_d[i] = |(row_user & same_bank[i]);
   end
 
   // Hold back younger entries of the bank of a maintenance read past its cap
@@ -169,9 +183,16 @@ module lk_sched_select
     end
   end
 
+  assign bank_hot_o = bank_hot;
   assign col_sel_o = col_sel_q;
   assign row_sel_o = row_sel_q;
   assign shared_o = shared_q;
   assign maint_block_o = maint_block_q;
   assign maint_first_o = maint_urgent_q;
+
+  // Check the per-bank flag against the pair terms of every entry
+  for (genvar i = 0; i < SCHED_DEPTH; i++) begin : g_check
+    `LK_ASSERT(EligibleMatchesPairs, |(bank_hot[i] & eligible_d)
+        == (eligible_hit[i] || |(eligible_hit & same_bank[i])))
+  end
 endmodule
