@@ -191,8 +191,10 @@ maintenance requests. Maintenance earns one credit per cycle, up to 8 times ``MA
 the credit holds at least ``AGE_CAP``, a waiting maintenance request is taken ahead of the other two
 sources and spends ``AGE_CAP`` of it. A maintenance request therefore enters within ``MAINT_CFG.AGE_CAP``
 cycles under any host load, and after a quiet spell a batch of up to 8 requests (the migration lines in
-flight, for example) enters in every other cycle. Of the 64 entries 52 may hold host requests, 4 are reserved for check-column fills and
-writebacks and 8 for maintenance, and at most 32 entries hold host writes.
+flight, for example) enters in every other cycle. Of the 64 entries 52 may hold host requests, 4 are
+reserved for check-column fills and writebacks and 8 for maintenance, and at most 32 entries hold host
+writes. Check-column requests may also borrow up to 8 of the 52 host entries, each against a host credit
+that the scheduler keeps back (Inline ECC chapter, "Slot use on degraded regions").
 
 Column datapath
 ~~~~~~~~~~~~~~~
@@ -412,7 +414,8 @@ that complete at a decode. One entry of each kind can complete per cycle, and an
 more than two pinned entries depart together. The datapath delays the releases by the slot-access depth
 before ``lk_cbcache`` sees them.
 
-Fills (``REQ_CB_FILL``) and writebacks (``REQ_CB_WB``) enter the 4 reserved entries. A fill is read again
+Fills (``REQ_CB_FILL``) and writebacks (``REQ_CB_WB``) enter the 4 reserved entries, and beyond them
+the host entries that they borrow. A fill is read again
 once after an uncorrectable decode, with ``col_info_o.retry`` set, may issue in either direction and
 completes at its final decode. A writeback is a write and completes at its WR. The same-line rules of
 `Hazards and completion`_ order the fills and writebacks of one column by its address. A fill behind a
@@ -448,8 +451,9 @@ cycle t.
    * - Fill or writeback presented from cycle c, with fewer than 4 queued
      - taken by c + 1, or in c + 2 when aged maintenance takes c + 1
 
-Because host requests are limited to 52 entries and maintenance to 8, a fill always finds a free entry,
-even while every host entry waits for that fill.
+Because host requests and borrowed entries together are limited to 52 entries and maintenance to 8, a
+fill always finds one of its 4 reserved entries free once the fills ahead of it complete, even while every
+host entry waits for that fill.
 
 Timing
 ~~~~~~

@@ -9,6 +9,7 @@ module fv_sched_enq
     output logic [31:0] reach_o
 );
   localparam int unsigned CountW = ENTRY_W + 1;
+  localparam int unsigned LoanSlots = 8;
 
   typedef enum logic [1:0] {
     CLASS_HOST_RD = 2'd0,
@@ -48,7 +49,11 @@ module fv_sched_enq
   logic       [     CountW-1:0] cb_count;
   logic       [     CountW-1:0] maint_count;
   logic       [     CountW-1:0] held_count;
-  logic       [            1:0] host_done_q;
+  logic       [     CountW-1:0] owed_q;
+  logic       [     CountW-1:0] kept;
+  logic       [     CountW-1:0] lent;
+  logic                         return_due_q;
+  logic       [     CountW-1:0] kept_before_q;
 
   // Each source offers only its own kinds, as the host input, the check-column cache and the
   // maintenance units do. A host write comes only while fewer than HOST_WR_SLOTS are held, because the
@@ -94,18 +99,41 @@ module fv_sched_enq
     maint_req.kind = maint_kind(stim_i[8:6]);
   end
 
+  // Complete no more entries of a class than its count holds. Every reachable state counts each held
+  // entry, so this only keeps the induction from starting in a state whose counts would wrap.
+  function automatic logic may_complete(input class_e cls, input logic [CountW-1:0] host,
+                                        input logic [CountW-1:0] host_wr, input logic [CountW-1:0] cb,
+                                        input logic [CountW-1:0] maint);
+    case (cls)
+      CLASS_HOST_RD: return host > host_wr;
+      CLASS_HOST_WR: return host_wr != '0 && host != '0;
+      CLASS_CB: return cb != '0;
+      default: return maint != '0;
+    endcase
+  endfunction
+
   // Complete only entries that are held, two different ones at most, each with the kind it was given
   always_comb begin
+    class_e first;
+    first = class_q[stim_i[16+:ENTRY_W]];
     complete[0].idx = stim_i[16+:ENTRY_W];
     complete[1].idx = stim_i[24+:ENTRY_W];
-    complete[0].valid = stim_i[9] && held_q[complete[0].idx];
+    complete[0].valid = stim_i[9] && held_q[complete[0].idx] &&
+        may_complete(first, host_count, host_wr_count, cb_count, maint_count);
     complete[1].valid = stim_i[10] && held_q[complete[1].idx] &&
-        !(complete[0].valid && complete[0].idx == complete[1].idx);
+        !(complete[0].valid && complete[0].idx == complete[1].idx) &&
+        may_complete(class_q[complete[1].idx],
+                     host_count - CountW'(complete[0].valid && first inside {CLASS_HOST_RD, CLASS_HOST_WR}),
+                     host_wr_count - CountW'(complete[0].valid && first == CLASS_HOST_WR),
+                     cb_count - CountW'(complete[0].valid && first == CLASS_CB),
+                     maint_count - CountW'(complete[0].valid && first == CLASS_MAINT));
     complete_kind[0] = class_kind(class_q[complete[0].idx]);
     complete_kind[1] = class_kind(class_q[complete[1].idx]);
   end
 
-  lk_sched_enq u_dut (
+  lk_sched_enq #(
+      .CB_LOAN_SLOTS(LoanSlots)
+  ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .maint_age_cap_i(stim_i[32+:AGE_W]),
@@ -141,8 +169,7 @@ module fv_sched_enq
   // Hold each entry with its class from allocation to completion, as the entries do
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q      <= '0;
-      host_done_q <= '0;
+      held_q <= '0;
     end else begin
       vec_t done;
       done = '0;
@@ -150,14 +177,32 @@ module fv_sched_enq
         if (complete[k].valid) done[complete[k].idx] = 1'b1;
       end
       held_q <= (held_q & ~done) | (alloc ? vec_t'(1) << alloc_idx : '0);
-      host_done_q <= 2'(complete[0].valid && class_q[complete[0].idx] inside {CLASS_HOST_RD, CLASS_HOST_WR})
-          + 2'(complete[1].valid && class_q[complete[1].idx] inside {CLASS_HOST_RD, CLASS_HOST_WR});
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (alloc) class_q[alloc_idx] <= alloc_class;
   end
+
+  // Count the host credits not yet returned, and the check-column entries beyond the reserve
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q        <= '0;
+      return_due_q  <= 1'b0;
+      kept_before_q <= '0;
+    end else begin
+      logic [1:0] host_done;
+      host_done = 2'(complete[0].valid && class_q[complete[0].idx] inside {CLASS_HOST_RD, CLASS_HOST_WR})
+          + 2'(complete[1].valid && class_q[complete[1].idx] inside {CLASS_HOST_RD, CLASS_HOST_WR});
+      owed_q        <= owed_q + CountW'(host_done) - CountW'(host_free);
+      return_due_q  <= !cb_valid && kept > lent && host_done != 2'd2;
+      kept_before_q <= kept;
+    end
+  end
+
+  assign kept = owed_q - CountW'(host_free);
+
+  assign lent = cb_count > CountW'(CB_SLOTS) ? cb_count - CountW'(CB_SLOTS) : '0;
 
   // Count the held entries of each class
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -187,7 +232,7 @@ module fv_sched_enq
     host_free == 2'd2,
     complete[0].valid && complete[1].valid,
     maint_count == CountW'(MAINT_SLOTS),
-    cb_count == CountW'(CB_SLOTS),
+    lent == CountW'(LoanSlots),
     host_wr_count == CountW'(HOST_WR_SLOTS),
     held_q == '1,
     alloc && (complete[0].valid || complete[1].valid)
@@ -205,15 +250,20 @@ module fv_sched_enq
       assert (alloc == (host_fire || cb_fire || maint_fire));
       assert (32'(host_fire) + 32'(cb_fire) + 32'(maint_fire) <= 1);
       assert (!alloc || alloc_req.kind == (host_fire ? host_req.kind : cb_fire ? cb_req.kind : maint_req.kind));
-      assert (!host_fire || host_count < CountW'(HOST_SLOTS));
-      assert (!cb_fire || cb_count < CountW'(CB_SLOTS));
+      assert (!host_fire || 32'(host_count) + 32'(lent) < HOST_SLOTS);
+      assert (!cb_fire || cb_count < CountW'(CB_SLOTS) || (lent < kept && 32'(host_count) + 32'(lent) < HOST_SLOTS));
+      assert (lent <= kept);
+      assert (kept <= CountW'(LoanSlots));
+      assert (32'(host_count) + 32'(lent) <= HOST_SLOTS);
+      assert (32'(host_count) + 32'(cb_count) <= HOST_SLOTS + CB_SLOTS);
+      assert (!return_due_q || 32'(kept) + 1 == 32'(kept_before_q));
       assert (!maint_fire || maint_count < CountW'(MAINT_SLOTS));
       assert (u_dut.host_cnt_q == host_count);
       assert (u_dut.host_wr_cnt_q == host_wr_count);
       assert (u_dut.cb_cnt_q == cb_count);
       assert (u_dut.maint_cnt_q == maint_count);
       assert (alloc_rank == held_count[ENTRY_W-1:0]);
-      assert (host_free == host_done_q);
+      assert (kept == u_dut.held_credit_q);
     end
   end
 `else
@@ -229,9 +279,20 @@ module fv_sched_enq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc |-> alloc_req.kind == (host_fire ? host_req.kind : cb_fire ? cb_req.kind : maint_req.kind));
   HostShare :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) host_fire |-> host_count < CountW'(HOST_SLOTS));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) host_fire |-> 32'(host_count) + 32'(lent) < HOST_SLOTS);
   CbShare :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cb_fire |-> cb_count < CountW'(CB_SLOTS));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cb_fire |-> cb_count < CountW'(CB_SLOTS) || (lent < kept && 32'(host_count) + 32'(lent) < HOST_SLOTS));
+  LoanBacked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lent <= kept);
+  KeptLimit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kept <= CountW'(LoanSlots));
+  SharedPool :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(host_count) + 32'(lent) <= HOST_SLOTS);
+  MaintRoom :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(host_count) + 32'(cb_count) <= HOST_SLOTS + CB_SLOTS);
+  SpareReturned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) return_due_q |-> 32'(kept) + 1 == 32'(kept_before_q));
   MaintShare :
   assert property (@(posedge clk_i) disable iff (!rst_ni) maint_fire |-> maint_count < CountW'(MAINT_SLOTS));
   HostCountKept :
@@ -244,7 +305,7 @@ module fv_sched_enq
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.maint_cnt_q == maint_count);
   RankIsCount :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_rank == held_count[ENTRY_W-1:0]);
-  HostFreeCount :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) host_free == host_done_q);
+  KeptCount :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kept == u_dut.held_credit_q);
 `endif
 endmodule

@@ -30,6 +30,7 @@ enum ColCode { kColNop, kColRd, kColRda, kColWr, kColWra };
 constexpr int kQueueDepth = 64;
 constexpr int kHostSlots = 52;
 constexpr int kCbSlots = 4;
+constexpr int kCbLoanSlots = 8;
 constexpr int kMaintSlots = 8;
 constexpr int kHostWriteSlots = 32;
 constexpr int kWdsSlots = 32;

@@ -767,7 +767,8 @@ void Bench::present_lines(int64_t t, bool traffic) {
       }
     }
     if (ff_hold_ && !traffic) ff_hold_ = false;
-    if (ff_hold_ && live_count_[kSrcHost] == kHostSlots && !cb_fifo_.empty()) {
+    const int lent = std::max(0, live_count_[kSrcCb] - kCbSlots);
+    if (ff_hold_ && live_count_[kSrcHost] + lent == kHostSlots && !cb_fifo_.empty()) {
       ff_hold_ = false;
       ff_released_ = t;
     }
@@ -1864,17 +1865,34 @@ void Bench::timing_step(int64_t t, const Outputs& o, bool aux) {
 
 void Bench::check_enqueue(int64_t t, const Outputs& o, bool accepted[kSources]) {
   const int limits[kSources] = {kCbSlots, kHostSlots, kMaintSlots};
+  const int lent = std::max(0, live_count_[kSrcCb] - kCbSlots);
+  const int64_t kept = host_done_ - host_freed_;
+  const int64_t lent_bound = t >= 3 ? std::max<int64_t>(0, rec_[t - 1].acc[kSrcCb] - rec_[t - 3].comp[kSrcCb] - kCbSlots) : 0;
+
+  // Check a loan beyond the reserved entries against the kept host credits and the shared host share
+  if (o.ready[kSrcCb] && live_count_[kSrcCb] >= kCbSlots) {
+    const bool ok = lent < kCbLoanSlots && lent < kept && live_count_[kSrcHost] + lent < kHostSlots;
+    expect(kEnqueue, ok, t, [&] {
+      return text("expected cb ready low with %d loans, %lld kept host credits and %d host entries, seen high", lent,
+                  (long long)kept, live_count_[kSrcHost]);
+    });
+  }
+  expect(kEnqueue, !o.ready[kSrcHost] || live_count_[kSrcHost] + lent < kHostSlots, t, [&] {
+    return text("expected host ready low with %d host entries and %d loans, seen high", live_count_[kSrcHost], lent);
+  });
+
   for (int s = 0; s < kSources; s++) {
     // Check ready against the room in registered state
-    expect(kEnqueue, !o.ready[s] || live_count_[s] < limits[s], t, [&] {
+    const int limit = s == kSrcCb ? kCbSlots + kCbLoanSlots : limits[s];
+    expect(kEnqueue, !o.ready[s] || live_count_[s] < limit, t, [&] {
       return text("expected %s ready low with %d of %d entries in use, seen high", s == kSrcCb ? "cb" : s == kSrcHost ? "host" : "maint",
-                  live_count_[s], limits[s]);
+                  live_count_[s], limit);
     });
 
     // Check that ready returns once there is room
     const int64_t in_use = (t >= 3 ? rec_[t - 1].acc[s] - rec_[t - 3].comp[s] : 0);
     bool room = in_use < limits[s];
-    if (s == kSrcHost) room = room && host_write_live_ < kHostWriteSlots - 1;
+    if (s == kSrcHost) room = room && in_use + lent_bound < kHostSlots && host_write_live_ < kHostWriteSlots - 1;
     // Let a source wait while one of higher priority presents, since the age cap bounds maintenance
     bool higher = false;
     for (int h = 0; h < s; h++) higher = higher || src_[h].valid;
@@ -2230,7 +2248,7 @@ void Bench::cycle_checks(int64_t t, const Outputs& o) {
   expect(kCompletion, o.host_free <= 2, t, [&] { return text("expected host_free_o at most 2, seen %d", o.host_free); });
   if (t >= kResetCycles + 4) {
     const int64_t freed = rec_[t - 1].host_freed;
-    const bool ok = freed <= host_done_ && freed >= rec_[t - 3].host_done;
+    const bool ok = freed <= host_done_ && freed + kCbLoanSlots >= rec_[t - 3].host_done;
     expect(kCompletion, ok, t, [&] {
       return text("expected %lld host entries freed by cycle %lld (between %lld and %lld completed), seen %lld",
                   (long long)freed, (long long)(t - 1), (long long)rec_[t - 3].host_done, (long long)host_done_,

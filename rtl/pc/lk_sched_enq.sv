@@ -2,7 +2,9 @@
 module lk_sched_enq
   import lk_pkg::*;
   import lk_sched_pkg::*;
-(
+#(
+    parameter int unsigned CB_LOAN_SLOTS = 8
+) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  logic       [      AGE_W-1:0] maint_age_cap_i,
@@ -41,6 +43,8 @@ module lk_sched_enq
   logic [CNT_W-1:0] cb_cnt_d, cb_cnt_q;
   logic [CNT_W-1:0] maint_cnt_d, maint_cnt_q;
   logic [CNT_W-1:0] valid_cnt_d, valid_cnt_q;
+  logic [CNT_W-1:0] held_credit_d, held_credit_q;
+  logic [CNT_W-1:0] lent_cnt, lent_cnt_next;
   logic [CREDIT_W-1:0] maint_credit_d, maint_credit_q;
   logic [CREDIT_W-1:0] credit_step, credit_full;
   logic grant_aged_d, grant_aged_q;
@@ -48,6 +52,7 @@ module lk_sched_enq
   logic free_any;
   logic [ENTRY_W-1:0] free_idx;
   logic host_fire, cb_fire, maint_fire;
+  logic loan_room, loan_wanted, withhold, give_back;
   logic [1:0] done_host, done_host_wr, done_cb, done_maint;
 
   // Pick the lowest free slot
@@ -62,9 +67,16 @@ module lk_sched_enq
     end
   end
 
+  // Count the check-column entries held beyond the reserve
+  assign lent_cnt = cb_cnt_q > CNT_W'(CB_SLOTS) ? cb_cnt_q - CNT_W'(CB_SLOTS) : '0;
+  assign lent_cnt_next = cb_cnt_d > CNT_W'(CB_SLOTS) ? cb_cnt_d - CNT_W'(CB_SLOTS) : '0;
+
+  // Lend a host entry only against a withheld host credit, and only while the host share has room
+  assign loan_room = held_credit_q > lent_cnt && host_cnt_q + lent_cnt < CNT_W'(HOST_SLOTS);
+
   // Offer the slot to the granted source only
-  assign host_ready_o = grant_q == GRANT_HOST && host_cnt_q < CNT_W'(HOST_SLOTS) && free_any;
-  assign cb_ready_o = grant_q == GRANT_CB && cb_cnt_q < CNT_W'(CB_SLOTS) && free_any;
+  assign host_ready_o = grant_q == GRANT_HOST && host_cnt_q + lent_cnt < CNT_W'(HOST_SLOTS) && free_any;
+  assign cb_ready_o = grant_q == GRANT_CB && (cb_cnt_q < CNT_W'(CB_SLOTS) || loan_room) && free_any;
   assign maint_ready_o = grant_q == GRANT_MAINT && maint_cnt_q < CNT_W'(MAINT_SLOTS) && free_any;
 
   assign host_fire = host_valid_i && host_ready_o;
@@ -100,7 +112,18 @@ module lk_sched_enq
     maint_cnt_d = maint_cnt_q + CNT_W'(maint_fire) - CNT_W'(done_maint[0]) - CNT_W'(done_maint[1]);
     valid_cnt_d = valid_cnt_q + CNT_W'(alloc_o) - CNT_W'(complete_i[0].valid)
         - CNT_W'(complete_i[1].valid);
-    host_free_d = 2'(done_host[0]) + 2'(done_host[1]);
+  end
+
+  // Keep back one host credit at a time while a check-column request waits beyond its reserve, and
+  // return the spare ones once none waits. The switch then never holds a credit for a lent entry.
+  assign loan_wanted = cb_valid_i && cb_cnt_d >= CNT_W'(CB_SLOTS);
+  assign withhold = loan_wanted && (done_host[0] || done_host[1]) && held_credit_q <= lent_cnt_next &&
+      held_credit_q < CNT_W'(CB_LOAN_SLOTS);
+  assign give_back = !loan_wanted && held_credit_q > lent_cnt_next && !(done_host[0] && done_host[1]);
+
+  always_comb begin
+    held_credit_d = held_credit_q + CNT_W'(withhold) - CNT_W'(give_back);
+    host_free_d = 2'(done_host[0]) + 2'(done_host[1]) - 2'(withhold) + 2'(give_back);
   end
 
   // Earn maintenance credit at one per cycle up to one cap per maintenance entry, and spend one cap on
@@ -121,7 +144,8 @@ module lk_sched_enq
   // Grant the next cycle: maintenance with credit, then check-column traffic, then host, then maintenance
   always_comb begin
     logic want_cb, want_maint;
-    want_cb = cb_valid_i && !cb_fire && cb_cnt_d < CNT_W'(CB_SLOTS);
+    want_cb = cb_valid_i && !cb_fire && (cb_cnt_d < CNT_W'(CB_SLOTS) ||
+        (held_credit_d > lent_cnt_next && host_cnt_d + lent_cnt_next < CNT_W'(HOST_SLOTS)));
     want_maint = maint_valid_i && !maint_fire && maint_cnt_d < CNT_W'(MAINT_SLOTS);
     grant_d = GRANT_HOST;
     grant_aged_d = 1'b0;
@@ -141,6 +165,7 @@ module lk_sched_enq
       host_cnt_q     <= '0;
       host_wr_cnt_q  <= '0;
       cb_cnt_q       <= '0;
+      held_credit_q  <= '0;
       maint_cnt_q    <= '0;
       valid_cnt_q    <= '0;
       maint_credit_q <= '0;
@@ -151,6 +176,7 @@ module lk_sched_enq
       host_cnt_q     <= host_cnt_d;
       host_wr_cnt_q  <= host_wr_cnt_d;
       cb_cnt_q       <= cb_cnt_d;
+      held_credit_q  <= held_credit_d;
       maint_cnt_q    <= maint_cnt_d;
       valid_cnt_q    <= valid_cnt_d;
       maint_credit_q <= maint_credit_d;
@@ -165,7 +191,10 @@ module lk_sched_enq
   `LK_ASSERT(HostWriteLimit, host_wr_cnt_q <= CNT_W'(HOST_WR_SLOTS))
   `LK_ASSERT(HostWriteRoom, host_fire && kind_wds(host_req_i.kind
                             ) |-> host_wr_cnt_q < CNT_W'(HOST_WR_SLOTS))
-  `LK_ASSERT(CbLimit, cb_cnt_q <= CNT_W'(CB_SLOTS))
+  `LK_ASSERT(CbLimit, cb_cnt_q <= CNT_W'(CB_SLOTS + CB_LOAN_SLOTS))
+  `LK_ASSERT(LoanCovered, lent_cnt <= held_credit_q)
+  `LK_ASSERT(HeldLimit, held_credit_q <= CNT_W'(CB_LOAN_SLOTS))
+  `LK_ASSERT(SharedPool, host_cnt_q + lent_cnt <= CNT_W'(HOST_SLOTS))
   `LK_ASSERT(MaintLimit, maint_cnt_q <= CNT_W'(MAINT_SLOTS))
   `LK_ASSERT(ValidCount, valid_cnt_q == CNT_W'($countones(valid_i)))
   `LK_ASSERT(HostKind, host_fire |-> kind_host(host_req_i.kind))
