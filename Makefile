@@ -10,7 +10,8 @@ RESULTS     := $(BUILD)/results
 export TMPDIR ?= /tmp
 
 # Collect line and branch coverage from the unit benches and the reduced testbench. Every run writes its
-# own file into COVERAGE_DIR and `make coverage` merges them. Mutant copies build with COVERAGE=0.
+# own file into COVERAGE_DIR and `make coverage` merges them. Mutant copies build with the run's
+# setting, so that their compile commands match those of the tree's benches.
 COVERAGE        ?= 1
 COVERAGE_DIR    := $(abspath $(BUILD))/coverage/runs
 COVERAGE_VFLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line)
