@@ -206,14 +206,16 @@ module lk_csr
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Reset values and writable bits
+  // Each function assigns one result and returns once, because Verilator counts no line coverage on a
+  // case arm that ends in its own return.
   function automatic word_t rw_reset(input int unsigned idx);
     timing_words_t timing_words;
+    word_t value;
     timing_words = pack_timing(TIMING_DEFAULT);
-    if (idx >= RW_TIMING0 && idx < RW_TIMING0 + TIMING_WORDS) return timing_words[idx-RW_TIMING0];
     case (idx)
-      RW_INIT_CTRL: return 32'h1;
+      RW_INIT_CTRL: value = 32'h1;
       RW_MAP_CFG:
-      return {
+      value = {
         5'd0,
         MAP_CFG_DEFAULT.carve_k,
         10'd0,
@@ -223,7 +225,7 @@ module lk_csr
         MAP_CFG_DEFAULT.granule
       };
       RW_SCHED_CFG:
-      return {
+      value = {
         2'd0,
         SCHED_CFG_DEFAULT.wr_low,
         2'd0,
@@ -231,35 +233,39 @@ module lk_csr
         6'd0,
         SCHED_CFG_DEFAULT.age_cap
       };
-      RW_REFRESH_CFG: return {30'd0, REFRESH_CFG_DEFAULT.mode, REFRESH_CFG_DEFAULT.enable};
-      RW_POWER_CFG: return {30'd0, POWER_CFG_DEFAULT.sr_enable, POWER_CFG_DEFAULT.pd_enable};
-      RW_PD_IDLE: return {16'd0, POWER_CFG_DEFAULT.pd_idle};
-      RW_SR_IDLE: return {12'd0, POWER_CFG_DEFAULT.sr_idle};
-      RW_ECC_CFG: return 32'd1;
-      RW_MAINT_CFG: return {22'd0, SCHED_CFG_DEFAULT.maint_age_cap};
-      RW_CCOL_IDLE: return {16'd0, POWER_CFG_DEFAULT.ccol_idle};
-      default: return '0;
+      RW_REFRESH_CFG: value = {30'd0, REFRESH_CFG_DEFAULT.mode, REFRESH_CFG_DEFAULT.enable};
+      RW_POWER_CFG: value = {30'd0, POWER_CFG_DEFAULT.sr_enable, POWER_CFG_DEFAULT.pd_enable};
+      RW_PD_IDLE: value = {16'd0, POWER_CFG_DEFAULT.pd_idle};
+      RW_SR_IDLE: value = {12'd0, POWER_CFG_DEFAULT.sr_idle};
+      RW_ECC_CFG: value = 32'd1;
+      RW_MAINT_CFG: value = {22'd0, SCHED_CFG_DEFAULT.maint_age_cap};
+      RW_CCOL_IDLE: value = {16'd0, POWER_CFG_DEFAULT.ccol_idle};
+      default: value = '0;
     endcase
+    if (idx >= RW_TIMING0 && idx < RW_TIMING0 + TIMING_WORDS) value = timing_words[idx-RW_TIMING0];
+    return value;
   endfunction
 
   function automatic word_t rw_mask(input int unsigned idx);
     timing_words_t timing_bits;
+    word_t mask;
     timing_bits = pack_timing('1);
-    if (idx >= RW_TIMING0 && idx < RW_TIMING0 + TIMING_WORDS) return timing_bits[idx-RW_TIMING0];
     case (idx)
-      RW_INIT_CTRL: return 32'h0000_0001;
-      RW_MAP_CFG: return 32'h07FF_0037;
-      RW_SCHED_CFG: return 32'h3F3F_03FF;
-      RW_REFRESH_CFG: return 32'h0000_0003;
-      RW_POWER_CFG: return 32'h0000_0003;
-      RW_PD_IDLE: return 32'h0000_FFFF;
-      RW_SR_IDLE: return 32'h000F_FFFF;
-      RW_ECC_CFG: return 32'h0000_0007;
-      RW_MAINT_CFG: return 32'h0000_03FF;
-      RW_CCOL_IDLE: return 32'h0000_FFFF;
-      RW_IRQ_ENABLE: return 32'(2 ** NUM_IRQ - 1);
-      default: return '0;
+      RW_INIT_CTRL: mask = 32'h0000_0001;
+      RW_MAP_CFG: mask = 32'h07FF_0037;
+      RW_SCHED_CFG: mask = 32'h3F3F_03FF;
+      RW_REFRESH_CFG: mask = 32'h0000_0003;
+      RW_POWER_CFG: mask = 32'h0000_0003;
+      RW_PD_IDLE: mask = 32'h0000_FFFF;
+      RW_SR_IDLE: mask = 32'h000F_FFFF;
+      RW_ECC_CFG: mask = 32'h0000_0007;
+      RW_MAINT_CFG: mask = 32'h0000_03FF;
+      RW_CCOL_IDLE: mask = 32'h0000_FFFF;
+      RW_IRQ_ENABLE: mask = 32'(2 ** NUM_IRQ - 1);
+      default: mask = '0;
     endcase
+    if (idx >= RW_TIMING0 && idx < RW_TIMING0 + TIMING_WORDS) mask = timing_bits[idx-RW_TIMING0];
+    return mask;
   endfunction
 
   // State
