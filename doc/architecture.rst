@@ -328,7 +328,8 @@ A row is opened or precharged only for an entry that could take its column comma
 resolved, waiting on no other entry, not held back by an urgent older entry of its bank, and for a write
 holding its data and owing no forward. An entry that waits on an older entry of its line therefore never
 opens a row that it cannot use, which would cost an ACT and a PRE and could keep two such entries of one
-bank closing each other's rows.
+bank closing each other's rows. An open bank is not precharged for a miss while one of its entries could
+take its column command in the cycle before, so a queued hit keeps its row.
 
 Read and write direction
 ~~~~~~~~~~~~~~~~~~~~~~~~
