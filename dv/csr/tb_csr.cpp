@@ -1771,8 +1771,8 @@ void test_error_wait_states(Bench& b) {
     b.check_eq(r.waits, Bench::expected_waits(c.addr), c.what);
   }
 
-  // Check only the error of unaligned and partial-strobe transfers to the forwarded windows. The sub-bus
-  // cannot carry them, and the register chapter gives no wait states for a transfer that is not forwarded.
+  // Check unaligned and partial-strobe transfers to the forwarded windows, which the sub-bus cannot carry
+  // but which still take the one wait state of their window
   const std::vector<Case> uncarried = {
       {"RAS unaligned read", false, 0x1002, 0xF},
       {"RAS partial strobe", true, LK_RAS_CE_THRESHOLD, 0x7},
@@ -1783,7 +1783,7 @@ void test_error_wait_states(Bench& b) {
   for (const auto& c : uncarried) {
     const Bench::ApbResult r = b.apb(c.write, c.addr, 0xA5A5A5A5u, c.strb);
     b.check(r.error, "%s at 0x%04x: no pslverr", c.what, c.addr);
-    b.check(r.waits <= 1, "%s at 0x%04x: %d wait states", c.what, c.addr, r.waits);
+    b.check_eq(r.waits, 1, c.what);
   }
   for (uint32_t pc = kPcs; pc < 8; pc++) {
     const Bench::ApbResult r = b.apb(false, LK_RAS_SCRUB_ADDR(pc), 0, 0);

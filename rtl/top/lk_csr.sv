@@ -479,14 +479,14 @@ module lk_csr
       APB_IDLE: begin
         if (psel_i) begin
           apb_state_d = APB_LOCAL;
-          if (!aligned) begin
-            error_d = 1'b1;
-          end else if (window == WIN_RAS || window == WIN_DEFECT) begin
-            if (pwrite_i && pstrb_i != '1) begin
+          if (window == WIN_RAS || window == WIN_DEFECT) begin
+            // Refuse what the sub-bus cannot carry in the reply cycle, so that every transfer to these
+            // windows takes one wait state
+            apb_state_d = APB_FORWARD;
+            reply_ras_d = (window == WIN_RAS);
+            if (!aligned || (pwrite_i && pstrb_i != '1)) begin
               error_d = 1'b1;
             end else begin
-              apb_state_d = APB_FORWARD;
-              reply_ras_d = (window == WIN_RAS);
               ras_req_d = '{
                   valid: (window == WIN_RAS),
                   write: pwrite_i,
@@ -500,6 +500,8 @@ module lk_csr
                   wdata: pwdata_i
               };
             end
+          end else if (!aligned) begin
+            error_d = 1'b1;
           end else if (window != WIN_CSR || !local_hit) begin
             error_d = 1'b1;
           end else if (!pwrite_i) begin
@@ -624,6 +626,8 @@ module lk_csr
     if (apb_state_q == APB_LOCAL) begin
       prdata_o  = rdata_q;
       pslverr_o = error_q;
+    end else if (apb_state_q == APB_REPLY && error_q) begin
+      pslverr_o = 1'b1;
     end else if (apb_state_q == APB_REPLY) begin
       prdata_o  = reply_ras_q ? ras_reg_rsp_i.rdata : defect_reg_rsp_i.rdata;
       pslverr_o = reply_ras_q ? ras_reg_rsp_i.error : defect_reg_rsp_i.error;
