@@ -36,10 +36,10 @@ TB_REDUCED_TESTS := random:1 random:2 early_traffic:3 bursts:1 id_order:1 w_befo
   order_reclaim_at_writeback:1 order_evict_at_writeback:1 order_fill_spacing:1 order_enqueue_at_completion:1 \
   boot_flow:1 boot_three_erasures:1 boot_list_overflow:1 boot_shared_profile:1 boot_pool_exhausted:1 \
   early_traffic:4 decerr:2 dr3_partial_write_under_stream:2 dr8_update_at_credit_end:2
-# Migration and maintenance tests. The re-profiling runs take about a million cycles each, close to the run
-# limit, and run with make tb-reprofile.
+# Migration and maintenance tests. The re-profiling runs take about a million cycles each (about 700 s), so
+# CI starts them right after the reduced testbench is built. make tb-reprofile runs the pair alone.
 TB_REDUCED_TESTS += migrate_writes:1 migrate_burst_slverr:1 migrate_stuck_bit:1 migrate_reset:1 migrate_read_retry:1 \
-  dr14_scrub_ahead_of_migration:1 dr14_retry_during_march:1
+  dr14_scrub_ahead_of_migration:1 dr14_retry_during_march:1 migrate_reprofile_class1:1 migrate_reprofile_class3:1
 # Check-column coherence and idle writeback tests
 TB_REDUCED_TESTS += slot_move_pools_off:1 zero_fill_after_traffic:1 idle_writeback:1 reset_in_self_refresh:1 \
   size_above_64:1

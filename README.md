@@ -107,9 +107,9 @@ the Python package `galois` and runs `make ci`.
 | Idle row-conflict read, same measure | at most 30 cycles | 29 (both builds) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
 | Switch throughput per PC, uniform random saturation, 8 x 8 | at least 90% | 90.8% requests, 94.4% responses (worst PC) | `make test` (`test-front-xbar`) |
 | One million reads with injected errors against the C++ codec, profiles 0 to 7 | every response and word as the codec gives, and every part passes | met: 1,000,000 reads, 0 mismatches, 861,535 OKAY and 138,465 SLVERR, all eight parts pass | `make tb-million-parts` |
-| Re-profiling a 1 MiB region under the random-read load (64 reads outstanding per port, writes mixed in), reduced build, class-1 destination | within 960,000 cycles, at most 10% of the whole build's host bandwidth | met: 492,651 cycles (30.1 cycles per line), 9.87% (81.19 against 90.08 host bytes per cycle) | `make tb-reprofile` (`migrate_reprofile_class1`) |
-| Same, class-3 destination | same | cycles met, bandwidth not met: 504,568 cycles (30.8 cycles per line), 13.15% (78.30 against 90.15 bytes per cycle) | `make tb-reprofile` (`migrate_reprofile_class3`) |
-| Same, full build | same | not finished: stopped at cycle 121,316 of about 1,000,000 after 65 minutes beside other jobs | `make tb-reprofile-full` |
+| Re-profiling a 1 MiB region under the random-read load (64 reads outstanding per port, writes mixed in), reduced build, class-1 destination | within 960,000 cycles, at most 10% of the whole build's host bandwidth | met: 490,579 cycles (29.9 cycles per line), 9.72% (81.30 against 90.05 host bytes per cycle) | `make test` (`tb-reduced-migrate-reprofile-class1-s1`), also `make tb-reprofile` |
+| Same, class-3 destination | same | cycles met, bandwidth not met: 491,615 cycles (30.0 cycles per line), 12.30% (79.03 against 90.11 bytes per cycle) | `make test` (`tb-reduced-migrate-reprofile-class3-s1`), also `make tb-reprofile` |
+| Same, full build | same | not measured: one run was stopped at cycle 121,316 of about 1,000,000 after 65 minutes (31 cycles per second, against about 1,400 in the reduced build) | `make tb-reprofile-full` |
 | Ordering models, states explored | pass within 5 minutes each | 3,067,723 (75 s) and 574,295 (38 s) | `make model` |
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
@@ -118,12 +118,12 @@ the Python package `galois` and runs `make ci`.
 
 The latency figures leave out samples whose SID was refreshing, which the test prints separately.
 
-Beside the re-profiling figures (`make tb-reprofile`, seed 1, the testbench of the last CI run): the
-migrating PC loses as much as the whole build, 9.87% (40.55 against 44.99 bytes per cycle) for class 1 and
-13.15% (39.05 against 44.97) for class 3, because each port's 64 outstanding reads wait on the slower PC.
-The migration added 720 and 421 read-to-write turns on PCs 0 and 1 for class 1 (4,655 and 4,332 against
-3,935 and 3,911 without it), and 968 and 533 for class 3. The worst host wait during the migration was 497
-and 593 cycles, against a completion bound of 8,448.
+Beside the re-profiling figures (`make tb-reprofile`, seed 1, on the state after the lent fill entries):
+the migrating PC loses as much as the whole build, 9.72% (40.60 against 44.97 bytes per cycle) for class 1
+and 12.30% (39.42 against 44.95) for class 3, because each port's 64 outstanding reads wait on the slower
+PC. The migration added 761 and 407 read-to-write turns on PCs 0 and 1 for class 1 (4,654 and 4,304
+against 3,893 and 3,897 without it), and 738 and 469 for class 3. The worst host wait during the
+migration was 497 and 557 cycles, against a completion bound of 8,448. Each run took about 710 s.
 
 Code coverage of the RTL (`make coverage`, in CI): Verilator line and branch coverage of the unit benches
 and the reduced top-level tests, merged, with the exclusions of `dv/coverage/exclusions.csv` (six files
@@ -253,8 +253,8 @@ repaired at placement.
 | Item | Reason |
 | --- | --- |
 | CI takes longer than 30 minutes | The last clean-clone run of `.ci/run` took 3,853 s and 28,526 CPU seconds: the 90 mutant rows 15,595, the tests 11,565, lint 497. A mutant copy reuses its test's compiled objects only when its fault leaves the rest of the generated model unchanged (a scheduler row recompiled 2 of 83 files, others nearly all), and the equivalence proofs of M39 (2,387 s) and M02 (1,497 s) run in CI in place of their tests. On two cores the replay estimates 14,315 s, past the two-hour limit. Hierarchical Verilator blocks for the mutated units and stop-on-first-failure options in the long benches have not been tried. |
-| A class-3 migration costs more than 10% of the host bandwidth | `migrate_reprofile_class3` releases in 504,568 cycles but costs 13.15% of the reduced build's host bandwidth (class 1: 9.87%). Each line costs a read, a write, the old and new check-column traffic and a share of a turn pair, and a class-3 column serves one line (review row 23). This is the second measurement of the target; the first, before the maintenance age cap and the row batches, had not released after 1,160,061 cycles. |
-| The re-profiling runs are outside CI and the full build is not measured | Each reduced run simulates about a million cycles and took 27 minutes beside a CI run, near the 1,800 s limit of a CI test, so `migrate_reprofile_class1` and `migrate_reprofile_class3` run with `make tb-reprofile`. `make tb-reprofile-full` was started once and stopped at cycle 121,316 of each run after 65 minutes beside other jobs, so the full build has no figure; at that rate a run needs about nine hours. The testbench spends 97% of its time in the Verilated RTL (70% in `lk_pc`). |
+| A class-3 migration costs more than 10% of the host bandwidth | `migrate_reprofile_class3` releases in 491,615 cycles but costs 12.30% of the reduced build's host bandwidth (class 1: 9.72%). Each line costs a read, a write, the old and new check-column traffic and a share of a turn pair, and a class-3 column serves one line (review row 23). Two attempts were made at the target: the first, before the maintenance age cap and the row batches, had not released after 1,160,061 cycles, and the second measured 13.15%; the lent fill entries then brought it to 12.30%. The test fails in CI and is listed in `dv/known_failures.txt`. |
+| The re-profiling target is not measured on the full build | `make tb-reprofile-full` was started once and stopped at cycle 121,316 of each run after 65 minutes beside other jobs, so the full build has no figure; at that rate a run needs about nine hours, longer than a working session. The testbench spends 97% of its time in the Verilated RTL (70% in `lk_pc`). The two reduced runs take about 710 s each and run in CI. |
 | Class-1 random slot use is below its earlier figure | `make tb-ecc-bandwidth` measures 89.6% random on a class-1 region (99.9% streaming), against 90.7% before the lookup acceptance was registered. Two attempts were made (the pipelined lookup, then the two-entry lookup window), and the miss is left at that. Profile 0 measures 90.9% random in the same run. |
 | Class-2 and class-3 streams stay below the data share of an uncached stream | Lending up to 8 host entries to fills (second attempt) lifted classes 2 and 3 to 73.6% and 55.6% of the slots streaming, all commands counted, near the bounds of 75% and 59% that the fills' activates set. Their data reads take about 49% and 28% of the slots, against 67% and 50% if every fill were free. What is left is the carve-out row that each fill opens in the neighbouring bank group. |
 | Functional coverage has unlisted holes | `make fcov` over 70 of the 80 reduced top-level results hit 213 of 229 bins after three tests were added (`poison_every_class`, `refresh_owed_rates`, `power_exit_bounds`). Ten missed bins are listed with their reasons in `dv/coverage/fcov_unhit.csv`: the refresh and power units present their commands from flops, so REFPB, REFAB, PDX and SRE land one or two cycles past tRP, tRFCpb, tRREFD, tXP and `T_CKESR` (for example REFPB to REFPB 98 cycles with tRFCpb 96). Seven are neither hit nor listed: refresh owed 7 and 8 per bank and 6 to 8 all-bank, which `refresh_owed_rates` expects and the design does not reach (see below), and the AXI sizes above 64 bytes, whose test did not run in that merge. The listed spacings were measured before `lk_power` presented PDX and SRX a cycle earlier and have not been measured again. `make fcov` therefore fails; it is not part of CI. |
