@@ -147,6 +147,8 @@ struct PowerTrack {
   std::array<int, kPcs> refresh_count{};
   std::array<int, kPcs> ack_count{};
   std::array<double, kPcs> peak{};
+  // Highest debt while in power-down
+  std::array<double, kPcs> pd_peak{};
   int64_t attached = kNever;
 
   void attach(Env& env) {
@@ -171,6 +173,7 @@ struct PowerTrack {
           ack_count[pc] = checker.upd_acks();
         }
         peak[pc] = std::max(peak[pc], checker.current_debt());
+        if (s == 1) pd_peak[pc] = std::max(pd_peak[pc], checker.current_debt());
       }
     };
   }
@@ -602,26 +605,28 @@ TB_TEST(refresh_credit_power, kBothBuilds, 900000,
     refresh_mode(env, all_bank);
     const int64_t mode_start = env.cycle();
 
-    // Stay in power-down across refresh intervals at 1x and at 4x. The PC must leave before a bank owes 5,
-    // which keeps the debt below 6. Clearing SR_EN does not wake a PC, so a read wakes each first.
+    // Stay in power-down across refresh intervals at 1x and at 4x. The PC leaves once a bank is about to owe
+    // 5, so no bank owes more than 5 in power-down and the debt there stays below 6. Clearing SR_EN does not
+    // wake a PC, so a read wakes each first.
     power_config(env, true, false);
     for (int pc = 0; pc < 2; pc++) wait_done(env, read_line(env, 0, 4, lines[pc]));
     for (int code : {0, 3}) {
       env.temp = code;
       const int64_t from = env.cycle();
       track.peak.fill(0);
+      track.pd_peak.fill(0);
       env.run(code == 0 ? 5L * kRefi : 2L * kRefi);
       for (int pc = 0; pc < kPcs; pc++) {
         const int pde = track.entries(pc, 1, from);
         const int refreshes = track.refreshes_between(pc, from, env.cycle());
         std::printf("refresh_credit_power: temp_i %d: PC %d entered power-down %d times, %d refreshes in %lld "
-                    "cycles, highest debt %.2f\n",
-                    code, pc, pde, refreshes, (long long)(env.cycle() - from), track.peak[pc]);
+                    "cycles, highest debt %.2f, %.2f in power-down\n",
+                    code, pc, pde, refreshes, (long long)(env.cycle() - from), track.peak[pc], track.pd_peak[pc]);
         if (pde == 0)
           TB_FAIL("PC %d never entered power-down in %lld idle cycles", pc, (long long)(env.cycle() - from));
         else Report::get().pass_check();
-        if (track.peak[pc] >= 6.0)
-          TB_FAIL("PC %d reached refresh debt %.2f in power-down, so a bank owed 5 or more", pc, track.peak[pc]);
+        if (track.pd_peak[pc] >= 6.0)
+          TB_FAIL("PC %d reached refresh debt %.2f in power-down, more than 5 owed refreshes allow", pc, track.pd_peak[pc]);
         else Report::get().pass_check();
       }
     }

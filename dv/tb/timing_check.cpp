@@ -104,6 +104,7 @@ void TimingChecker::restart(int64_t cycle) {
   prev_upd_req_ = prev_upd_ack_ = false;
   upd_req_rise_ = upd_req_fall_ = kNever;
   upd_late_reported_ = false;
+  init_refab_ = false;
   growth_ = 0;
   paid_.fill(0);
   debt_reported_.fill(false);
@@ -200,7 +201,10 @@ void TimingChecker::init_sequence(const Cmd& cmd) {
     }
     case kRefabSeq:
       if (cmd.column || cmd.code != kRefab) state_violation(cmd.cycle, "init: REFAB follows the MRS sequence", cmd);
-      else init_state_ = kRun;
+      else {
+        init_state_ = kRun;
+        init_refab_ = true;
+      }
       return;
     case kRun:
       if (!cmd.column && cmd.code == kMrs) state_violation(cmd.cycle, "MRS outside the init sequence", cmd);
@@ -334,7 +338,16 @@ void TimingChecker::row_command(const Cmd& cmd) {
         }
       spacing_at("tRP (PRE to REFAB, any bank)", pre_any_cycle_, last_pre_any_, cmd, t.rp);
       Fcov::get().refresh(true, growth_ - *std::min_element(paid_.begin(), paid_.end()), temp_);
-      for (auto& paid : paid_) paid += 1;
+
+      // Start every debt at zero with the REFAB that ends the init sequence. Paying it on top of the growth
+      // since reset would leave each bank almost one refresh in credit.
+      if (init_refab_) {
+        growth_ = 0;
+        paid_.fill(0);
+        init_refab_ = false;
+      } else {
+        for (auto& paid : paid_) paid += 1;
+      }
       last_refab_ = cmd;
       refreshes_++;
       for (auto& count : sid_refreshes_) count++;

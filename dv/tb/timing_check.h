@@ -151,6 +151,7 @@ class TimingChecker {
   int mrs_index_ = 0;
   int64_t init_done_seen_ = kNever;
   bool prev_init_req_ = false;
+  bool init_refab_ = false;
 
   bool prev_upd_req_ = false;
   bool prev_upd_ack_ = false;
