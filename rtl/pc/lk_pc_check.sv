@@ -83,6 +83,9 @@ module lk_pc_check
   logic                               inval_valid;
   logic                               inval_ready;
   logic                               inval_passed_q;
+  logic                               inval_req_q;
+  logic          [              15:0] inval_slot_q;
+  slot_class_t                        inval_class_q;
   logic                               fill_issue_valid;
   logic                               wb_read_valid;
   logic                               access_valid;
@@ -145,14 +148,27 @@ module lk_pc_check
   assign slot_unpin_valid = {migr_unpin_q, sched_unpin_valid_i};
   assign slot_unpin_line = {migr_unpin_line_q, sched_unpin_line_i};
 
+  // Register an invalidate, which the defect unit holds until it is accepted. The cache then compares
+  // the slot's rows from flops, and the acceptance depends on no input of the same cycle, which would
+  // otherwise form a path from the defect unit through the compare and back.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) inval_req_q <= 1'b0;
+    else inval_req_q <= inval_valid_i && !inval_ready_o;
+  end
+
+  always_ff @(posedge clk_i) begin
+    inval_slot_q  <= inval_slot_i;
+    inval_class_q <= inval_class_i;
+  end
+
   // First row of a slot to invalidate
-  assign inval_row = carve_row_o + {inval_slot_i[ROW_W-3:0], 2'b00};
+  assign inval_row = carve_row_o + {inval_slot_q[ROW_W-3:0], 2'b00};
 
   // Pass an invalidate to the cache once the intakes hold no request bound before the last table
   // write. Such a request still names the old slot, and after the invalidate its lookup would miss
   // and fill the slot's column beside the traffic of the slot's next owner.
-  assign inval_valid = inval_valid_i && (table_settled_i || inval_passed_q);
-  assign inval_ready_o = inval_ready && (table_settled_i || inval_passed_q);
+  assign inval_valid = inval_req_q && (table_settled_i || inval_passed_q);
+  assign inval_ready_o = inval_valid && inval_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) inval_passed_q <= 1'b0;
@@ -194,7 +210,7 @@ module lk_pc_check
       .wb_wait_o         (wb_wait_o),
       .inval_valid_i     (inval_valid),
       .inval_row_i       (inval_row),
-      .inval_class_i     (inval_class_i),
+      .inval_class_i     (inval_class_q),
       .inval_ready_o     (inval_ready),
       .read_ok_o         (read_ok_o),
       .write_ok_o        (write_ok_o),
@@ -250,4 +266,6 @@ module lk_pc_check
   assign clean_o = flush_done && cache_idle_o;
 
   `LK_ASSERT(FlushOnlyIdle, $rose(flush_q) |-> $past(pc_idle_i))
+  `LK_ASSERT(InvalRequestHeld, inval_req_q |-> inval_valid_i && inval_slot_i == inval_slot_q
+             && inval_class_i == inval_class_q)
 endmodule
