@@ -223,30 +223,47 @@ cached. With only the 4 reserved entries the same test measured 32.5% and 22.2% 
 random for classes 2 and 3. The activates that the fills add (a fill opens a carve-out row in the
 neighbouring bank group, and 4 activates fit in tFAW) set the bound that classes 2 and 3 now meet.
 
-Synthesis on ASAP7 at 480 MHz, slow corner (WC) unless noted. `make synth` runs the full build as nested
-blocks with the ABC area script. Its last run, on this state's RTL before the change to `lk_timing`,
-finished `lk_xbar`, `lk_axi_port`, `lk_ols_codec`, `lk_timing` and `lk_ras`, and the Yosys step of
-`lk_pc`'s glue, and was stopped in `lk_sched`'s Yosys step after 65 minutes to give the machine to the
-tests. The top and `lk_defect` have no figure from it. Unit rows come from `make synth-<unit>` with the
-default mapping. Hold slack before clock-tree synthesis is taken with ideal clocks and is left out; it is
-repaired at placement.
+Synthesis on ASAP7 at 480 MHz (`make synth`, full build, nested blocks with the ABC area script, after
+floorplan). The run covered the whole build, on the RTL before the lent fill entries, the intake queue's
+register file, the scheduler's bank decode and the `lk_timing` and invalidate changes of this state,
+whose unit figures follow the table. Cells are counted per instance, and a block used eight times counts
+eight times in the whole. Hold slack is taken before clock-tree synthesis with ideal clocks and unbuffered
+inputs, and is repaired at placement.
 
-| Block | Cells | Macros | Worst setup slack, WC / BC | Source |
-| --- | --- | --- | --- | --- |
-| `lk_xbar` (8 x 8) | 176,018 | 0 | +221 ps / +605 ps | `make synth` block, after floorplan; worst path from `req_i` to `wr_credit_q`; `pc_rsp_avail_i` to `pc_rsp_pop_port_o` +359 ps, registered flags through both iSLIP iterations to `pc_rsp_pop_o` +261 ps |
-| `lk_axi_port` (one of eight) | 76,991 | 19 | +181 ps / +771 ps | `make synth` block, after floorplan |
-| `lk_ols_codec` | 94,727 | 0 | +65 ps / +790 ps | `make synth` block of `lk_pc`, after floorplan |
-| `lk_timing` | 22,746 | 0 | +0.1 ps / +755 ps | `make synth-lk_timing`, after floorplan; worst path from `timing_i` through the idle reduction to `status_o` |
-| `lk_ras` | 111,723 | 0 | +350 ps / +595 ps | `make synth` block, after floorplan |
-| `lk_pc` glue (without `lk_sched`, `lk_ols_codec`, `lk_timing`) | 193,529 | 0 | not timed | `make synth` block of `lk_pc`, Yosys only |
-| `lk_sched` | 224,231 | 0 | not timed | `make synth` block of `lk_pc` on an earlier state, Yosys done, floorplan not finished |
-| `lk_defect_assign` | 9,252 | 48 | +217 ps | `make synth-lk_defect_assign`, after floorplan |
-| `lk_ras_suspect_pc` | 9,452 | 0 | +773 ps | `make synth-lk_ras_suspect_pc`, after floorplan |
-| `lk_ras_migrate` | 1,318 | 0 | +788 ps | `make synth-lk_ras_migrate`, after floorplan |
-| `lk_csr` (8 x 8) | 4,184 | 0 | +574 ps | `make synth-lk_csr`, earlier state |
-| `lk_cbcache` | 120,086 | 0 | +52 ps | `make synth-lk_cbcache`, earlier state |
-| `lk_defect_select` | 86,332 | 0 | +970 ps | `make synth-lk_defect_select`, earlier state |
-| `lk_defect_march` | 76,800 | 45 | +166 ps | `make synth-lk_defect_march`, earlier state, after floorplan |
+| Block | Cells | Register-file macros | Setup WNS, WC / BC | Hold WNS, WC / BC | Worst setup path at WC |
+| --- | --- | --- | --- | --- | --- |
+| Top glue (`lk_hbmc`) | 3,883 | 0 | -754.8 ps / -395.8 ps | -50.0 ps / -50.0 ps | `u_defect/ccol_inval_slot_o` through `lk_pc` to `u_defect/ccol_inval_ready_i` |
+| `lk_pc` glue (x 8) | 195,658 | 65 | -128.3 ps / +377.1 ps | -50.0 ps / -50.0 ps | `ccol_inval_slot_i` to `u_check.u_cbcache.pin_q` |
+| `lk_sched` (x 8) | 227,378 | 0 | -0.03 ps / +754.6 ps | -18.9 ps / -10.0 ps | `cfg_i` to `u_dir.host_writes_q` |
+| `lk_ols_codec` (x 8) | 94,727 | 0 | +65.4 ps / +790.2 ps | -18.9 ps / -10.0 ps | `dec_profile_i` to `u_dec.corrected_q` |
+| `lk_timing` (x 8) | 24,719 | 0 | +283.3 ps / +905.6 ps | -18.9 ps / -10.0 ps | `timing_i` to `status_o` |
+| `lk_xbar` | 176,018 | 0 | +221.3 ps / +604.7 ps | -18.9 ps / -10.0 ps | `req_i` to `wr_credit_q` |
+| `lk_axi_port` (x 8) | 76,991 | 19 | +180.8 ps / +770.8 ps | -50.0 ps / -50.0 ps | `arsize_i` to `u_rob.extra_q` |
+| `lk_ras` | 111,723 | 0 | +349.6 ps / +594.8 ps | -18.9 ps / -10.0 ps | `defect_req_pc_i` to `maint_req_o` |
+| `lk_defect` | 287,954 | 205 | -699.6 ps / +662.7 ps | -7.5 ps / -4.3 ps | `u_store.s1_match_q` to `u_store.tag_q` in the march engine's failing-column store |
+| Whole build | 5,535,362 | 877 | | | |
+
+The flow's report lists three worst paths per corner at the top, all on the invalidate handshake, and
+the worst path of each block above. The worst hold paths at the top are the AXI inputs (`s_araddr_i` to
+`g_port[0].u_port/araddr_i`, -50.0 ps at both corners).
+
+Since that run, `lk_pc` registers the invalidate request before the cache compares the slot's rows, so
+`ccol_inval_ready_o` depends on no input of its cycle. That takes the top path and the `lk_pc` glue path
+of the table off the list, which the next `make synth` must confirm. Unit runs of this state (default
+mapping, after floorplan):
+
+| Unit | Cells before / after | Setup WNS at WC, before / after | Source |
+| --- | --- | --- | --- |
+| `lk_sched_select` | 82,875 / 66,235 | +642.0 ps / +479.9 ps | `make synth-lk_sched_select` |
+| `lk_sched_pick` | 44,447 / 28,420 | -162.4 ps / -156.4 ps, `entry_i` to `forward_done_o`, port to port | `syn/synth.sh lk_sched_pick` |
+| `lk_pc_host_in` | 25,175 / 4,747 (registers 4,287 / 501), macros 32 / 34 | | `make synth-lk_pc_host_in` |
+| `lk_timing` | 22,746 / 23,161 | +0.1 ps / +58.0 ps | `make synth-lk_timing` |
+| `lk_defect_assign` | 9,252, 48 macros | +217 ps | `make synth-lk_defect_assign`, earlier state |
+| `lk_ras_suspect_pc` | 9,452 | +773 ps | `make synth-lk_ras_suspect_pc`, earlier state |
+| `lk_ras_migrate` | 1,318 | +788 ps | `make synth-lk_ras_migrate`, earlier state |
+| `lk_csr` (8 x 8) | 4,184 | +574 ps | `make synth-lk_csr`, earlier state |
+| `lk_cbcache` | 120,086 | +52 ps | `make synth-lk_cbcache`, earlier state |
+| `lk_defect_select` | 86,332 | +970 ps | `make synth-lk_defect_select`, earlier state |
 
 ## Known issues
 
@@ -260,8 +277,8 @@ repaired at placement.
 | Functional coverage has unlisted holes | `make fcov` over 70 of the 80 reduced top-level results hit 213 of 229 bins after three tests were added (`poison_every_class`, `refresh_owed_rates`, `power_exit_bounds`). Ten missed bins are listed with their reasons in `dv/coverage/fcov_unhit.csv`: the refresh and power units present their commands from flops, so REFPB, REFAB, PDX and SRE land one or two cycles past tRP, tRFCpb, tRREFD, tXP and `T_CKESR` (for example REFPB to REFPB 98 cycles with tRFCpb 96). Seven are neither hit nor listed: refresh owed 7 and 8 per bank and 6 to 8 all-bank, which `refresh_owed_rates` expects and the design does not reach (see below), and the AXI sizes above 64 bytes, whose test did not run in that merge. The listed spacings were measured before `lk_power` presented PDX and SRX a cycle earlier and have not been measured again. `make fcov` therefore fails; it is not part of CI. |
 | One mutant row survives | M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) reads zero in Verilator, and in a two-state simulation any fixed value read there adds the same amount to every profile's row count, so no bench can see it. A four-state simulator would read X, but the defect bench runs only in Verilator (Icarus refuses the package's struct assignment patterns). Listed in `dv/known_failures.txt`. M36 and M37 are proved equivalent (`make equiv-M36`, a guard check; `make equiv-M37`, the mutant side elaborated with slang's index check relaxed), and the PHY-interface bench kills M65 by timing the end of the init sequence. |
 | Three formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10) and `cbcache` (depth 14) are bounded model checks, because their inductions stayed undecided for 600 s. Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). |
-| `make synth` of the full build has not finished | The last run finished `lk_xbar`, `lk_axi_port`, `lk_ols_codec`, `lk_timing`, `lk_ras` and the Yosys step of `lk_pc`'s glue, and was stopped in `lk_sched`'s Yosys step after 65 minutes. `lk_sched`'s Yosys step alone takes about two hours beside other jobs, and the floorplans of `lk_sched` and `lk_pc` about 40 minutes each, so a whole run takes more than five hours beside other test work. The top, `lk_defect`, `lk_pc`'s glue timing and `lk_sched` timing have no figure. |
-| The scheduler's area is unchanged | Keeping the pair relations of the 64 entries as state written at allocation cut `lk_sched_select` from 123,835 to 105,329 cells but cost 39,439 cells of its own (4,032 flops), so it was reverted; `lk_sched` stays at 224,231 cells (Yosys, `make synth` block). The `lk_pc` glue's intake queue and `lk_cbcache` were not reworked. |
+| Three blocks miss 480 MHz in the full synthesis | The first whole `make synth` run gives the top -754.8 ps and the `lk_pc` glue -128.3 ps, both on the check-column invalidate handshake, whose fix in `lk_pc_check` has not been synthesized yet. `lk_defect` misses by 699.6 ps on the march engine's failing-column store, from the registered tag matches through the allocation to the enables of the 256 column tags; the store alone meets timing (+102.5 ps, `make synth-lk_defect_march_store`), so the miss comes from the placement of the 288,000-cell block. One attempt, writing every column's tag into the next free entry so that the enables do not wait for the compare, left a -469.8 ps path from `s2_idx_q` through the register-file read address in the store's own run and was not adopted. `lk_sched` is at -0.03 ps from `cfg_i`. |
+| The scheduler is still the largest block | Decoding each entry's bank once (second attempt) cut `lk_sched_select` from 82,875 to 66,235 cells and `lk_sched_pick` from 44,447 to 28,420, with the same command choices in every test run. The pair compares of the 64 entries (about 12,200 cells) stay, because the group pick, the SID row pick and the maintenance hold mask by age. `lk_sched` as a whole was last synthesized before this change at 227,378 cells. `lk_cbcache` was not reworked. |
 | The closed-bank latency figure is a power-down wake | `tb-reduced-latency-s1` leaves power-down enabled (PD_IDLE 64), so each closed-bank sample finds the PC in power-down. The figure moved from 27 to 26 when the wake state ended a cycle earlier, from 26 to 28 when the scheduler staged the auxiliary request and registered `hold_i`, and back to 26 when `lk_power` presented PDX a cycle earlier and released the queue two cycles before tXP ends. An idle read to a closed bank of an active PC takes 7 + tRCD + 7 = 21 cycles by the microarchitecture chapter; that has not been measured. |
 | Files past the split size | `lk_defect_regs.sv` (799 lines), `lk_defect_core.sv` (739) and `lk_ras.sv` (615) are past 600 lines, but none has more than 453 lines of logic. `lk_pc.sv` has 685 lines, about 200 of them declarations. |
 | The defect unit carries its own check-column encoder and decoder | The maintenance path has no check-column mode, so `lk_defect_xfer` encodes and decodes the erasure lists itself. A check-column mode in the PC would save that area. |
