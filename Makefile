@@ -171,9 +171,11 @@ FIRST_STEPS := tb-build-full tb-build-reduced tb-reduced-migrate-reprofile-class
 TEST_STEPS = $(filter-out tb-%,$(TEST_TARGETS)) $(filter tb-%,$(TEST_TARGETS))
 order = $(filter $(1),$(FIRST_STEPS)) $(filter-out $(FIRST_STEPS),$(1))
 
-# Merge coverage once every test has run, when the graph holds the tests
+# Merge code coverage once every test has run, and the functional-coverage bins once every top-level test
+# has, when the graph holds the tests
 ifeq ($(COVERAGE_AFTER_TESTS),1)
 run-coverage: $(addprefix run-,$(filter-out formal-%,$(TEST_TARGETS)))
+run-fcov: $(addprefix run-,$(TB_REDUCED_TARGETS) $(TB_FULL_TARGETS))
 endif
 
 test:
@@ -189,14 +191,14 @@ mutants:
 	@dv/summarize.sh $(RESULTS) $(MUTANT_STEPS)
 
 # CI runs lint, elaboration, mutants, tests and the coverage merge as one graph under one job limit
-CI_STEPS = $(LINT_STEPS) $(ELAB_STEPS) $(MUTANT_STEPS) $(TEST_TARGETS) coverage
+CI_STEPS = $(LINT_STEPS) $(ELAB_STEPS) $(MUTANT_STEPS) $(TEST_TARGETS) coverage fcov
 
 ci:
 	@rm -rf $(RESULTS) $(COVERAGE_DIR) && mkdir -p $(RESULTS)
 	@echo "ci: $(words $(CI_STEPS)) targets, $(JOBS) jobs, $(HEAVY_JOBS) memory-heavy jobs"
 	@$(MAKE) --no-print-directory -j$(JOBS) COVERAGE_AFTER_TESTS=1 MUTANT_AFTER_TESTS=1 \
 	  $(addprefix run-,$(call order,tb-build-full tb-build-reduced $(TEST_STEPS) $(LINT_STEPS) $(ELAB_STEPS) \
-	  $(MUTANT_STEPS) coverage))
+	  $(MUTANT_STEPS) coverage fcov))
 	@dv/summarize.sh $(RESULTS) $(CI_STEPS)
 
 model:

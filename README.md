@@ -79,9 +79,10 @@ The test command is:
 make ci
 ```
 
-`make ci` runs lint, elaboration, the unit and top-level tests, the code-coverage merge, the formal
-proofs and every row of the mutant table as one make graph (`make lint`, `make elab`, `make test`,
-`make coverage`, `make formal` and `make mutants` run each part alone). It prints each target's wall
+`make ci` runs lint, elaboration, the unit and top-level tests, the code-coverage merge, the merge of the
+functional-coverage bins, the formal proofs and every row of the mutant table as one make graph
+(`make lint`, `make elab`, `make test`, `make coverage`, `make fcov`, `make formal` and `make mutants`
+run each part alone). It prints each target's wall
 time, CPU time and memory as it ends, then the mutant rows killed, proved equivalent, waived and
 survived, and ends with `N passed, N failed`.
 Tests listed in `dv/known_failures.txt` are reported as known and do not fail the run, and they are
@@ -90,7 +91,7 @@ random traffic, reset in mid-traffic and one error test. Each `lk_pc` is one hie
 block, so the eight copies are converted and compiled once.
 
 Outside CI: `make mutants MUTANT_UNITS=<file>` runs the rows of the units listed in the file,
-`make fcov` merges the functional-coverage bins of the top-level runs, `make tb-migrate`,
+`make tb-migrate`,
 `make tb-reprofile`, `make tb-reprofile-full`, `make tb-million-parts`, `make tb-ecc-bandwidth` and
 `make tb-boot-rates` run the long measurements, and `make model` runs the Murphi ordering models
 (installing the Debian package `rumur` if it is missing). `make synth-<unit>` and `make synth` run the
@@ -114,7 +115,7 @@ the Python package `galois` and runs `make ci`.
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
 | March C- and erasure scan of one 1 MiB region, port always ready | none stated | 229,412 cycles (478 us) | `make test` (`test-march`) |
-| CI wall time, clean clone, eight cores | at most 30 minutes | not met: 3,853 s (64 minutes), 28,526 CPU seconds, with all 90 mutant rows; the summary's replay estimates 3,777 s on eight cores and 14,315 s on two | `.ci/run` |
+| CI wall time, clean clone, eight cores | at most 30 minutes | not met by 11 s: 1,811 s, of which `make ci` 1,800 s, 11,476 CPU seconds, with all 106 mutant rows and both re-profiling runs; the summary's replay estimates 1,785 s on eight cores and 5,790 s on two | `.ci/run` |
 
 The latency figures leave out samples whose SID was refreshing, which the test prints separately.
 
@@ -136,17 +137,24 @@ built.
 | cbcache | 156 / 156, 100.0% | 112 / 112, 100.0% |
 | codec | 98 / 98, 100.0% | 28 / 28, 100.0% |
 | common | 3 / 3, 100.0% | 6 / 6, 100.0% |
-| csr | 216 / 254, 85.0% | 71 / 96, 74.0% |
-| defect | 721 / 731, 98.6% | 613 / 625, 98.1% |
+| csr | 262 / 262, 100.0% | 97 / 97, 100.0% |
+| defect | 721 / 731, 98.6% | 612 / 625, 97.9% |
 | front | 352 / 352, 100.0% | 316 / 318, 99.4% |
 | march | 125 / 125, 100.0% | 108 / 108, 100.0% |
-| pc | 373 / 373, 100.0% | 478 / 482, 99.2% |
+| pc | 382 / 382, 100.0% | 486 / 490, 99.2% |
 | ras | 373 / 375, 99.5% | 296 / 304, 97.4% |
-| sched | 532 / 532, 100.0% | 232 / 235, 98.7% |
-| all RTL | 2,949 / 2,999, 98.3% | 2,260 / 2,314, 97.7% |
+| sched | 531 / 531, 100.0% | 238 / 241, 98.8% |
+| all RTL | 3,003 / 3,015, 99.6% | 2,299 / 2,329, 98.7% |
 
-The register port (`csr`) is below 90% of its lines. Its misses are listed in `build/coverage/uncovered.txt`
-after a run and have not been worked through.
+These figures are from the last clean-clone CI run. The register port reached every line once its
+reset-value and write-mask functions assigned one result instead of returning from each case arm, which
+Verilator counts no coverage on.
+
+Functional coverage (`make fcov`, in CI): the merge of the 88 top-level results of that run hits 219 of
+229 bins, and the 10 missed bins are listed with their reasons in `dv/coverage/fcov_unhit.csv`: seven
+timing rules that the refresh and power units can only approach one or two cycles past their bound,
+because they present their commands from flops, the check-column reclaim, which leaves no trace at the
+PHY, and refresh at 8 owed, which only the highest banks reach as a whole debt of 8.
 
 Formal proofs (`make formal`, in CI, 600 s per proof; `dv/formal/README.rst`):
 
@@ -164,20 +172,19 @@ Each harness also runs 20,000 cycles of random stimulus with its assertions in V
 (`make formal-sim`, in CI).
 
 Mutants (`make mutants`; deliberate test bugs, one RTL line each, applied to a copy and listed in
-`dv/mutants/mutants.csv`): 90 rows, all of which CI runs, and `make ci` ends with the count of rows
+`dv/mutants/mutants.csv`): 106 rows, all of which CI runs, and `make ci` ends with the count of rows
 killed, proved equivalent, waived and surviving. Nine rows that had left the table because their lines
 were rewritten (M18, M19, M20, M30, M37, M47, M82, M83 and M87) came back with their original faults on
-the lines that now do their jobs (`dv/mutants/README.rst`). Each row was run on its own on this state:
-every row is killed by its test, proved equivalent by `make equiv-<row>` (M02, M03, M24, M29, M39, M40 and
-M73) or waived (M49 and M75), except four survivors, M36, M37, M65 and M68, which are listed in
-`dv/known_failures.txt` and the known issues. New checks killed M18 (the PC bench's check of the profile
-bound to each request), M30 (a scheduler stream of sparse requests under frequent holds), M41 (the PC
-bench's check that `idle_o` stays low while a response waits in the return pool, which fails at cycle
-40,923 with the fault), M88 (the PHY-interface bench's check that no update acknowledge comes before the
-init sequence ends, as the interface chapter's reset table requires), M85 (the power bench's check that
-no PDE comes within half of `PD_IDLE` of the PC going idle), M43 (the power bench's check that a PC stays blocked from PDE to SRE) and M78
-(`MIGRATE_STATUS.NO_SLOT` with an empty pool). The rows were run one by one while this state's last RTL changes landed, so some ran on the commit
-before the change to `lk_timing` or `lk_power`; CI runs all of them on the final state.
+the lines that now do their jobs (`dv/mutants/README.rst`). In the last clean-clone CI run 94 rows were
+killed, 9 proved equivalent by `make equiv-<row>` (M02, M03, M24, M29, M36, M37, M39, M40 and M73), 2
+waived (M49 and M75) and one survived (M68, listed in `dv/known_failures.txt` and the known issues).
+Rows M91 to M106 were drawn to give the error log, scrub engine, migrator, pools, fill and boot flow at
+least three rows each. The PHY-interface bench kills M65 by timing the end of the init sequence, and
+earlier checks kill M18 (the PC bench's check of the profile bound to each request), M30 (a scheduler
+stream of sparse requests under frequent holds), M41 (the PC bench's check that `idle_o` stays low while
+a response waits in the return pool), M88 (no update acknowledge before the init sequence ends), M85 (no
+PDE within half of `PD_IDLE` of the PC going idle), M43 (a PC stays blocked from PDE to SRE) and M78
+(`MIGRATE_STATUS.NO_SLOT` with an empty pool).
 
 Check bits per region chosen by the selector (`make test`, `test-select`), eight 1 MiB regions per
 bit-error rate, e = 1, starting from profile 0, against the full code's 128 rows:
@@ -269,12 +276,11 @@ mapping, after floorplan):
 
 | Item | Reason |
 | --- | --- |
-| CI takes longer than 30 minutes | The last clean-clone run of `.ci/run` took 3,853 s and 28,526 CPU seconds: the 90 mutant rows 15,595, the tests 11,565, lint 497. A mutant copy reuses its test's compiled objects only when its fault leaves the rest of the generated model unchanged (a scheduler row recompiled 2 of 83 files, others nearly all), and the equivalence proofs of M39 (2,387 s) and M02 (1,497 s) run in CI in place of their tests. On two cores the replay estimates 14,315 s, past the two-hour limit. Hierarchical Verilator blocks for the mutated units and stop-on-first-failure options in the long benches have not been tried. |
+| CI takes just over 30 minutes | The last clean-clone run of `.ci/run` took 1,811 s and 11,476 CPU seconds (tests 5,615, mutants 5,286, lint 233, formal 234), 11 s past the limit. The two re-profiling runs (530 s each), the proof of M37 (640 s) and `test-pc-smoke` (463 s) are the longest targets, and the graph ends with the reduced tests that wait on the reduced testbench. On two cores the replay estimates 5,790 s. |
 | A class-3 migration costs more than 10% of the host bandwidth | `migrate_reprofile_class3` releases in 491,615 cycles but costs 12.30% of the reduced build's host bandwidth (class 1: 9.72%). Each line costs a read, a write, the old and new check-column traffic and a share of a turn pair, and a class-3 column serves one line (review row 23). Two attempts were made at the target: the first, before the maintenance age cap and the row batches, had not released after 1,160,061 cycles, and the second measured 13.15%; the lent fill entries then brought it to 12.30%. The test fails in CI and is listed in `dv/known_failures.txt`. |
 | The re-profiling target is not measured on the full build | `make tb-reprofile-full` was started once and stopped at cycle 121,316 of each run after 65 minutes beside other jobs, so the full build has no figure; at that rate a run needs about nine hours, longer than a working session. The testbench spends 97% of its time in the Verilated RTL (70% in `lk_pc`). The two reduced runs take about 710 s each and run in CI. |
 | Class-1 random slot use is below its earlier figure | `make tb-ecc-bandwidth` measures 89.6% random on a class-1 region (99.9% streaming), against 90.7% before the lookup acceptance was registered. Two attempts were made (the pipelined lookup, then the two-entry lookup window), and the miss is left at that. Profile 0 measures 90.9% random in the same run. |
 | Class-2 and class-3 streams stay below the data share of an uncached stream | Lending up to 8 host entries to fills (second attempt) lifted classes 2 and 3 to 73.6% and 55.6% of the slots streaming, all commands counted, near the bounds of 75% and 59% that the fills' activates set. Their data reads take about 49% and 28% of the slots, against 67% and 50% if every fill were free. What is left is the carve-out row that each fill opens in the neighbouring bank group. |
-| Functional coverage has unlisted holes | `make fcov` over 70 of the 80 reduced top-level results hit 213 of 229 bins after three tests were added (`poison_every_class`, `refresh_owed_rates`, `power_exit_bounds`). Ten missed bins are listed with their reasons in `dv/coverage/fcov_unhit.csv`: the refresh and power units present their commands from flops, so REFPB, REFAB, PDX and SRE land one or two cycles past tRP, tRFCpb, tRREFD, tXP and `T_CKESR` (for example REFPB to REFPB 98 cycles with tRFCpb 96). Seven are neither hit nor listed: refresh owed 7 and 8 per bank and 6 to 8 all-bank, which `refresh_owed_rates` expects and the design does not reach (see below), and the AXI sizes above 64 bytes, whose test did not run in that merge. The listed spacings were measured before `lk_power` presented PDX and SRX a cycle earlier and have not been measured again. `make fcov` therefore fails; it is not part of CI. |
 | One mutant row survives | M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) reads zero in Verilator, and in a two-state simulation any fixed value read there adds the same amount to every profile's row count, so no bench can see it. A four-state simulator would read X, but the defect bench runs only in Verilator (Icarus refuses the package's struct assignment patterns). Listed in `dv/known_failures.txt`. M36 and M37 are proved equivalent (`make equiv-M36`, a guard check; `make equiv-M37`, the mutant side elaborated with slang's index check relaxed), and the PHY-interface bench kills M65 by timing the end of the init sequence. |
 | Three formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10) and `cbcache` (depth 14) are bounded model checks, because their inductions stayed undecided for 600 s. Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). |
 | Three blocks miss 480 MHz in the full synthesis | The first whole `make synth` run gives the top -754.8 ps and the `lk_pc` glue -128.3 ps, both on the check-column invalidate handshake, whose fix in `lk_pc_check` has not been synthesized yet. `lk_defect` misses by 699.6 ps on the march engine's failing-column store, from the registered tag matches through the allocation to the enables of the 256 column tags; the store alone meets timing (+102.5 ps, `make synth-lk_defect_march_store`), so the miss comes from the placement of the 288,000-cell block. One attempt, writing every column's tag into the next free entry so that the enables do not wait for the compare, left a -469.8 ps path from `s2_idx_q` through the register-file read address in the store's own run and was not adopted. `lk_sched` is at -0.03 ps from `cfg_i`. |
