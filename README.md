@@ -115,7 +115,7 @@ the Python package `galois` and runs `make ci`.
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
 | March C- and erasure scan of one 1 MiB region, port always ready | none stated | 229,412 cycles (478 us) | `make test` (`test-march`) |
-| CI wall time, clean clone, eight cores | at most 30 minutes | not met by 11 s: 1,811 s, of which `make ci` 1,800 s, 11,476 CPU seconds, with all 106 mutant rows and both re-profiling runs; the summary's replay estimates 1,785 s on eight cores and 5,790 s on two | `.ci/run` |
+| CI wall time, clean clone, eight cores | at most 30 minutes | not met by 92 s: 1,892 s, of which `make ci` 1,883 s, 12,055 CPU seconds, with all 106 mutant rows, both re-profiling runs and the functional-coverage merge; the summary's replay estimates 1,875 s on eight cores and 6,078 s on two | `.ci/run` |
 
 The latency figures leave out samples whose SID was refreshing, which the test prints separately.
 
@@ -150,7 +150,7 @@ These figures are from the last clean-clone CI run. The register port reached ev
 reset-value and write-mask functions assigned one result instead of returning from each case arm, which
 Verilator counts no coverage on.
 
-Functional coverage (`make fcov`, in CI): the merge of the 88 top-level results of that run hits 219 of
+Functional coverage (`make fcov`, in CI): the merge of the 88 top-level results of the last run hits 219 of
 229 bins, and the 10 missed bins are listed with their reasons in `dv/coverage/fcov_unhit.csv`: seven
 timing rules that the refresh and power units can only approach one or two cycles past their bound,
 because they present their commands from flops, the check-column reclaim, which leaves no trace at the
@@ -276,7 +276,7 @@ mapping, after floorplan):
 
 | Item | Reason |
 | --- | --- |
-| CI takes just over 30 minutes | The last clean-clone run of `.ci/run` took 1,811 s and 11,476 CPU seconds (tests 5,615, mutants 5,286, lint 233, formal 234), 11 s past the limit. The two re-profiling runs (530 s each), the proof of M37 (640 s) and `test-pc-smoke` (463 s) are the longest targets, and the graph ends with the reduced tests that wait on the reduced testbench. On two cores the replay estimates 5,790 s. |
+| CI takes longer than 30 minutes | The last clean-clone run of `.ci/run` took 1,892 s and 12,055 CPU seconds (tests 5,777, mutants 5,728, lint 221, formal 223), 92 s past the limit; the run before it, without the functional-coverage merge, took 1,811 s. The equivalence proof of M37 (776 s), the two re-profiling runs (about 550 s each) and `test-pc-smoke` (414 s) are the longest targets, and the graph ends with the reduced tests that wait on the reduced testbench. On two cores the replay estimates 6,078 s. |
 | A class-3 migration costs more than 10% of the host bandwidth | `migrate_reprofile_class3` releases in 491,615 cycles but costs 12.30% of the reduced build's host bandwidth (class 1: 9.72%). Each line costs a read, a write, the old and new check-column traffic and a share of a turn pair, and a class-3 column serves one line (review row 23). Two attempts were made at the target: the first, before the maintenance age cap and the row batches, had not released after 1,160,061 cycles, and the second measured 13.15%; the lent fill entries then brought it to 12.30%. The test fails in CI and is listed in `dv/known_failures.txt`. |
 | The re-profiling target is not measured on the full build | `make tb-reprofile-full` was started once and stopped at cycle 121,316 of each run after 65 minutes beside other jobs, so the full build has no figure; at that rate a run needs about nine hours, longer than a working session. The testbench spends 97% of its time in the Verilated RTL (70% in `lk_pc`). The two reduced runs take about 710 s each and run in CI. |
 | Class-1 random slot use is below its earlier figure | `make tb-ecc-bandwidth` measures 89.6% random on a class-1 region (99.9% streaming), against 90.7% before the lookup acceptance was registered. Two attempts were made (the pipelined lookup, then the two-entry lookup window), and the miss is left at that. Profile 0 measures 90.9% random in the same run. |
