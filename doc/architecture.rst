@@ -724,12 +724,21 @@ its column, so the 16 lines of one row of one bank are consecutive, and each row
 6 and 4 lines. A batch starts only when every line of the one before has issued its write, and its lines
 are then presented back to back. Its reads are therefore row hits in one bank, and its writes wait together
 for one turn to writes, which the scheduler gives once every migration entry waits on its write.
-``MIGRATE_PACE`` spaces the batches, not the lines. Because the walk stays in index order, the pointer
-compare of the binding below is unchanged.
+Because the walk stays in index order, the pointer compare of the binding below is unchanged.
+
+``MIGRATE_PACE`` spaces the due cycles of the batches, not the lines. The migrator keeps a signed lead
+of MIGR_LEAD_W (29) bits, which is the due cycle of the next batch less the current cycle. The lead
+drops by one every cycle and saturates at its most negative value, and the pace is added in the cycle
+in which a batch's first line is first presented. A batch can start when the lead is zero or less, or
+when the migrating PC reports ``sched_host_empty_o`` (below), and in either case only once the previous
+batch has drained. A batch that load has delayed leaves the lead negative, so the batches after it are
+already due and the walk catches up, and a PC without host requests takes the batches as fast as it
+writes them. The lead is widest when batches start early on an idle PC, and 29 bits hold 3,072 times
+the largest pace.
 
 ``lk_ras`` drives ``migr_i`` of the migrating PC with the region, the number of lines that the PC has
 accepted (``next_line``, 16,384 after the last), the new profile and the new slot. The PC reports back
-three things:
+four things:
 
 .. list-table::
    :header-rows: 1
@@ -742,6 +751,10 @@ three things:
    * - ``migr_settled_o``
      - High once the region table of the migrating region has been written after the last line was
        accepted and every host request that read the table before that write has left the host intake.
+   * - ``sched_host_empty_o``
+     - Registered. High while the count of host requests that have entered ``lk_sched``, less the host
+       credits that ``lk_sched`` has returned (``host_free_o``), is zero. A credit that the scheduler keeps
+       back for a check-column loan keeps the count above zero until it is returned.
 
 A host request of the region is bound in ``lk_pc_host_in`` as it leaves the input queue for the scheduler
 or for its check-column lookup. It takes the new profile and slot, and looks up the new check column, when

@@ -564,10 +564,10 @@ the PC index into L at the granule bit.
      - ``MIGRATE_PACE``
      - CYCLES [15:0]
      - RW
-     - 0x20
-     - Minimum cycles from the cycle in which a PC accepts the first line of one migration batch to the
-       cycle in which the first line of the next batch is presented. 0 and 1 both let a batch start as
-       soon as the previous one has drained.
+     - 0x10A
+     - Cycles from the due cycle of one migration batch to the due cycle of the next (see Online
+       migration). The reset value puts the due cycle of a walk's last batch at about 85% of the
+       specification's limit of 960,000 cycles for re-profiling a region.
    * - 0x1184
      - ``MIGRATE_STATUS``
      - LINE [14:0], ACTIVE [16], SWITCHED [17], IN_FLIGHT [22:20], PC [26:24]
@@ -702,16 +702,45 @@ other. The walk obeys these rules:
   At most 6 lines are in flight.
 * The lines go in batches. Each row of the region (16 consecutive lines, one row of one bank) is cut
   into batches of columns 0 to 5, 6 to 11 and 12 to 15.
-* The first line of a batch is presented at the earliest in the cycle after the WR of the previous
-  batch's last line issues, and at the earliest ``MIGRATE_PACE`` cycles after the cycle in which the
-  previous batch's first line was accepted. The first line of the walk is presented at the earliest in
-  the cycle after ``ACTIVE`` is set.
+* Batch k of the walk (k = 0 for the first) is due in cycle D(k). D(0) is the cycle in which ``ACTIVE``
+  is set, and D(k + 1) is D(k) plus the value that ``MIGRATE_PACE`` holds in the cycle in which the first
+  line of batch k is first presented.
+* The first line of a batch is presented in the cycle after the first cycle in which both of these
+  hold. The WR of the previous batch's last line has issued in that cycle or earlier (batch 0 has no
+  such condition). The batch is due (the cycle is D(k) or later), or the PC reports that its scheduler
+  queue holds no host request. The first line of the walk is therefore presented in the cycle after
+  ``ACTIVE`` is set.
 * Every other line of a batch is presented in the cycle after the previous line was accepted.
 * A line takes the lowest of maintenance slots 0 to 5 that no line in flight holds, so the lines of a
   batch take slots 0 upwards. It keeps the slot while it waits for the port. Its tag carries the slot in
   bits 5 to 3 and bits 2 to 0 of its line number, and ``buf_idx`` is 32 plus the slot.
 * ``MIGRATE_STATUS.LINE`` and the pointer that the PC binds host requests with both step in the cycle
   after each acceptance.
+
+A PC reports that its scheduler queue holds no host request in a cycle when, at the start of that
+cycle, every host request that has entered the queue has completed and its host entry has been
+returned as a host credit. A host entry that the scheduler keeps back for a check-column loan therefore
+counts as a host request until its credit is returned. The report is registered, so a host request that
+enters the queue clears it in the next cycle, and a completion sets it two cycles after the entry
+completes at the earliest.
+
+A batch that host load has delayed past its due cycle does not move the due cycles of the batches after
+it, so they are already due when it has drained and the walk makes up the delay. A batch can also start
+before its due cycle while the PC holds no host request, and the walk is then ahead of its due cycles.
+A region (1 MiB) has 1,024 rows of three batches, so a walk has 3,072 batches and the last one, batch
+3,071, is due 3,071 x ``MIGRATE_PACE`` cycles after ``ACTIVE`` is set (816,886 cycles at the reset value
+of 266). Under a host load that keeps a host request in the PC's scheduler queue but delays no batch past
+its due cycle, the walk therefore releases a little after that cycle, once the last batch's 4 lines have
+been written and the PC has settled. To make the walk end within L cycles with the same margin, set
+``MIGRATE_PACE`` to 0.85 x L / 3,072, rounded to the nearest cycle. With a ``MIGRATE_PACE`` of 0 every
+batch is due at once, and the batches follow each other as fast as the PC writes them.
+
+A write to ``MIGRATE_PACE`` during a walk changes no due cycle that is already set. Because each batch
+reads the register in the cycle in which its first line is first presented, the new value spaces the
+due cycles from the first batch presented after the write onwards, so the next batch to start keeps its
+due cycle and the ones after it move. A walk cannot be aborted. A second order through the defect
+window's ``MIGRATE`` while its ``MIGRATE_STATUS.BUSY`` is set returns PSLVERR (see Online
+re-profiling), and only a reset abandons a running walk.
 
 A host request of the region is bound to the new profile and slot if the PC accepted its line's
 migration request before the request enters the scheduler queue, and to the old ones otherwise. While

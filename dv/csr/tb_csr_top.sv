@@ -229,6 +229,7 @@ module tb_csr_top
       .migr_done_tag_i   ('0),
       .migr_done_poison_i('0),
       .migr_settled_i    ('0),
+      .migr_host_empty_i ('0),
       .migrate_valid_i   (migrate_valid),
       .migrate_ready_o   (migrate_ready),
       .migrate_pc_i      (migrate_pc),

@@ -2,6 +2,8 @@
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
+#include <cstring>
 #include <deque>
 #include <memory>
 #include <random>
@@ -17,7 +19,8 @@ namespace {
 constexpr int kPcs = 2;
 constexpr int kLines = 1 << 14;
 constexpr int kInFlight = 6;
-constexpr int kPaceReset = 0x20;
+constexpr int kPaceReset = 266;
+constexpr int kBatches = kLines / 16 * 3;
 
 // Request and event kinds as the package numbers them
 constexpr int kReqMaintRd = 7;
@@ -65,6 +68,14 @@ void fail(const char* format, ...) {
   va_end(args);
   if (failures < 40) std::printf("FAIL: %s\n", text);
   failures++;
+
+  // Stop at the first failure when LK_STOP_ON_FAIL=1, as mutant runs set it
+  const char* stop = std::getenv("LK_STOP_ON_FAIL");
+  if (stop != nullptr && std::strcmp(stop, "1") == 0) {
+    std::printf("ras-migrate: stopped at the first failure\n");
+    std::fflush(stdout);
+    std::exit(1);
+  }
 }
 
 void check(bool condition, const char* format, ...) __attribute__((format(printf, 2, 3)));
@@ -137,11 +148,21 @@ struct Settings {
   int64_t reset_at_line = -1;
   bool exact_pace = false;
   bool second_order = false;
+  // Host-empty report of the migrating PC: held high, or toggled at random with this chance a cycle
+  bool host_empty = false;
+  double host_toggle = 0.0;
+  // A write of pace_new to MIGRATE_PACE once this many lines are accepted
+  int pace_write_at_line = -1;
+  int pace_new = 0;
+  // Keep the pace register at its reset value instead of writing pace
+  bool pace_at_reset = false;
+  // Check that the last batch is presented in the cycle after its due cycle
+  bool check_last_due = false;
 };
 
 class Bench {
  public:
-  Bench() : top_(new Vlk_ras), rng_(11) {}
+  Bench() : top_(new Vlk_ras), rng_(11) { Verilated::assertOn(false); }
   ~Bench() { top_->final(); }
 
   int64_t cycle_ = 0;
@@ -151,6 +172,7 @@ class Bench {
 
   void reset() {
     top_->rst_ni = 0;
+    Verilated::assertOn(true);
     clear_inputs();
     for (int k = 0; k < 4; k++) tick();
     top_->rst_ni = 1;
@@ -203,7 +225,20 @@ class Bench {
     const uint32_t poison_before = read(kMigratePoison);
     const uint32_t ue_before = read(kUeCount + 4 * order.pc);
     const uint32_t ce_before = read(kCeCount + 4 * order.pc);
-    write(kMigratePace, static_cast<uint32_t>(set.pace));
+    due_ = -1;
+    start_at_ = -1;
+    pace_now_ = set.pace;
+    pace_next_ = -1;
+    pace_written_ = false;
+    last_batch_at_ = -1;
+    host_empty_now_ = set.host_empty;
+    top_->migr_host_empty_i = 0;
+    if (set.pace_at_reset) {
+      pace_now_ = static_cast<int>(read(kMigratePace));
+      check(pace_now_ == kPaceReset, "MIGRATE_PACE %d before a walk at the reset value", pace_now_);
+    } else {
+      write(kMigratePace, static_cast<uint32_t>(set.pace));
+    }
     if (set.scrub) {
       write(kScrubAddr + 4 * order.pc, (static_cast<uint32_t>(order.region) << 14) + set.scrub_line);
       write(kScrubInterval, static_cast<uint32_t>(set.scrub_interval));
@@ -253,6 +288,13 @@ class Bench {
     check(ue == ue_expected_ && ce == ce_expected_, "event counts CE %u UE %u, want %u and %u", ce, ue,
           ce_expected_, ue_expected_);
     check_log();
+    if (set.check_last_due) {
+      const int64_t due_last = active_from_ + int64_t{kBatches - 1} * pace_now_;
+      check(last_batch_at_ == due_last + 1, "last batch presented at +%lld, due at +%lld",
+            (long long)(last_batch_at_ - active_from_), (long long)(due_last - active_from_));
+      std::printf("ras-migrate: last batch presented %lld cycles after ACTIVE, %d x %d + 1 expected\n",
+                  (long long)(last_batch_at_ - active_from_), kBatches - 1, pace_now_);
+    }
     std::printf("ras-migrate: released %lld cycles after the order (%.2f cycles per line), switch at +%lld, most "
                 "in flight %d\n",
                 (long long)(release_seen_ - order_cycle_), double(release_seen_ - order_cycle_) / kLines,
@@ -271,6 +313,7 @@ class Bench {
     top_->migr_done_tag_i = 0;
     top_->migr_done_poison_i = 0;
     top_->migr_settled_i = 0;
+    top_->migr_host_empty_i = 0;
     top_->migrate_valid_i = 0;
     top_->persist_ready_i = 1;
     top_->slot_exhausted_i = 0;
@@ -361,6 +404,24 @@ class Bench {
     }
     top_->migr_settled_i = settled_ ? (1 << pc) : 0;
 
+    // Host-empty report of both PCs
+    if (coin(settings_.host_toggle)) host_empty_now_ = !host_empty_now_;
+    top_->migr_host_empty_i = (host_empty_now_ ? (1 << pc) : 0) | (coin(0.5) ? (1 << (1 - pc)) : 0);
+
+    // Write the pace during the walk; the register holds the new value from the next cycle
+    if (pace_next_ >= 0) {
+      pace_now_ = pace_next_;
+      pace_next_ = -1;
+      check(!bits(top_->reg_rsp_o, 32, 1), "MIGRATE_PACE write during the walk answered with an error");
+    }
+    top_->reg_req_i = 0;
+    if (settings_.pace_write_at_line >= 0 && !pace_written_ && accepted_ >= settings_.pace_write_at_line) {
+      top_->reg_req_i = (uint64_t{1} << 45) | (uint64_t{1} << 44) | (uint64_t{kMigratePace} << 32) |
+                        static_cast<uint32_t>(settings_.pace_new);
+      pace_next_ = settings_.pace_new;
+      pace_written_ = true;
+    }
+
     // Offer another order while the migration runs; it must wait
     if (settings_.second_order && cycle_ > order_cycle_) {
       top_->migrate_valid_i = release_seen_ < 0;
@@ -381,7 +442,10 @@ class Bench {
 
     // Migration state seen by the PCs
     const bool active_expected = now > order_cycle_ && (release_seen_ < 0 || now <= release_seen_);
-    if (active_expected && active_from_ < 0) active_from_ = now;
+    if (active_expected && active_from_ < 0) {
+      active_from_ = now;
+      due_ = now;
+    }
     check(top_->migrate_ready_o == !active_expected, "cycle %lld: order ready %d while active %d", (long long)now,
           top_->migrate_ready_o, active_expected);
     for (int c = 0; c < kPcs; c++) {
@@ -468,6 +532,7 @@ class Bench {
       finish(done_now_);
       done_now_ = -1;
     }
+    find_start(now);
     max_in_flight_ = std::max(max_in_flight_, static_cast<int>(in_flight_.size()));
     check(static_cast<int>(in_flight_.size()) <= kInFlight, "cycle %lld: %zu lines in flight", (long long)now,
           in_flight_.size());
@@ -485,12 +550,18 @@ class Bench {
     return column == 0 || column == 6 || column == 12;
   }
 
-  // Earliest presentation of the next line, or -1 while its batch waits for the last one to drain
+  // Earliest presentation of the next line, or -1 while its batch may not start yet
   int64_t earliest_next() const {
-    if (accepted_ == 0) return active_from_ + 1;
-    if (!batch_start(accepted_)) return last_accept_ + 1;
-    if (!in_flight_.empty() || drained_at_ < last_accept_) return -1;
-    return std::max(batch_accept_ + std::max(settings_.pace, 1), drained_at_ + 1);
+    if (accepted_ > 0 && !batch_start(accepted_)) return last_accept_ + 1;
+    return start_at_ < 0 ? -1 : start_at_ + 1;
+  }
+
+  // The first cycle in which the next batch has drained its predecessor and is due or sees no host
+  // request; its first line is presented in the cycle after
+  void find_start(int64_t now) {
+    if (start_at_ >= 0 || active_from_ < 0 || accepted_ >= kLines || !batch_start(accepted_)) return;
+    if (accepted_ > 0 && (!in_flight_.empty() || drained_at_ < last_accept_)) return;
+    if (now >= due_ || host_empty_now_) start_at_ = now;
   }
 
   // The walk rules that apply when a line is first presented
@@ -503,6 +574,10 @@ class Bench {
     check(earliest >= 0, "cycle %lld: line %d starts a batch while %zu lines of the last one are in flight",
           (long long)now, line, in_flight_.size());
     check(now >= earliest, "cycle %lld: line %d presented, earliest %lld", (long long)now, line, (long long)earliest);
+    if (batch_start(line)) {
+      if (line == kLines - 4) last_batch_at_ = now;
+      due_ += pace_now_;
+    }
     if (settings_.exact_pace)
       check(now == earliest, "cycle %lld: line %d presented late, earliest %lld", (long long)now, line,
             (long long)earliest);
@@ -551,6 +626,7 @@ class Bench {
     in_flight_.insert(line);
     slots_held_.insert(entry.slot);
     if (batch_start(line)) {
+      start_at_ = -1;
       check(in_flight_.size() == 1, "cycle %lld: batch of line %d starts beside %zu lines", (long long)now, line,
             in_flight_.size() - 1);
       batch_accept_ = now;
@@ -673,6 +749,13 @@ class Bench {
   int expected_slot_ = -1;
   bool settled_ = false;
   int64_t batch_accept_ = -1;
+  int64_t due_ = -1;
+  int64_t start_at_ = -1;
+  int pace_now_ = 0;
+  int pace_next_ = -1;
+  bool pace_written_ = false;
+  bool host_empty_now_ = false;
+  int64_t last_batch_at_ = -1;
   int64_t drained_at_ = -1;
   bool held_[kPcs] = {};
   uint64_t held_req_[kPcs] = {};
@@ -705,6 +788,17 @@ int main(int argc, char** argv) {
   pointer_scrub.scrub_at_pointer = true;
   pointer_scrub.reset_at_line = 12;
   bench.migrate({0, 0x100, {0, 0}, {2, 9}}, pointer_scrub);
+
+  // Walk a region at the reset pace, which the reset above restored, with a host request always queued; the last batch is due after
+  // 3,071 paces
+  Settings reset_pace;
+  reset_pace.pace = kPaceReset;
+  reset_pace.pace_at_reset = true;
+  reset_pace.exact_pace = true;
+  reset_pace.check_last_due = true;
+  reset_pace.done_min = 3;
+  reset_pace.done_max = 12;
+  bench.migrate({0, 0x301, {0, 0}, {3, 0x60}}, reset_pace);
 
   // Run a fast PC, where each batch waits only for the last one to drain
   Settings fast;
@@ -747,6 +841,38 @@ int main(int argc, char** argv) {
   spaced.done_min = 2;
   spaced.done_max = 6;
   bench.migrate({0, 0x0C4, {4, 0x20}, {6, 0x41}}, spaced);
+
+  // Start every batch at once on a PC without host requests, though the pace is long
+  Settings idle;
+  idle.pace = 500;
+  idle.exact_pace = true;
+  idle.host_empty = true;
+  idle.done_min = 4;
+  idle.done_max = 9;
+  bench.migrate({1, 0x155, {3, 0x44}, {1, 0x2}}, idle);
+
+  // Host requests come and go while slow writes delay some batches past their due cycles, which the
+  // later batches make up
+  Settings bursty;
+  bursty.pace = 30;
+  bursty.exact_pace = true;
+  bursty.host_toggle = 0.03;
+  bursty.ready_chance = 0.7;
+  bursty.done_min = 5;
+  bursty.done_max = 60;
+  bursty.fault_chance = 0.002;
+  bench.migrate({0, 0x2E1, {1, 0x9}, {2, 0x31}}, bursty);
+
+  // Change the pace in the middle of a walk
+  Settings retimed;
+  retimed.pace = 50;
+  retimed.exact_pace = true;
+  retimed.host_toggle = 0.01;
+  retimed.done_min = 3;
+  retimed.done_max = 40;
+  retimed.pace_write_at_line = 3000;
+  retimed.pace_new = 20;
+  bench.migrate({1, 0x0A7, {2, 0x12}, {4, 0x7}}, retimed);
 
   // Reset in the middle of a walk, then a full migration afterwards
   Settings cut;

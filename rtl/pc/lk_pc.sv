@@ -49,6 +49,7 @@ module lk_pc
     output logic          [     TAG_W-1:0] migr_done_tag_o,
     output logic                           migr_done_poison_o,
     output logic                           migr_settled_o,
+    output logic                           sched_host_empty_o,
     input  logic                           ccol_inval_valid_i,
     input  logic          [          15:0] ccol_inval_slot_i,
     input  slot_class_t                    ccol_inval_class_i,
@@ -69,6 +70,8 @@ module lk_pc
 );
   /*verilator hier_block*/
   `include "lk_assert.svh"
+
+  localparam int unsigned HOST_QUEUED_W = ENTRY_W + 1;
 
   // Migration binding and completion
   logic                                           migr_enq;
@@ -204,6 +207,9 @@ module lk_pc
   logic                                           dec_wr_final;
   logic                                           rd_empty;
   logic                                           idle_q;
+  logic                      [ HOST_QUEUED_W-1:0] host_queued_d;
+  logic                      [ HOST_QUEUED_W-1:0] host_queued_q;
+  logic                                           sched_host_empty_q;
 
   // Codec
   logic                                           enc_valid_in;
@@ -241,6 +247,22 @@ module lk_pc
           cb_idle && slot_idle;
     end
   end
+
+  // Count host requests in the scheduler until their credits return
+  assign host_queued_d = host_queued_q + HOST_QUEUED_W'(sched_host_valid && sched_host_ready) -
+      HOST_QUEUED_W'(host_free);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_queued_q      <= '0;
+      sched_host_empty_q <= 1'b1;
+    end else begin
+      host_queued_q      <= host_queued_d;
+      sched_host_empty_q <= (host_queued_d == '0);
+    end
+  end
+
+  assign sched_host_empty_o = sched_host_empty_q;
 
   // Host intake
   lk_pc_host_in u_host_in (
@@ -677,6 +699,8 @@ module lk_pc
   assign idle_o        = idle_q;
   assign power_state_o = pwr_state;
 
+  `LK_ASSERT(HostCreditQueued, HOST_QUEUED_W'(host_free) <= host_queued_q)
+  `LK_ASSERT(HostQueuedBounded, host_queued_q <= HOST_QUEUED_W'(SCHED_DEPTH))
   `LK_ASSERT(PoolWriteSingle, !(dec_pool_valid && fwd_valid))
   // The scheduler registers hold_i, so a hold stops the commands of the cycle after next
   `LK_ASSERT(NothingWhileHeld, $past(hold, 2) |-> row_cmd.cmd == ROW_NOP && col_cmd.cmd == COL_NOP)

@@ -25,6 +25,7 @@ module lk_ras_migrate
     input  logic          [    NUM_PCS-1:0][TAG_W-1:0] done_tag_i,
     input  logic          [    NUM_PCS-1:0]            done_poison_i,
     input  logic          [    NUM_PCS-1:0]            settled_i,
+    input  logic          [    NUM_PCS-1:0]            host_empty_i,
     output migr_state_t   [    NUM_PCS-1:0]            migr_o,
     output logic                                       switch_valid_o,
     output logic          [       PC_W-1:0]            switch_pc_o,
@@ -39,6 +40,7 @@ module lk_ras_migrate
   `include "lk_assert.svh"
 
   localparam int unsigned PC_IDX_W = (NUM_PCS > 1) ? $clog2(NUM_PCS) : 1;
+  localparam logic signed [MIGR_LEAD_W-1:0] LEAD_MIN = {1'b1, {(MIGR_LEAD_W - 1) {1'b0}}};
 
   typedef enum logic [1:0] {
     MIGR_IDLE,
@@ -58,8 +60,10 @@ module lk_ras_migrate
   logic                               batch_open_q;
   logic          [   MIGR_SLOT_W-1:0] batch_count_d;
   logic          [   MIGR_SLOT_W-1:0] batch_count_q;
-  logic          [   MIGR_PACE_W-1:0] since_d;
-  logic          [   MIGR_PACE_W-1:0] since_q;
+  logic signed   [   MIGR_LEAD_W-1:0] lead_d;
+  logic signed   [   MIGR_LEAD_W-1:0] lead_q;
+  logic signed   [   MIGR_LEAD_W-1:0] lead_step;
+  logic                               first_q;
   logic                               valid_q;
   sched_req_t                         req_q;
   logic                               switch_q;
@@ -70,6 +74,7 @@ module lk_ras_migrate
   logic                               accept;
   logic                               last_accept;
   logic                               start;
+  logic                               batch_start;
   logic                               due;
   logic                               row_end;
   logic                               batch_end;
@@ -130,23 +135,27 @@ module lk_ras_migrate
     end
   end
 
-  // Count cycles since the first line of the last batch was accepted, as seen in the next cycle
+  // Add the pace one cycle late, in the cycle the batch's first line is presented. The next batch
+  // cannot start in that cycle, because the line just presented is still in the batch.
+  assign lead_step = first_q ? MIGR_LEAD_W'(pace_i) - MIGR_LEAD_W'(1) : '1;
+
+  // Step the lead of the next batch's due cycle, holding it at its floor
   always_comb begin
-    if (take_order) since_d = '1;
-    else if (accept && !batch_open_q) since_d = MIGR_PACE_W'(1);
-    else if (since_q != '1) since_d = since_q + 1'b1;
-    else since_d = since_q;
+    if (take_order) lead_d = '0;
+    else if (!first_q && (lead_q == LEAD_MIN)) lead_d = lead_q;
+    else lead_d = lead_q + lead_step;
   end
 
-  // Start a batch once the last one has written every line and the pace allows it, then present
-  // its lines back to back
+  // Start a batch once the last one has written every line and it is due or the PC has no host
+  // request, then present its lines back to back
   assign line_d = accept ? next_line_q + 1'b1 : next_line_q;
   assign last_accept = accept && (next_line_q == migr_line_t'(MIGR_LINES - 1));
   assign lines_left = (line_d < migr_line_t'(MIGR_LINES));
-  assign due = (since_d >= pace_i);
+  assign due = (lead_q <= 0) || host_empty_i[pc_idx];
   assign batch_ready = batch_open_d || ((busy_d == '0) && due);
   assign start = (state_q == MIGR_WALK) && (!valid_q || accept) && lines_left && slot_free &&
       batch_ready;
+  assign batch_start = start && !batch_open_d;
 
   assign drained = (busy_q == '0) && settled_i[pc_idx] && !release_q;
 
@@ -161,7 +170,8 @@ module lk_ras_migrate
       busy_q        <= '0;
       batch_open_q  <= 1'b0;
       batch_count_q <= '0;
-      since_q       <= '0;
+      lead_q        <= LEAD_MIN;
+      first_q       <= 1'b0;
       valid_q       <= 1'b0;
       req_q         <= '0;
       switch_q      <= 1'b0;
@@ -171,7 +181,8 @@ module lk_ras_migrate
       busy_q        <= busy_d;
       batch_open_q  <= batch_open_d;
       batch_count_q <= batch_count_d;
-      since_q       <= since_d;
+      lead_q        <= lead_d;
+      first_q       <= batch_start;
       next_line_q   <= line_d;
       switch_q      <= last_accept;
       release_q     <= (state_q == MIGR_DRAIN) && drained;
@@ -251,6 +262,37 @@ module lk_ras_migrate
     status_o.new_profile = new_q.profile;
   end
 
+`ifndef SYNTHESIS
+  // Track the due cycle apart from the lead, for the assertions
+  localparam int unsigned CHECK_CYCLE_W = 64;
+
+  logic [CHECK_CYCLE_W-1:0] check_cycle_q;
+  logic [CHECK_CYCLE_W-1:0] check_due_q;
+  logic                     check_due;
+  logic                     check_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_cycle_q <= '0;
+      check_due_q   <= '0;
+    end else begin
+      check_cycle_q <= check_cycle_q + 1'b1;
+      if (take_order) check_due_q <= check_cycle_q + 1'b1;
+      else if (first_q) check_due_q <= check_due_q + CHECK_CYCLE_W'(pace_i);
+    end
+  end
+
+  // Start conditions of a batch
+  assign check_due = (check_cycle_q >= check_due_q);
+  assign check_ready = (state_q == MIGR_WALK) && !valid_q && !batch_open_q && (busy_d == '0) &&
+      lines_left;
+`endif
+
+  `LK_ASSERT(BatchAfterDrain, batch_start |-> busy_d == '0)
+  `LK_ASSERT(BatchWhenDue, batch_start |-> check_due || host_empty_i[pc_idx])
+  `LK_ASSERT(BatchNotHeld, check_ready && (check_due || host_empty_i[pc_idx]) |-> batch_start)
+  `LK_ASSERT(NoBatchAfterFirst, first_q |-> !batch_start)
+  `LK_ASSERT(LeadMatchesDue, (state_q == MIGR_WALK) && !first_q |-> (lead_q <= 0) == check_due)
   `LK_ASSERT(OrderPcInRange, order_valid_i |-> (32'(order_pc_i) < NUM_PCS))
   `LK_ASSERT(RequestHeld, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
   `LK_ASSERT(RequestInOrder,

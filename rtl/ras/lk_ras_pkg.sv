@@ -43,8 +43,14 @@ package lk_ras_pkg;
   localparam int unsigned MIGR_LINE_W = PC_LINE_W - REGION_W;
   localparam int unsigned MIGR_LINES = 1 << MIGR_LINE_W;
   localparam int unsigned MIGR_COLUMN_W = COL_W;
+  localparam int unsigned MIGR_ROW_BATCHES = ((1 << MIGR_COLUMN_W) + MIGR_IN_FLIGHT - 1) / MIGR_IN_FLIGHT;
+  localparam int unsigned MIGR_BATCHES = (MIGR_LINES >> MIGR_COLUMN_W) * MIGR_ROW_BATCHES;
   localparam int unsigned MIGR_PACE_W = 16;
-  localparam logic [MIGR_PACE_W-1:0] MIGR_PACE_DEFAULT = MIGR_PACE_W'(32);
+  localparam int unsigned MIGR_LEAD_W = MIGR_PACE_W + $clog2(MIGR_BATCHES) + 1;
+
+  // Due spacing of the batches. 266 puts the last of 3,072 batches at 85% of the specification's
+  // 960,000-cycle re-profiling limit.
+  localparam logic [MIGR_PACE_W-1:0] MIGR_PACE_DEFAULT = MIGR_PACE_W'(266);
 
   typedef logic [MIGR_LINE_W:0] migr_line_t;
 

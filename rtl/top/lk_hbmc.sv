@@ -145,6 +145,7 @@ module lk_hbmc
   logic          [  NUM_PCS-1:0][    TAG_W-1:0] migr_done_tag;
   logic          [  NUM_PCS-1:0]                migr_done_poison;
   logic          [  NUM_PCS-1:0]                migr_settled;
+  logic          [  NUM_PCS-1:0]                sched_host_empty;
 
   // Defect unit and RAS unit: persistent records, migration orders, switch and release
   logic                                         persist_valid;
@@ -357,6 +358,7 @@ module lk_hbmc
         .migr_done_tag_o   (migr_done_tag[c]),
         .migr_done_poison_o(migr_done_poison[c]),
         .migr_settled_o    (migr_settled[c]),
+        .sched_host_empty_o(sched_host_empty[c]),
         .ccol_inval_valid_i(ccol_inval_valid[c]),
         .ccol_inval_slot_i (ccol_inval_slot),
         .ccol_inval_class_i(ccol_inval_class),
@@ -411,6 +413,7 @@ module lk_hbmc
       .migr_done_tag_i   (migr_done_tag),
       .migr_done_poison_i(migr_done_poison),
       .migr_settled_i    (migr_settled),
+      .migr_host_empty_i (sched_host_empty),
       .migrate_valid_i   (migrate_valid),
       .migrate_ready_o   (migrate_ready),
       .migrate_pc_i      (migrate_pc),
