@@ -19,6 +19,15 @@
 namespace cbcache {
 namespace {
 
+// Stop at the first failure when LK_STOP_ON_FAIL=1, as mutant runs set it
+bool stop_on_fail() {
+  static const bool stop = [] {
+    const char* value = std::getenv("LK_STOP_ON_FAIL");
+    return value != nullptr && std::strcmp(value, "1") == 0;
+  }();
+  return stop;
+}
+
 constexpr int kLines = 64;
 constexpr int kWays = 4;
 constexpr int kSets = 16;
@@ -173,7 +182,8 @@ class Bench {
       : seed_(seed), cycles_(cycles), rng_(seed), context_(new VerilatedContext) {
     context_->commandArgs(argc, argv);
     context_->randSeed(int(seed % 1000000) + 1);
-    context_->errorLimit(1000000);
+    context_->errorLimit(stop_on_fail() ? 1 : 1000000);
+    context_->assertOn(false);
     top_.reset(new Vlk_cbcache(context_.get(), "top"));
   }
 
@@ -236,12 +246,18 @@ class Bench {
     if (errors_[group] <= 5) std::printf("seed %llu: FAIL at cycle %lld (%s): %s\n", (unsigned long long)seed_,
                                          (long long)now_, kGroupNames[group], buf);
     if (errors_[group] > 200) stop_ = true;
+    if (stop_on_fail()) {
+      std::printf("cbcache: stopped at the first failure\n");
+      std::fflush(stdout);
+      std::exit(1);
+    }
   }
 
   // Hold reset for four cycles
   void reset() {
     top_->clk_i = 0;
     top_->rst_ni = 0;
+    context_->assertOn(true);
     clear_inputs();
     for (int k = 0; k < 4; k++) {
       top_->eval();

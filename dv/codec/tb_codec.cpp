@@ -1,6 +1,8 @@
 // OLS codec testbench
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
+#include <cstring>
 #include <memory>
 #include <random>
 #include <string>
@@ -14,6 +16,22 @@
 using namespace ols;
 
 namespace {
+
+// Stop at the first failure when LK_STOP_ON_FAIL=1, as mutant runs set it
+bool stop_on_fail() {
+  static const bool stop = [] {
+    const char* value = std::getenv("LK_STOP_ON_FAIL");
+    return value != nullptr && std::strcmp(value, "1") == 0;
+  }();
+  return stop;
+}
+
+void stop_here() {
+  if (!stop_on_fail()) return;
+  std::printf("codec: stopped at the first failure\n");
+  std::fflush(stdout);
+  std::exit(1);
+}
 
 constexpr int kProfiles = 8;
 constexpr int kLatency = 2;
@@ -272,10 +290,12 @@ class Bench {
  public:
   Bench() : dut_(new Vlk_ols_codec(&ctx_)), idle_rng_(0x1d1e) {
     // Count assertion failures instead of stopping at the first one
-    ctx_.errorLimit(1 << 30);
-    ctx_.fatalOnError(false);
+    ctx_.errorLimit(stop_on_fail() ? 1 : 1 << 30);
+    ctx_.fatalOnError(stop_on_fail());
+    ctx_.assertOn(false);
     dut_->clk_i = 0;
     dut_->rst_ni = 0;
+    ctx_.assertOn(true);
     drive_idle_enc();
     drive_idle_dec();
     for (int c = 0; c < 4; c++) {
@@ -380,7 +400,10 @@ class Bench {
         if (++stats_.columns % 5000 == 0)
           std::printf("  %s: %d columns\n", group_->name.c_str(), stats_.columns);
       }
-      if (bad) stats_.mismatches++;
+      if (bad) {
+        stats_.mismatches++;
+        stop_here();
+      }
 
       dut_->clk_i = 1;
       dut_->eval();
@@ -840,6 +863,7 @@ int main(int argc, char** argv) {
   const bool model_ok = model_check();
   std::printf("  model: %s\n", model_ok ? "pass" : "FAIL");
   (model_ok ? passed : failed)++;
+  if (!model_ok) stop_here();
 
   std::vector<Group> groups;
   groups.push_back(latency_group());
@@ -874,6 +898,7 @@ int main(int argc, char** argv) {
                 group.name.c_str(), stats.columns, stats.error_words, stats.ce_words,
                 stats.ue_words, stats.mismatches, ok ? "pass" : "FAIL");
     (ok ? passed : failed)++;
+    if (!ok) stop_here();
   }
 
   const int assertion_errors = bench.assertion_errors();

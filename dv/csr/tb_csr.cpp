@@ -3,6 +3,8 @@
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
+#include <cstring>
 #include <deque>
 #include <functional>
 #include <map>
@@ -26,6 +28,15 @@
 #endif
 
 namespace {
+
+// Stop at the first failure when LK_STOP_ON_FAIL=1, as mutant runs set it
+bool stop_on_fail() {
+  static const bool stop = [] {
+    const char* value = std::getenv("LK_STOP_ON_FAIL");
+    return value != nullptr && std::strcmp(value, "1") == 0;
+  }();
+  return stop;
+}
 
 constexpr unsigned kPcs = TB_NUM_PCS;
 constexpr unsigned kPorts = TB_NUM_PORTS;
@@ -277,6 +288,7 @@ class Bench {
   Bench() : context_(std::make_unique<VerilatedContext>()), rng_(kSeed) {
     context_->randReset(2);
     context_->randSeed(static_cast<int>(kSeed & 0x7FFFFFFF));
+    context_->assertOn(false);
     top_ = std::make_unique<Vtb_csr_top>(context_.get());
   }
 
@@ -313,6 +325,11 @@ class Bench {
         std::printf("\n");
         va_end(args);
       }
+      if (stop_on_fail()) {
+        std::printf("test %s: FAIL, stopped at the first failure\n", test_name_.c_str());
+        std::fflush(stdout);
+        std::exit(1);
+      }
     }
     return ok;
   }
@@ -344,6 +361,7 @@ class Bench {
 
   void reset(int cycles, bool hold_access) {
     top_->rst_ni = 0;
+    context_->assertOn(true);
     top_->psel_i = hold_access ? 1 : 0;
     top_->penable_i = hold_access ? 1 : 0;
     top_->eval();

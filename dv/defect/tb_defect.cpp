@@ -1,9 +1,11 @@
 // Row-selection testbench
 #include <algorithm>
 #include <array>
+#include <cstdarg>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <cstring>
 #include <deque>
 #include <functional>
 #include <map>
@@ -22,6 +24,24 @@
 #include "../coverage/coverage.h"
 
 namespace {
+
+// Stop at the first failure when LK_STOP_ON_FAIL=1, as mutant runs set it
+void stop_here() {
+  const char* stop = std::getenv("LK_STOP_ON_FAIL");
+  if (stop == nullptr || std::strcmp(stop, "1") != 0) return;
+  std::printf("defect: stopped at the first failure\n");
+  std::fflush(stdout);
+  std::exit(1);
+}
+
+void print_failure(const char* format, ...) __attribute__((format(printf, 1, 2)));
+void print_failure(const char* format, ...) {
+  std::va_list args;
+  va_start(args, format);
+  std::vprintf(format, args);
+  va_end(args);
+  stop_here();
+}
 
 constexpr uint32_t kWindowMask = LK_WINDOW_SIZE - 1;
 constexpr uint64_t kWatchdogCycles = 400000;
@@ -62,8 +82,10 @@ constexpr uint32_t kPcMask = (1u << kPcs) - 1;
 class Bench {
  public:
   Bench() : top_(new Vtb_defect_top) {
+    Verilated::assertOn(false);
     top_->clk_i = 0;
     top_->rst_ni = 0;
+    Verilated::assertOn(true);
     top_->reg_req_i = 0;
     top_->e_i = 1;
     top_->carve_k_i = 0;
@@ -135,7 +157,7 @@ class Bench {
   uint32_t read(uint32_t addr) {
     const uint64_t rsp = transfer(false, addr, 0);
     if ((rsp >> kRspErrorBit) & 1u) {
-      std::printf("  read of 0x%04x returned an error\n", addr);
+      print_failure("  read of 0x%04x returned an error\n", addr);
       errors_++;
     }
     return static_cast<uint32_t>(rsp);
@@ -205,6 +227,9 @@ class Bench {
     std::printf("  INVALIDATE %s (cycle %llu, PC %u, slot %u)\n", what, static_cast<unsigned long long>(cycles_),
                 inval_.pc, inval_.slot);
     inval_errors_++;
+
+    // Stop only where the run counts these errors, which the short fold-limit run does not
+    if (kFoldLimit >= 16) stop_here();
   }
 
   Vtb_defect_top* top_;
@@ -341,7 +366,7 @@ class Checker {
                 preloaded ? "expected" : "pushed", limit, e);
     bool ok = true;
     auto fail = [&](const char* what) {
-      std::printf("  MISMATCH %s\n", what);
+      print_failure("  MISMATCH %s\n", what);
       ok = false;
     };
 
@@ -580,14 +605,14 @@ class Checker {
     for (; inval_checked_ < seen.size(); inval_checked_++) {
       const Invalidate& got = seen[inval_checked_];
       if (inval_checked_ >= expected_inval_.size()) {
-        std::printf("  MISMATCH unexpected invalidate: PC %u, slot %u, class %u\n", got.pc, got.slot, got.cls);
+        print_failure("  MISMATCH unexpected invalidate: PC %u, slot %u, class %u\n", got.pc, got.slot, got.cls);
         ok = false;
         continue;
       }
       const Invalidate& want = expected_inval_[inval_checked_];
       if (got.pc != want.pc || got.slot != want.slot || got.cls != want.cls) {
-        std::printf("  MISMATCH invalidate: PC %u, slot %u, class %u, expected PC %u, slot %u, class %u\n", got.pc,
-                    got.slot, got.cls, want.pc, want.slot, want.cls);
+        print_failure("  MISMATCH invalidate: PC %u, slot %u, class %u, expected PC %u, slot %u, class %u\n", got.pc,
+                      got.slot, got.cls, want.pc, want.slot, want.cls);
         ok = false;
       }
     }
@@ -597,8 +622,8 @@ class Checker {
       const bool held = allow_waiting && expected_inval_.size() == seen.size() + 1 && bench_.inval_pending() &&
                         waiting.pc == want.pc && waiting.slot == want.slot && waiting.cls == want.cls;
       if (!held) {
-        std::printf("  MISMATCH %zu invalidates missing, first PC %u, slot %u, class %u\n",
-                    expected_inval_.size() - seen.size(), want.pc, want.slot, want.cls);
+        print_failure("  MISMATCH %zu invalidates missing, first PC %u, slot %u, class %u\n",
+                      expected_inval_.size() - seen.size(), want.pc, want.slot, want.cls);
         ok = false;
       }
     }
@@ -626,7 +651,7 @@ class Checker {
   void run_refused(const std::string& name, uint32_t region, bool from_current) {
     bool ok = true;
     auto fail = [&](const char* what) {
-      std::printf("  MISMATCH %s\n", what);
+      print_failure("  MISMATCH %s\n", what);
       ok = false;
     };
     const uint32_t pc = region % kPcs;
@@ -673,7 +698,7 @@ class Checker {
       passed_++;
     } else {
       failed_++;
-      std::printf("  FAIL %s\n", name.c_str());
+      print_failure("  FAIL %s\n", name.c_str());
     }
   }
 
@@ -702,7 +727,7 @@ void check_register_rules(Bench& bench, int& rule_failures) {
   std::printf("case register rules\n");
   auto expect = [&](bool got, bool want, const char* what) {
     if (got != want) {
-      std::printf("  MISMATCH %s\n", what);
+      print_failure("  MISMATCH %s\n", what);
       rule_failures++;
     }
   };
@@ -988,7 +1013,7 @@ bool run_march(Bench& bench, Checker& checker, const MarchCase& test) {
               test.blocks, test.defects.cells.size(), test.region, pc);
   bool ok = true;
   auto fail = [&](const std::string& what) {
-    std::printf("  MISMATCH %s\n", what.c_str());
+    print_failure("  MISMATCH %s\n", what.c_str());
     ok = false;
   };
 
@@ -1042,7 +1067,7 @@ bool run_march(Bench& bench, Checker& checker, const MarchCase& test) {
   bench.attach(nullptr);
   if (status & LK_DEFECT_MARCH_STATUS_BUSY_MASK) {
     fail("march still busy after " + std::to_string(waited) + " cycles");
-    std::printf("  FAIL %s\n", test.name.c_str());
+    print_failure("  FAIL %s\n", test.name.c_str());
     return false;
   }
 
@@ -1066,7 +1091,7 @@ bool run_march(Bench& bench, Checker& checker, const MarchCase& test) {
   std::printf("  %llu requests, %llu responses out of order, %u failing words (model %zu), %u cycles\n",
               static_cast<unsigned long long>(memory.requests),
               static_cast<unsigned long long>(memory.reordered), fail_words, all.size(), cycles);
-  if (!ok) std::printf("  FAIL %s\n", test.name.c_str());
+  if (!ok) print_failure("  FAIL %s\n", test.name.c_str());
 
   // Select from the list the march left, against the selector fed with the model's list
   std::vector<lk::ErasureRecord> expected = held;
@@ -1124,8 +1149,8 @@ bool pools_match(Bench& bench, Checker& checker) {
     const uint32_t available = (status & LK_DEFECT_POOL_STATUS_AVAILABLE_MASK) >> LK_DEFECT_POOL_STATUS_AVAILABLE_SHIFT;
     const uint32_t queued = (status & LK_DEFECT_POOL_STATUS_QUEUED_MASK) >> LK_DEFECT_POOL_STATUS_QUEUED_SHIFT;
     if (available != checker.pool(c).available() || queued != checker.pool(c).queued()) {
-      std::printf("  MISMATCH pool %d: %u available, %u queued, model %u and %u\n", c, available, queued,
-                  checker.pool(c).available(), checker.pool(c).queued());
+      print_failure("  MISMATCH pool %d: %u available, %u queued, model %u and %u\n", c, available, queued,
+                    checker.pool(c).available(), checker.pool(c).queued());
       ok = false;
     }
   }
@@ -1138,7 +1163,7 @@ bool run_pool_cases(Bench& bench, Checker& checker, uint32_t& region) {
   bool ok = true;
   auto expect = [&](bool got, bool want, const char* what) {
     if (got != want) {
-      std::printf("  MISMATCH %s\n", what);
+      print_failure("  MISMATCH %s\n", what);
       ok = false;
     }
   };
@@ -1296,8 +1321,8 @@ class BootMemory {
       const Line want = stored_line(list_payload(list, overflow, region, column));
       const Line* got = find(pc, list_line(limit, region, column));
       if (!got || got->lane != want.lane) {
-        std::printf("  MISMATCH list of PC %u region %u, column %u %s\n", pc, region, column,
-                    got ? "differs" : "not written");
+        print_failure("  MISMATCH list of PC %u region %u, column %u %s\n", pc, region, column,
+                      got ? "differs" : "not written");
         ok = false;
       }
     }
@@ -1355,7 +1380,7 @@ bool run_boot(Bench& bench, Checker& checker, const BootCase& test) {
               test.last, test.pc_mask, test.blocks);
   bool ok = true;
   auto fail = [&](const std::string& what) {
-    std::printf("  MISMATCH %s\n", what.c_str());
+    print_failure("  MISMATCH %s\n", what.c_str());
     ok = false;
   };
 
@@ -1648,7 +1673,7 @@ bool run_list_cases(Bench& bench, Checker& checker) {
   bool ok = true;
   auto expect = [&](bool got, const std::string& what) {
     if (!got) {
-      std::printf("  MISMATCH %s\n", what.c_str());
+      print_failure("  MISMATCH %s\n", what.c_str());
       ok = false;
     }
   };
@@ -1808,7 +1833,7 @@ bool run_online_cases(Bench& bench, Checker& checker, uint32_t& next_region) {
   bool ok = true;
   auto expect = [&](bool got, const std::string& what) {
     if (!got) {
-      std::printf("  MISMATCH %s\n", what.c_str());
+      print_failure("  MISMATCH %s\n", what.c_str());
       ok = false;
     }
   };
@@ -2122,7 +2147,7 @@ bool run_invalidate_cases(Bench& bench, Checker& checker, uint32_t& next_region)
   bool ok = true;
   auto expect = [&](bool got, const std::string& what) {
     if (!got) {
-      std::printf("  MISMATCH %s\n", what.c_str());
+      print_failure("  MISMATCH %s\n", what.c_str());
       ok = false;
     }
   };
@@ -2426,7 +2451,7 @@ int main(int argc, char** argv) {
     auto run_found = [&](const std::string& name, const std::vector<lk::ErasureRecord>& list, int e,
                          int stated) {
       if (list.empty()) {
-        std::printf("case %s: no list found\n  FAIL %s\n", name.c_str(), name.c_str());
+        print_failure("case %s: no list found\n  FAIL %s\n", name.c_str(), name.c_str());
         search_failures++;
         return;
       }
@@ -2472,7 +2497,7 @@ int main(int argc, char** argv) {
       int free_profile = 1;
       while (free_profile < 6 && ((busy >> free_profile) & 1u)) free_profile++;
       if (!checker.assign_mask(target, free_profile, start)) {
-        std::printf("case 17 words: the start profile could not be installed\n  FAIL 17 words\n");
+        print_failure("case 17 words: the start profile could not be installed\n  FAIL 17 words\n");
         search_failures++;
       } else {
         checker.run("17 words from a reduced profile", list, limit, 0, target, true);
@@ -2674,7 +2699,7 @@ int main(int argc, char** argv) {
     if (run_duration) run_boot(bench, checker, boot);
   }
 
-  if (!checker.invalidates_match(false)) std::printf("  FAIL invalidates at the end\n");
+  if (!checker.invalidates_match(false)) print_failure("  FAIL invalidates at the end\n");
   const int failed = checker.failed() + (rule_failures ? 1 : 0) + search_failures + march_failures +
                      bench.errors() + bench.inval_errors() + (checker.invalidates_match(false) ? 0 : 1);
   lk::write_coverage("defect");

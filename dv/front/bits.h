@@ -2,7 +2,9 @@
 #pragma once
 
 #include <cstdint>
+#include <cstdio>
 #include <cstdlib>
+#include <cstring>
 #include <vector>
 
 #include "verilated.h"
@@ -114,10 +116,27 @@ class Rng {
   uint64_t state_;
 };
 
-// Count assertion failures as test errors instead of stopping, so the summary is printed
+// Stop at the first failure when LK_STOP_ON_FAIL=1, as mutant runs set it
+inline bool stop_on_fail() {
+  static const bool stop = [] {
+    const char* value = std::getenv("LK_STOP_ON_FAIL");
+    return value != nullptr && std::strcmp(value, "1") == 0;
+  }();
+  return stop;
+}
+
+inline void stop_here() {
+  if (!stop_on_fail()) return;
+  std::printf("front: stopped at the first failure\n");
+  std::fflush(stdout);
+  std::exit(1);
+}
+
+// Count assertion failures as test errors instead of stopping, so the summary is printed, except in a run
+// that stops at the first failure
 inline void keep_running_on_assertions() {
-  Verilated::threadContextp()->fatalOnError(false);
-  Verilated::threadContextp()->errorLimit(1000000);
+  Verilated::threadContextp()->fatalOnError(stop_on_fail());
+  Verilated::threadContextp()->errorLimit(stop_on_fail() ? 1 : 1000000);
 }
 
 inline bool assertion_fired() {

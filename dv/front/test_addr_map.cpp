@@ -68,6 +68,7 @@ class Bench {
                   (unsigned long long)addr, 1u << width, cfg_.granule, cfg_.column_low, cfg_.xor_en,
                   cfg_.carve_k, what);
     errors++;
+    stop_here();
   }
 };
 
@@ -84,6 +85,7 @@ int main(int argc, char** argv) {
     bool ok = bench.errors == errors_before;
     std::printf("%s: %s\n", ok ? "PASS" : "FAIL", name.c_str());
     (ok ? passed : failed)++;
+    if (!ok) stop_here();
   };
   const unsigned carve_values[] = {0, 1, 113, 512, 1023, 1024};
 

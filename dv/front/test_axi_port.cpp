@@ -270,6 +270,7 @@ class Bench {
   void start() {
     dut_->clk_i = 0;
     dut_->rst_ni = 0;
+    Verilated::assertOn(true);
     dut_->hold_i = 0;
     set_cfg(cfg);
     dut_->eval();
@@ -739,12 +740,14 @@ class Bench {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   keep_running_on_assertions();
+  Verilated::assertOn(false);
   int passed = 0;
   int failed = 0;
   Bench bench(test_seed(5));
   auto report = [&](const char* name, bool ok) {
     std::printf("%s: %s\n", ok ? "PASS" : "FAIL", name);
     (ok ? passed : failed)++;
+    if (!ok) stop_here();
   };
 
   Cfg cfg;

@@ -70,6 +70,7 @@ class Bench {
 
   void reset() {
     dut_->rst_ni = 0;
+    Verilated::assertOn(true);
     dut_->clk_i = 0;
     dut_->eval();
     for (int i = 0; i < 3; i++) tick_clock();
@@ -453,11 +454,13 @@ class Bench {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   keep_running_on_assertions();
+  Verilated::assertOn(false);
   int passed = 0;
   int failed = 0;
   auto report = [&](const char* name, bool ok) {
     std::printf("%s: %s\n", ok ? "PASS" : "FAIL", name);
     (ok ? passed : failed)++;
+    if (!ok) stop_here();
   };
 
   Bench bench(test_seed(7));

@@ -19,6 +19,22 @@
 
 namespace {
 
+// Stop at the first failed test when LK_STOP_ON_FAIL=1, as mutant runs set it
+bool stop_on_fail() {
+  static const bool stop = [] {
+    const char* value = std::getenv("LK_STOP_ON_FAIL");
+    return value != nullptr && std::strcmp(value, "1") == 0;
+  }();
+  return stop;
+}
+
+void stop_here() {
+  if (!stop_on_fail()) return;
+  printf("march: stopped at the first failure\n");
+  fflush(stdout);
+  std::exit(1);
+}
+
 constexpr int kBlockColumns = 16;
 constexpr int kRegionBlocks = 1024;
 constexpr int kDataBits = 512;
@@ -122,7 +138,8 @@ class Bench {
  public:
   Bench(int argc, char** argv) : context_(new VerilatedContext) {
     context_->commandArgs(argc, argv);
-    context_->errorLimit(1000000);
+    context_->errorLimit(stop_on_fail() ? 1 : 1000000);
+    context_->assertOn(false);
     top_.reset(new Vtb_march_top(context_.get(), "top"));
   }
 
@@ -146,6 +163,7 @@ class Bench {
 
   void reset() {
     top_->rst_ni = 0;
+    context_->assertOn(true);
     top_->start_i = 0;
     top_->req_ready_i = 0;
     top_->rsp_valid_i = 0;
@@ -265,6 +283,7 @@ bool Bench::run_fill(const FillTest& test) {
   for (const std::string& e : errors) printf("  %s\n", e.c_str());
   fflush(stdout);
   (ok ? passed : failed)++;
+  if (!ok) stop_here();
   return ok;
 }
 
@@ -549,6 +568,7 @@ bool Bench::run(const Test& test) {
   for (const auto& text : errors) printf("march:   %s\n", text.c_str());
   fflush(stdout);
   (ok ? passed : failed)++;
+  if (!ok) stop_here();
   return ok;
 }
 

@@ -99,10 +99,10 @@ def apply(row, tree):
     return index + 1
 
 
-def run(command, timeout=None):
+def run(command, timeout=None, env=None):
     # Start a new process group, so that a time-out also stops the simulator under make
     process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                               start_new_session=True)
+                               start_new_session=True, env=env)
     try:
         output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
@@ -151,7 +151,9 @@ def run_one(row, work, timeout, keep, revision, proved, coverage):
     make = ["make", "--no-print-directory", "-C", tree, f"BUILD={build}", f"COVERAGE={coverage}",
             "MUTANT_AFTER_TESTS=0"]
 
-    # Stop at the first stage whose test fails, because the row is then killed whatever the rest would show
+    # Stop at the first stage whose test fails, because the row is then killed whatever the rest would show.
+    # Each bench also stops at its own first failed check (LK_STOP_ON_FAIL=1), which a normal run never sets.
+    stop = dict(os.environ, LK_STOP_ON_FAIL="1")
     status, tail, stage, ran = "survived", "", "", 0
     for stage in stages(make, row["test"]):
         if not holds(make, stage, row["file"]):
@@ -162,7 +164,7 @@ def run_one(row, work, timeout, keep, revision, proved, coverage):
         if code != 0:
             status, tail = "build-error", output[-3000:]
             break
-        code, output = run(make + [stage], timeout)
+        code, output = run(make + [stage], timeout, stop)
         if code is None:
             status, tail = "survived-timeout", ""
             break

@@ -2,7 +2,7 @@
 PC_SMOKE_BUILD := $(BUILD)/pc_smoke
 PC_SMOKE_VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal --x-assign unique --x-initial unique \
   $(VERILATOR_OPT) +incdir+rtl/common +incdir+dv/pc_smoke $(BENCH_CXX_OPT)
-PC_SMOKE_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7
+PC_SMOKE_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7 $(if $(filter 1,$(LK_STOP_ON_FAIL)),+stop_on_fail)
 PC_SMOKE_BENCHES := refresh power phy_if pc
 
 PC_SMOKE_SRC_refresh := rtl/pkg/lk_pkg.sv rtl/pc/lk_refresh.sv dv/pc_smoke/tb_refresh.sv

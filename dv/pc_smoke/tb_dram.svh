@@ -278,6 +278,11 @@ function automatic tim_status_t status_at(longint t);
   return st;
 endfunction
 
+// Stop at the first failure under +stop_on_fail, which mutant runs pass
+function automatic void stop_here();
+  if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failure");
+endfunction
+
 function automatic void model_error(string what);
   model_errors++;
   if (model_errors <= 10) $display("  model: cycle %0d: %s", cycle_now, what);

@@ -242,6 +242,7 @@ lk_pc u_dut (
   function automatic void error(string what);
     errors++;
     if (errors <= 20) $display("  error: cycle %0d: %s", cycle_now, what);
+    stop_here();
   endfunction
 
   // Check column of a line of a degraded region, as the carve-out layout places it
@@ -706,6 +707,7 @@ lk_pc u_dut (
     end else begin
       failed++;
       $display("FAIL %s (%s)", name, detail);
+      stop_here();
     end
   endtask
 
@@ -866,6 +868,7 @@ lk_pc u_dut (
     int reads_before;
     int poison_before;
     pc_addr_t la;
+    $assertoff;
     passed = 0;
     failed = 0;
     errors = 0;
@@ -918,6 +921,7 @@ lk_pc u_dut (
     for (int b = 0; b < NUM_BANKS; b++) open_row[b] = 0;
     model_reset();
     rst_n = 0;
+    $asserton;
     run(3);
     rst_n = 1;
 

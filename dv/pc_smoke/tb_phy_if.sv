@@ -115,6 +115,12 @@ module tb_phy_if;
   function automatic void error(string what);
     errors++;
     if (errors <= 10) $display("  error: cycle %0d: %s", cycle, what);
+    stop_here();
+  endfunction
+
+  // Stop at the first failure under +stop_on_fail, which mutant runs pass
+  function automatic void stop_here();
+    if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failure");
   endfunction
 
   // Stand in for the scheduler, the PHY and the refresh credit
@@ -221,6 +227,7 @@ module tb_phy_if;
     end else begin
       failed++;
       $display("FAIL %s (%s)", name, detail);
+      stop_here();
     end
   endtask
 
@@ -255,6 +262,7 @@ module tb_phy_if;
   initial begin
     int ack_after;
     int ack_max;
+    $assertoff;
     passed = 0;
     failed = 0;
     errors = 0;
@@ -274,6 +282,7 @@ module tb_phy_if;
     first_cmd_at = NEVER_CYCLE;
     outstanding = 0;
     rst_n = 0;
+    $asserton;
     repeat (3) @(negedge clk);
     rst_n = 1;
 

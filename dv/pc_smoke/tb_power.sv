@@ -240,11 +240,13 @@ lk_power u_dut (
     end else begin
       failed++;
       $display("FAIL %s (%s)", name, detail);
+      stop_here();
     end
   endtask
 
   initial begin
     int gap;
+    $assertoff;
     passed = 0;
     failed = 0;
     rng = SEED;
@@ -252,6 +254,7 @@ lk_power u_dut (
     temp = 2'd0;
     cfg = '{pd_enable: 1'b1, sr_enable: 1'b1, pd_idle: 16'(PD_IDLE), sr_idle: 20'(SR_IDLE), ccol_idle: 16'd256};
     rst_n = 0;
+    $asserton;
 
     $display("power: bursts with gaps around the power-down timer");
     restart();

@@ -278,6 +278,7 @@ lk_refresh u_dut (
     end else begin
       failed++;
       $display("FAIL %s (%s)", name, detail);
+      stop_here();
     end
   endtask
 
@@ -305,11 +306,13 @@ lk_refresh u_dut (
     int refabs_before;
     int switched_urgent;
     int most_owed;
+    $assertoff;
     passed = 0;
     failed = 0;
     rng = SEED;
     tp = TIMING_DEFAULT;
     rst_n = 0;
+    $asserton;
 
     $display("refresh: idle per-bank at 1x");
     restart('{enable: 1'b1, mode: REF_PER_BANK}, 2'd0);

@@ -2,6 +2,8 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
+#include <cstring>
 #include <deque>
 #include <map>
 #include <memory>
@@ -54,6 +56,14 @@ void fail(const char* format, ...) {
   va_end(args);
   if (failures < 40) std::printf("FAIL: %s\n", text);
   failures++;
+
+  // Stop at the first failure when LK_STOP_ON_FAIL=1, as mutant runs set it
+  const char* stop = std::getenv("LK_STOP_ON_FAIL");
+  if (stop != nullptr && std::strcmp(stop, "1") == 0) {
+    std::printf("ras-suspect: stopped at the first failure\n");
+    std::fflush(stdout);
+    std::exit(1);
+  }
 }
 
 void expect(bool condition, const char* what) {
@@ -234,6 +244,7 @@ class TableModel {
 class Bench {
  public:
   Bench() : top_(new Vlk_ras_suspect), rng_(7) {
+    Verilated::assertOn(false);
     masks_[0] = ols::profile0_mask();
     masks_[1] = ols::profile0_mask();
     for (int r = 32; r < 64; r++) masks_[1].set(r, true);
@@ -344,6 +355,7 @@ class Bench {
 
   void reset(bool clear_model) {
     top_->rst_ni = 0;
+    Verilated::assertOn(true);
     top_->clk_i = 0;
     top_->eval();
     top_->clk_i = 1;

@@ -45,6 +45,15 @@ const char* const kGroupNames[kGroups] = {"timing",     "bank state",       "lin
                                           "age and progress bounds", "pick and direction", "hold, block and aux",
                                           "command fields", "check-column lines", "RTL assertions"};
 
+// Stop at the first failure when LK_STOP_ON_FAIL=1, as mutant runs set it
+bool stop_on_fail() {
+  static const bool stop = [] {
+    const char* value = std::getenv("LK_STOP_ON_FAIL");
+    return value != nullptr && std::strcmp(value, "1") == 0;
+  }();
+  return stop;
+}
+
 // An urgent entry needs at most three column phases (PRE, ACT, column: about 64 cycles each with
 // tFAW and turnaround), two decodes and a drain of 32 writes, so 512 cycles bound the oldest entry.
 constexpr int64_t kOldestBound = 512;
@@ -216,7 +225,8 @@ class Bench {
       : cfg_(cfg), rng_(cfg.seed), timing_(0), context_(new VerilatedContext) {
     context_->commandArgs(argc, argv);
     context_->randSeed(int(cfg.seed % 1000000) + 1);
-    context_->errorLimit(1000000);
+    context_->errorLimit(stop_on_fail() ? 1 : 1000000);
+    context_->assertOn(false);
     top_.reset(new Vtb_sched_top(context_.get(), "top"));
     index_owner_.fill(-1);
     id_owner_.assign(kIds, -1);
@@ -247,6 +257,11 @@ class Bench {
                   (unsigned long long)cfg_.seed, cfg_.name.c_str(), kGroupNames[g]);
     }
     std::fflush(stdout);
+    if (stop_on_fail()) {
+      std::printf("sched: stopped at the first failure\n");
+      std::fflush(stdout);
+      std::exit(1);
+    }
   }
   void expect(Group g, bool ok, int64_t cycle, const std::function<std::string()>& message) {
     if (ok) pass(g);
@@ -2582,6 +2597,7 @@ void Bench::run() {
   drive(AuxRequest{});
   top_->eval();
   top_->rst_ni = 0;
+  context_->assertOn(true);
   top_->eval();
   const int mrs_values[4] = {kRl, kWl, kWr, kRtp};
   for (; now_ < kResetCycles; now_++) {

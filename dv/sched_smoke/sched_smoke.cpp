@@ -2,6 +2,8 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
+#include <cstring>
 #include <deque>
 #include <map>
 #include <memory>
@@ -14,6 +16,22 @@
 #include "../coverage/coverage.h"
 
 namespace {
+
+// Stop at the first failure when LK_STOP_ON_FAIL=1, as mutant runs set it
+bool StopOnFail() {
+  static const bool stop = [] {
+    const char* value = std::getenv("LK_STOP_ON_FAIL");
+    return value != nullptr && std::strcmp(value, "1") == 0;
+  }();
+  return stop;
+}
+
+void StopHere() {
+  if (!StopOnFail()) return;
+  std::printf("sched_smoke: stopped at the first failure\n");
+  std::fflush(stdout);
+  std::exit(1);
+}
 
 // Default parameter set, controller cycles
 constexpr int64_t kRcd = 7, kRp = 7, kRas = 16, kRc = 23, kRrdS = 1, kRrdL = 2, kFaw = 8;
@@ -101,6 +119,7 @@ class TimingChecker {
       std::printf(fmt, a...);
       std::printf("\n");
     }
+    if (!quiet_) StopHere();
   }
   void Need(int64_t t, bool ok, const char* what) {
     if (!ok) Fail(t, "%s", what);
@@ -287,8 +306,9 @@ class Bench {
  public:
   explicit Bench(const Scenario& s) : s_(s), rng_(s.seed) {
     ctx_ = std::make_unique<VerilatedContext>();
-    ctx_->fatalOnError(false);
-    ctx_->errorLimit(1000000);
+    ctx_->fatalOnError(StopOnFail());
+    ctx_->errorLimit(StopOnFail() ? 1 : 1000000);
+    ctx_->assertOn(false);
     ctx_->randReset(2);
     ctx_->randSeed(static_cast<int>(s.seed));
     top_ = std::make_unique<Vsched_smoke_tb>(ctx_.get());
@@ -332,10 +352,12 @@ class Bench {
       std::printf(fmt, a...);
       std::printf("\n");
     }
+    StopHere();
   }
 
   void Reset() {
     top_->rst_ni = 0;
+    ctx_->assertOn(true);
     Drive();
     for (int i = 0; i < 4; i++) Tick();
     top_->rst_ni = 1;
@@ -933,6 +955,7 @@ int main(int argc, char** argv) {
     std::printf("sched_smoke: timing checker self-test\n");
     bool ok = CheckerSelfTest();
     std::printf("sched_smoke: timing checker self-test %s\n", ok ? "passed" : "FAILED");
+    if (!ok) StopHere();
     (ok ? passed : failed)++;
   }
   for (const Scenario& s : scenarios) {
@@ -942,6 +965,7 @@ int main(int argc, char** argv) {
     bool ok = bench.Run();
     lk::write_coverage("sched-smoke");
     std::printf("sched_smoke: %s %s\n", s.name.c_str(), ok ? "passed" : "FAILED");
+    if (!ok) StopHere();
     (ok ? passed : failed)++;
   }
   std::printf("%d passed, %d failed\n", passed, failed);
