@@ -62,7 +62,9 @@ rtl/ras/lk_defect.sv
 rtl/ras/lk_defect_assign.sv
 rtl/ras/lk_defect_boot.sv
 rtl/ras/lk_defect_core.sv
+rtl/ras/lk_defect_profiles.sv
 rtl/ras/lk_defect_regs.sv
+rtl/ras/lk_defect_regs_decode.sv
 rtl/ras/lk_defect_store.sv
 rtl/ras/lk_defect_fill.sv
 rtl/ras/lk_defect_pool.sv

@@ -7,8 +7,8 @@ DEFECT_RTL  := rtl/pkg/lk_pkg.sv rtl/ecc/lk_ols_h_pkg.sv rtl/ras/lk_ras_pkg.sv r
   rtl/ras/lk_defect_xfer.sv rtl/ras/lk_defect_online.sv \
   rtl/ras/lk_defect_march_encode.sv rtl/ras/lk_defect_march_store.sv rtl/ras/lk_defect_march.sv \
   rtl/ras/lk_defect_pool.sv rtl/ras/lk_defect_assign.sv rtl/ras/lk_defect_fill.sv \
-  rtl/ras/lk_defect_boot.sv rtl/ras/lk_defect_store.sv rtl/ras/lk_defect_core.sv rtl/ras/lk_defect_regs.sv \
-  rtl/ras/lk_defect.sv \
+  rtl/ras/lk_defect_boot.sv rtl/ras/lk_defect_store.sv rtl/ras/lk_defect_core.sv rtl/ras/lk_defect_profiles.sv \
+  rtl/ras/lk_defect_regs.sv rtl/ras/lk_defect_regs_decode.sv rtl/ras/lk_defect.sv \
   dv/defect/tb_defect_top.sv
 DEFECT_CXX  := dv/defect/tb_defect.cpp dv/model/ols_select.cpp dv/model/defect_map.cpp \
   dv/model/ols_codec.cpp

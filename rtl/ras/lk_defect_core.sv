@@ -145,172 +145,155 @@ module lk_defect_core
 );
   `include "lk_assert.svh"
 
-  localparam int unsigned FIRST_FREE = 1;
-  localparam int unsigned LAST_FREE = NUM_PROFILES - 2;
-  localparam int unsigned NUM_FREE = LAST_FREE - FIRST_FREE + 1;
-  localparam profile_id_t LAST_PROFILE = profile_id_t'(NUM_PROFILES - 1);
-
-  // Installable masks and slot classes
-  profile_mask_t   [     NUM_FREE-1:0] mask_q;
-  slot_class_t     [ NUM_PROFILES-1:0] profile_class_q;
-  slot_class_t                         engine_class_q;
-  slot_class_t                         select_class;
-  logic                                select_pending;
-  profile_id_t                         current_profile;
-  logic            [    SLOT_ID_W-1:0] current_slot;
-
-  // Selection launch
-  logic                                read_q;
-  logic                                launch_q;
-  logic            [         PC_W-1:0] select_pc_q;
-  region_t                             select_region_q;
-  logic                                select_current_q;
-  logic                                refused_q;
-  logic                                no_slot_q;
-  logic                                select_event_q;
-  logic                                refuse;
-  profile_id_t                         launch_profile_q;
-  logic                                select_start;
-  logic            [         PC_W-1:0] select_pc;
-  region_t                             select_region;
+  // Profiles and selection
+  slot_class_t                   select_class;
+  logic                          select_pending;
+  profile_id_t                   current_profile;
+  logic          [SLOT_ID_W-1:0] current_slot;
+  logic                          select_start;
+  logic          [     PC_W-1:0] select_pc;
+  region_t                       select_region;
+  logic                          engine_list_re;
+  list_idx_t                     engine_list_raddr;
+  logic                          engine_probe_done;
+  logic                          engine_probe_pass;
+  logic                          engine_busy;
+  logic                          engine_done;
+  logic                          engine_online;
+  profile_id_t                   engine_profile;
 
   // Pools
-  logic            [    NUM_POOLS-1:0] assign_take;
-  logic            [    NUM_POOLS-1:0] pool_take;
-  logic            [    NUM_POOLS-1:0] pool_ok;
-  quarter_t        [    NUM_POOLS-1:0] pool_slot;
-  logic            [    NUM_POOLS-1:0] pool_give;
-  quarter_t                            pool_give_slot;
-  logic                                slot_exhausted_q;
+  logic          [NUM_POOLS-1:0] assign_take;
+  logic          [NUM_POOLS-1:0] pool_take;
+  logic          [NUM_POOLS-1:0] pool_ok;
+  quarter_t      [NUM_POOLS-1:0] pool_slot;
+  logic          [NUM_POOLS-1:0] pool_give;
+  quarter_t                      pool_give_slot;
+  logic                          slot_exhausted_q;
 
-  // List store and selection engine
-  erasure_rec_t                        list_rdata;
-  logic                                engine_list_re;
-  list_idx_t                           engine_list_raddr;
-  logic                                engine_probe_done;
-  logic                                engine_probe_pass;
-  profile_mask_t                       start_mask;
-  logic            [ NUM_PROFILES-1:0] profile_installed;
-  logic            [ NUM_PROFILES-1:0] profile_free;
-  logic                                engine_busy;
-  logic                                engine_done;
-  select_outcome_e                     engine_outcome;
-  profile_mask_t                       engine_mask;
-  fold_count_t                         engine_folded;
-  profile_id_t                         engine_profile;
-  logic                                engine_install;
-  logic            [CYCLE_COUNT_W-1:0] engine_cycles;
+  // List store read data
+  erasure_rec_t                  list_rdata;
 
   // Boot flow and zero fill
-  logic                                boot_busy;
-  logic            [         PC_W-1:0] boot_pc;
-  region_t                             boot_region;
-  logic                                boot_march_start;
-  logic                                boot_select_start;
-  logic                                boot_lookup;
-  logic                                fill_start;
-  slot_class_t                         fill_class;
-  logic            [    SLOT_ID_W-1:0] fill_slot;
-  logic                                fill_busy;
-  logic                                fill_inval_valid;
-  logic                                fill_inval_ready;
-  logic            [         PC_W-1:0] fill_inval_pc;
-  logic            [    SLOT_ID_W-1:0] fill_inval_slot;
-  slot_class_t                         fill_inval_class;
+  logic                          boot_busy;
+  logic          [     PC_W-1:0] boot_pc;
+  region_t                       boot_region;
+  logic                          boot_march_start;
+  logic                          boot_select_start;
+  logic                          boot_lookup;
+  logic                          fill_start;
+  slot_class_t                   fill_class;
+  logic          [SLOT_ID_W-1:0] fill_slot;
+  logic                          fill_busy;
+  logic                          fill_inval_valid;
+  logic                          fill_inval_ready;
+  logic          [     PC_W-1:0] fill_inval_pc;
+  logic          [SLOT_ID_W-1:0] fill_inval_slot;
+  slot_class_t                   fill_inval_class;
 
   // List store, transfers and the list holder
-  logic                                list_re;
-  list_idx_t                           list_raddr;
-  logic                                holder_valid;
-  logic            [         PC_W-1:0] holder_pc;
-  region_t                             holder_region;
-  logic                                xfer_busy;
-  logic                                xfer_done;
-  logic                                boot_store;
-  logic                                boot_load;
+  logic                          list_re;
+  list_idx_t                     list_raddr;
+  logic                          holder_valid;
+  logic          [     PC_W-1:0] holder_pc;
+  region_t                       holder_region;
+  logic                          xfer_busy;
+  logic                          xfer_done;
+  logic                          boot_store;
+  logic                          boot_load;
 
   // Online intake and migration
-  logic                                online_idle;
-  logic                                online_lookup;
-  logic            [         PC_W-1:0] online_pc;
-  region_t                             online_region;
-  logic                                online_load;
-  logic                                online_store;
-  logic                                online_list_re;
-  list_idx_t                           online_list_raddr;
-  logic                                online_push;
-  erasure_rec_t                        online_push_rec;
-  logic                                online_rec_we;
-  list_idx_t                           online_rec_waddr;
-  erasure_rec_t                        online_rec_wdata;
-  logic                                online_probe;
-  erasure_rec_t                        online_probe_rec;
-  profile_id_t                         online_profile;
-  logic                                online_select;
-  logic                                online_select_q;
-  logic            [    NUM_POOLS-1:0] online_take;
-  logic                                online_set;
-  region_entry_t                       online_set_entry;
-  logic                                online_move;
-  profile_id_t                         online_move_from;
-  profile_id_t                         online_move_to;
-  logic            [    SLOT_ID_W-1:0] online_move_slot;
-  logic                                online_hold;
-  profile_id_t                         online_hold_profile;
+  logic                          online_idle;
+  logic                          online_lookup;
+  logic          [     PC_W-1:0] online_pc;
+  region_t                       online_region;
+  logic                          online_load;
+  logic                          online_store;
+  logic                          online_list_re;
+  list_idx_t                     online_list_raddr;
+  logic                          online_push;
+  erasure_rec_t                  online_push_rec;
+  logic                          online_rec_we;
+  list_idx_t                     online_rec_waddr;
+  erasure_rec_t                  online_rec_wdata;
+  logic                          online_probe;
+  erasure_rec_t                  online_probe_rec;
+  profile_id_t                   online_profile;
+  logic                          online_select;
+  logic          [NUM_POOLS-1:0] online_take;
+  logic                          online_set;
+  region_entry_t                 online_set_entry;
+  logic                          online_move;
+  profile_id_t                   online_move_from;
+  profile_id_t                   online_move_to;
+  logic          [SLOT_ID_W-1:0] online_move_slot;
+  logic                          online_hold;
+  profile_id_t                   online_hold_profile;
 
-  assign select_busy_o = read_q || launch_q || engine_busy || select_pending;
-
-  // Drive the installed masks and busy flags. The target of a migration counts as used from the order
-  // on, so that no selection installs over it before its reference arrives at the release.
-  always_comb begin
-    profile_mask_o[0] = PROFILE0_MASK;
-    profile_mask_o[NUM_PROFILES-1] = PROFILE7_MASK;
-    for (int unsigned p = FIRST_FREE; p <= LAST_FREE; p++) profile_mask_o[p] = mask_q[p-FIRST_FREE];
-    for (int unsigned p = 0; p < NUM_PROFILES; p++) begin
-      profile_busy_o[p] = (refcount_o[p] != '0) || (online_hold && 32'(online_hold_profile) == p);
-    end
-  end
-
-  // Treat profiles 0 and 7 as always installed, and 1 to 6 while a region uses them
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PROFILES; p++) begin
-      profile_free[p] = (p >= FIRST_FREE) && (p <= LAST_FREE) && !profile_busy_o[p];
-      profile_installed[p] = !profile_free[p];
-    end
-  end
-
-  // Keep the slot class of every profile, and of the mask the engine selected
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      profile_class_q <= '0;
-      engine_class_q  <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NUM_PROFILES; p++) begin
-        profile_class_q[p] <= slot_class(profile_mask_o[p]);
-      end
-      engine_class_q <= slot_class(engine_mask);
-    end
-  end
-
-  assign select_class = engine_install ? engine_class_q : profile_class_q[engine_profile];
-  assign profile_class_o = profile_class_q;
-
-  // Start a selection from SELECT, from the boot flow or from a record
-  assign select_start = select_i || boot_select_start || online_select;
-  always_comb begin
-    select_pc = select_pc_i;
-    select_region = select_region_i;
-    if (boot_select_start) begin
-      select_pc = boot_pc;
-      select_region = boot_region;
-    end else if (online_select) begin
-      select_pc = online_pc;
-      select_region = online_region;
-    end
-  end
-
-  // Refuse a region on profile 7, which keeps its profile until software reassigns it
-  assign refuse = launch_q && (current_profile == LAST_PROFILE);
+  // Installable profiles, selection launch and the selection engine
+  lk_defect_profiles #(
+      .FOLD_LIMIT(FOLD_LIMIT)
+  ) u_profiles (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .e_i              (e_i),
+      .mask_we_i        (mask_we_i),
+      .mask_profile_i   (mask_profile_i),
+      .mask_word_i      (mask_word_i),
+      .mask_wdata_i     (mask_wdata_i),
+      .refcount_i       (refcount_o),
+      .hold_i           (online_hold),
+      .hold_profile_i   (online_hold_profile),
+      .select_i         (select_i),
+      .select_pc_i      (select_pc_i),
+      .select_region_i  (select_region_i),
+      .select_current_i (select_current_i),
+      .boot_select_i    (boot_select_start),
+      .boot_pc_i        (boot_pc),
+      .boot_region_i    (boot_region),
+      .online_select_i  (online_select),
+      .online_pc_i      (online_pc),
+      .online_region_i  (online_region),
+      .probe_i          (online_probe),
+      .probe_rec_i      (online_probe_rec),
+      .probe_profile_i  (online_profile),
+      .current_profile_i(current_profile),
+      .assign_take_i    (assign_take),
+      .pool_ok_i        (pool_ok),
+      .select_pending_i (select_pending),
+      .assign_busy_i    (assign_busy_o),
+      .list_count_i     (list_count_o),
+      .list_overflow_i  (list_overflow_o),
+      .list_re_o        (engine_list_re),
+      .list_raddr_o     (engine_list_raddr),
+      .list_rdata_i     (list_rdata),
+      .profile_mask_o   (profile_mask_o),
+      .profile_busy_o   (profile_busy_o),
+      .profile_class_o  (profile_class_o),
+      .start_o          (select_start),
+      .start_pc_o       (select_pc),
+      .start_region_o   (select_region),
+      .engine_busy_o    (engine_busy),
+      .done_o           (engine_done),
+      .online_o         (engine_online),
+      .profile_o        (engine_profile),
+      .class_o          (select_class),
+      .probe_done_o     (engine_probe_done),
+      .probe_pass_o     (engine_probe_pass),
+      .select_busy_o    (select_busy_o),
+      .select_pc_o      (select_pc_o),
+      .select_region_o  (select_region_o),
+      .select_current_o (select_current_o),
+      .select_outcome_o (select_outcome_o),
+      .select_profile_o (select_profile_o),
+      .select_install_o (select_install_o),
+      .select_no_slot_o (select_no_slot_o),
+      .select_folded_o  (select_folded_o),
+      .select_cycles_o  (select_cycles_o),
+      .select_mask_o    (select_mask_o),
+      .select_events_o  (select_events_o),
+      .select_event_o   (select_event_o)
+  );
 
   lk_defect_assign #(
       .NUM_PCS(NUM_PCS)
@@ -322,9 +305,9 @@ module lk_defect_core
       .sw_region_i(assign_region_i),
       .sw_profile_i(assign_profile_i),
       .sw_slot_i(assign_slot_i),
-      .sel_valid_i(engine_done && !online_select_q),
-      .sel_pc_i(select_pc_q),
-      .sel_region_i(select_region_q),
+      .sel_valid_i(engine_done && !engine_online),
+      .sel_pc_i(select_pc_o),
+      .sel_region_i(select_region_o),
       .sel_profile_i(engine_profile),
       .sel_class_i(select_class),
       .set_valid_i(online_set),
@@ -337,7 +320,7 @@ module lk_defect_core
       .move_to_i(online_move_to),
       .move_slot_i(online_move_slot),
       .pools_enable_i(pools_enable_i),
-      .profile_class_i(profile_class_q),
+      .profile_class_i(profile_class_o),
       .lookup_i(select_start || boot_lookup || online_lookup),
       .lookup_pc_i(select_start ? select_pc : online_lookup ? online_pc : boot_pc),
       .lookup_region_i(select_start ? select_region : online_lookup ? online_region : boot_region),
@@ -481,7 +464,7 @@ module lk_defect_core
       .rst_ni          (rst_ni),
       .idle_i          (online_idle),
       .pools_enable_i  (pools_enable_i),
-      .profile_class_i (profile_class_q),
+      .profile_class_i (profile_class_o),
       .persist_valid_i (persist_valid_i),
       .persist_ready_o (persist_ready_o),
       .persist_pc_i    (persist_pc_i),
@@ -529,7 +512,7 @@ module lk_defect_core
       .probe_done_i    (engine_probe_done),
       .probe_pass_i    (engine_probe_pass),
       .select_o        (online_select),
-      .select_done_i   (engine_done && online_select_q),
+      .select_done_i   (engine_done && engine_online),
       .select_profile_i(engine_profile),
       .select_class_i  (select_class),
       .take_o          (online_take),
@@ -561,75 +544,6 @@ module lk_defect_core
       .record_failed_o (record_failed_o)
   );
 
-  // Start from profile 0, from the mask of the region's current profile, or probe a record against it
-  always_comb begin
-    start_mask = select_current_q ? profile_mask_o[current_profile] : PROFILE0_MASK;
-    if (online_probe) start_mask = profile_mask_o[online_profile];
-  end
-
-  lk_defect_select #(
-      .FOLD_LIMIT(FOLD_LIMIT)
-  ) u_select (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .start_i            (launch_q && !refuse),
-      .probe_i            (online_probe),
-      .probe_rec_i        (online_probe_rec),
-      .start_mask_i       (start_mask),
-      .e_i                (e_i),
-      .list_count_i       (list_count_o),
-      .list_overflow_i    (list_overflow_o),
-      .list_re_o          (engine_list_re),
-      .list_raddr_o       (engine_list_raddr),
-      .list_rdata_i       (list_rdata),
-      .profile_mask_i     (profile_mask_o),
-      .profile_installed_i(profile_installed),
-      .profile_free_i     (profile_free),
-      .busy_o             (engine_busy),
-      .done_o             (engine_done),
-      .probe_done_o       (engine_probe_done),
-      .probe_pass_o       (engine_probe_pass),
-      .outcome_o          (engine_outcome),
-      .mask_o             (engine_mask),
-      .folded_o           (engine_folded),
-      .profile_o          (engine_profile),
-      .install_o          (engine_install),
-      .cycles_o           (engine_cycles)
-  );
-
-  // Report the last selection, or its refusal
-  always_comb begin
-    select_outcome_o = engine_outcome;
-    select_profile_o = engine_profile;
-    select_install_o = engine_install;
-    select_no_slot_o = no_slot_q;
-    select_folded_o  = engine_folded;
-    if (no_slot_q) select_profile_o = launch_profile_q;
-    if (refused_q) begin
-      select_outcome_o = SELECT_REFUSED;
-      select_profile_o = LAST_PROFILE;
-      select_install_o = 1'b0;
-      select_no_slot_o = 1'b0;
-      select_folded_o  = '0;
-    end
-  end
-
-  assign select_cycles_o = engine_cycles;
-  assign select_mask_o = engine_mask;
-  assign select_pc_o = select_pc_q;
-  assign select_region_o = select_region_q;
-  assign select_current_o = select_current_q;
-
-  // Flag the failed outcomes when the selection ends
-  always_comb begin
-    select_events_o = '0;
-    if (engine_done) begin
-      select_events_o[EVENT_UNPROTECTABLE] = engine_outcome == SELECT_UNPROTECTABLE;
-      select_events_o[EVENT_OVERFLOWED] = engine_outcome == SELECT_OVERFLOWED;
-      select_events_o[EVENT_SOLVE_FAILED] = engine_outcome == SELECT_SOLVE_FAILED;
-    end
-  end
-
   lk_defect_boot #(
       .NUM_PCS(NUM_PCS)
   ) u_boot (
@@ -650,7 +564,7 @@ module lk_defect_core
       .lookup_o        (boot_lookup),
       .lookup_profile_i(current_profile),
       .lookup_slot_i   (current_slot),
-      .profile_class_i (profile_class_q),
+      .profile_class_i (profile_class_o),
       .fill_start_o    (fill_start),
       .fill_class_o    (fill_class),
       .fill_slot_o     (fill_slot),
@@ -668,60 +582,17 @@ module lk_defect_core
   assign boot_pc_o = boot_pc;
   assign boot_region_o = boot_region;
 
+  // Register the pool miss flag
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned p = 0; p < NUM_FREE; p++) mask_q[p] <= PROFILE0_MASK;
-      read_q <= 1'b0;
-      launch_q <= 1'b0;
-      select_pc_q <= '0;
-      select_region_q <= '0;
-      select_current_q <= 1'b0;
-      refused_q <= 1'b0;
-      no_slot_q <= 1'b0;
-      launch_profile_q <= '0;
-      select_event_q <= 1'b0;
       slot_exhausted_q <= 1'b0;
-      online_select_q <= 1'b0;
     end else begin
-      // Write a mask from the registers, or install the selected one in a free profile
-      if (mask_we_i) begin
-        mask_q[32'(mask_profile_i)-FIRST_FREE][32*mask_word_i+:32] <= mask_wdata_i;
-      end
-      if (engine_done && engine_install) begin
-        mask_q[32'(engine_profile)-FIRST_FREE] <= engine_mask;
-      end
-
-      // Launch a selection once the region's table row is read, two cycles after the lookup
-      read_q   <= select_start;
-      launch_q <= read_q;
-      if (select_start) begin
-        select_pc_q <= select_pc;
-        select_region_q <= select_region;
-        select_current_q <= (select_i && select_current_i) || online_select;
-      end
-      if (online_select) online_select_q <= 1'b1;
-      else if (engine_done) online_select_q <= 1'b0;
-      if (launch_q) begin
-        refused_q <= refuse;
-        no_slot_q <= 1'b0;
-        launch_profile_q <= current_profile;
-      end
-      if ((assign_take & ~pool_ok) != '0) no_slot_q <= 1'b1;
-      select_event_q   <= (select_events_o != '0);
       slot_exhausted_q <= (pool_miss_o != '0);
-
     end
   end
 
   assign slot_exhausted_o = slot_exhausted_q;
-  assign select_event_o   = select_event_q;
 
-  `LK_ASSERT(NoWriteToUsedProfile, mask_we_i |-> !profile_busy_o[mask_profile_i])
-  `LK_ASSERT(FixedProfilesNeverWritten, mask_we_i |-> mask_profile_i != '0 && mask_profile_i != '1)
-  `LK_ASSERT(InstallOnlyUnused, engine_done && engine_install |-> profile_free[engine_profile])
-  `LK_ASSERT(InstalledMaskHoldsBaseRows,
-             engine_done && engine_install |-> engine_mask[BASE_ROWS-1:0] == '1)
-  `LK_ASSERT(SelectionStartsIdle, launch_q |-> !assign_busy_o)
   `LK_ASSERT(NoPushDuringSelection, list_push_i || online_push |-> !select_busy_o)
   `LK_ASSERT(MarchAndSelectionExclusive, !(march_busy_o && select_busy_o))
   `LK_ASSERT(AssignmentsDoNotOverlap, engine_done |-> !assign_i && !assign_busy_o)
@@ -729,7 +600,7 @@ module lk_defect_core
   `LK_ASSERT(TransferAlone, xfer_busy |-> !engine_busy)
   `LK_ASSERT(OneListReader, !(engine_list_re && online_list_re))
   `LK_ASSERT(OneTaker, !(assign_take != '0 && online_take != '0))
-  `LK_ASSERT(OnlineSelectionsOnly, online_select_q && engine_done |-> !assign_busy_o)
+  `LK_ASSERT(OnlineSelectionsOnly, engine_online && engine_done |-> !assign_busy_o)
   `LK_ASSERT(FillOnlyInBoot, fill_busy |-> boot_busy)
   `LK_ASSERT(
       WaitingSlotNotTaken,

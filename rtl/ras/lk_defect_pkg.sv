@@ -159,31 +159,9 @@ package lk_defect_pkg;
     return ok;
   endfunction
 
-  // Data bits of every row in ascending order, from the H-matrix constant
-  typedef logic [NUM_ROWS-1:0][GROUP_ROWS-1:0][7:0] row_bits_t;
-
-  function automatic row_bits_t row_bit_table();
-    row_bits_t   table_bits;
-    int unsigned seen;
-    for (int unsigned r = 0; r < NUM_ROWS; r++) begin
-      for (int unsigned k = 0; k < GROUP_ROWS; k++) table_bits[r][k] = '0;
-      seen = 0;
-      for (int unsigned b = 0; b < WORD_W; b++) begin
-        if (lk_ols_h_pkg::H_ROW[r][b] && seen < GROUP_ROWS) begin
-          table_bits[r][seen] = 8'(b);
-          seen++;
-        end
-      end
-    end
-    return table_bits;
-  endfunction
-
-  // Keep the search in a parameter, where it runs once at elaboration instead of in every evaluation
-  localparam row_bits_t ROW_BITS = row_bit_table();
-
   // Data bit k (ascending) of row r
   function automatic int unsigned row_bit(input row_t row, input int unsigned k);
-    return 32'(ROW_BITS[row][k]);
+    return (k < GROUP_ROWS) ? 32'(lk_ols_h_pkg::ROW_BIT[row][k[$clog2(GROUP_ROWS)-1:0]]) : 0;
   endfunction
 
   // Check the count and that the recorded positions are in range and ascend
@@ -199,5 +177,62 @@ package lk_defect_pkg;
     end
     return ok;
   endfunction
+
+  // ASSIGN fields of the defect window
+  localparam int unsigned ASSIGN_PC_LSB = 16;
+  localparam int unsigned ASSIGN_PROFILE_LSB = 24;
+  localparam int unsigned ASSIGN_INVALIDATE_BIT = 1;
+
+  // Pool fields
+  localparam int unsigned POOL_SIZE_LSB = 16;
+  localparam int unsigned POOL_LOST_LSB = 4;
+  localparam int unsigned POOL_QUEUED_LSB = 16;
+
+  // List and selection fields
+  localparam int unsigned POS_HIGH_LSB = 16;
+  localparam int unsigned PUSH_COUNT_LSB = 16;
+  localparam int unsigned LIST_OVERFLOW_BIT = 16;
+  localparam int unsigned SELECT_PC_LSB = 16;
+  localparam int unsigned SELECT_CURRENT_BIT = 24;
+  localparam int unsigned STATUS_OUTCOME_LSB = 4;
+  localparam int unsigned STATUS_PROFILE_LSB = 8;
+  localparam int unsigned STATUS_INSTALLED_BIT = 12;
+  localparam int unsigned STATUS_NO_SLOT_BIT = 13;
+  localparam int unsigned STATUS_FOLDED_LSB = 16;
+
+  // March fields
+  localparam int unsigned LAST_BLOCK_LSB = 16;
+  localparam int unsigned MARCH_PC_LSB = 16;
+  localparam int unsigned ELEMENT_NUM_OPS_LSB = 4;
+  localparam int unsigned ELEMENT_OPS_LSB = 8;
+  localparam int unsigned MARCH_DONE_BIT = 1;
+  localparam int unsigned MARCH_OVERFLOW_BIT = 2;
+
+  // List transfer, holder and area fields
+  localparam int unsigned XFER_PC_LSB = 16;
+  localparam int unsigned XFER_LOAD_BIT = 24;
+  localparam int unsigned HOLDER_BUSY_BIT = 25;
+  localparam int unsigned HOLDER_ERROR_BIT = 26;
+  localparam int unsigned AREA_COLUMNS_LSB = 16;
+
+  // Migration and intake fields
+  localparam int unsigned MIGRATE_PC_LSB = 16;
+  localparam int unsigned MIGRATE_PROFILE_LSB = 24;
+  localparam int unsigned MIGRATE_SWITCHED_BIT = 1;
+  localparam int unsigned MIGRATE_NO_SLOT_BIT = 2;
+  localparam int unsigned MIGRATE_SAME_BIT = 3;
+  localparam int unsigned MIGRATE_RECORD_BIT = 4;
+  localparam int unsigned MIGRATE_OLD_LSB = 8;
+  localparam int unsigned MIGRATE_SLOT_LSB = 16;
+  localparam int unsigned INTAKE_FAILED_LSB = 16;
+  localparam int unsigned INTAKE_COUNT_W = 16;
+
+  // Boot fields
+  localparam int unsigned BOOT_PC_MASK_LSB = 8;
+  localparam int unsigned BOOT_LAST_LSB = 16;
+  localparam int unsigned BOOT_DONE_BIT = 1;
+  localparam int unsigned BOOT_STEP_LSB = 4;
+  localparam int unsigned BOOT_PC_LSB = 8;
+  localparam int unsigned BOOT_REGION_LSB = 16;
 
 endpackage
