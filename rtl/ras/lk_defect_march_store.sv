@@ -40,6 +40,7 @@ module lk_defect_march_store
   logic                           s2_entry_q;
   logic                           s2_new_q;
   fail_idx_t                      s2_idx_q;
+  fail_idx_t                      s2_slot_q;
 
   // Stage 3: merged bits
   logic                           s3_valid_q;
@@ -51,6 +52,7 @@ module lk_defect_march_store
 
   logic          [FAIL_DEPTH-1:0] match;
   logic                           hit;
+  logic                           follow_next;
   fail_idx_t                      hit_idx;
   logic                           follow;
   logic                           allocate;
@@ -73,12 +75,15 @@ module lk_defect_march_store
     end
   end
 
-  // Follow the column ahead, whose new tag is not yet visible to the compare
+  // Follow the two columns ahead, whose new tags are not yet visible to the compare. A tag is written a
+  // cycle after its allocation, so that the 256 tag enables hang off registers and not off the compare.
   assign follow = s2_valid_q && s2_entry_q && (s2_column_q == s1_column_q);
-  assign hit = follow || (s1_match_q != '0);
+  assign follow_next = s3_valid_q && s3_entry_q && (s3_column_q == s1_column_q);
+  assign hit = follow || follow_next || (s1_match_q != '0);
   assign full = (used_q == (FAIL_IDX_W + 1)'(FAIL_DEPTH));
   assign allocate = s1_valid_q && !hit && s1_any_q && !s1_emit_q && !full;
-  assign idx = follow ? s2_idx_q : (s1_match_q != '0) ? hit_idx : FAIL_IDX_W'(used_q);
+  assign idx = follow ? s2_idx_q : follow_next ? s3_idx_q :
+      (s1_match_q != '0) ? hit_idx : FAIL_IDX_W'(used_q);
 
   // Take the column ahead's merged bits, because its write lands after this read
   assign old_fails = s2_new_q ? '0 :
@@ -112,23 +117,21 @@ module lk_defect_march_store
       s2_valid_q <= s1_valid_q;
       s3_valid_q <= s2_valid_q;
 
-      // Allocate the next entry for a new failing column
+      // Allocate the next entry for a new failing column, and validate its tag a cycle later
       if (clear_i) begin
         tag_valid_q <= '0;
         used_q <= '0;
         overflow_q <= 1'b0;
       end else begin
-        if (allocate) begin
-          tag_valid_q[idx] <= 1'b1;
-          used_q <= used_q + 1'b1;
-        end
+        if (allocate) used_q <= used_q + 1'b1;
+        if (s2_valid_q && s2_new_q) tag_valid_q[s2_slot_q] <= 1'b1;
         if (s1_valid_q && !hit && s1_any_q && !s1_emit_q && full) overflow_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (allocate) tag_q[idx] <= s1_column_q;
+    if (s2_valid_q && s2_new_q) tag_q[s2_slot_q] <= s2_column_q;
 
     s1_column_q <= column_i;
     s1_fails_q <= fails_i;
@@ -142,6 +145,7 @@ module lk_defect_march_store
     s2_entry_q <= hit || allocate;
     s2_new_q <= allocate;
     s2_idx_q <= idx;
+    s2_slot_q <= FAIL_IDX_W'(used_q);
 
     s3_column_q <= s2_column_q;
     s3_fails_q <= merged;
@@ -158,5 +162,7 @@ module lk_defect_march_store
 
   `LK_ASSERT(OneTagPerColumn, s1_valid_q |-> $onehot0(s1_match_q))
   `LK_ASSERT(NoClearInFlight, clear_i |-> !valid_i && !busy_o)
+  `LK_ASSERT(NewTagInFreeEntry, s2_valid_q && s2_new_q |-> !tag_valid_q[s2_slot_q])
+  `LK_ASSERT(NewTagAtListIndex, s2_valid_q && s2_new_q |-> s2_slot_q == s2_idx_q)
   `LK_ASSERT(UsedInRange, used_q <= (FAIL_IDX_W + 1)'(FAIL_DEPTH))
 endmodule
