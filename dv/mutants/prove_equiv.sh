@@ -33,6 +33,10 @@ if method not in ("cut", "passes"):
 open(f"{work}/method.txt", "w").write(method + "\n")
 open(f"{work}/guard.txt", "w").write((proof.get("guard") or os.environ.get("EQUIV_GUARD", "")) + "\n")
 open(f"{work}/gate_flags.txt", "w").write((proof.get("gate_flags") or os.environ.get("EQUIV_GATE_FLAGS", "")) + "\n")
+undef = proof.get("undef") or os.environ.get("EQUIV_UNDEF", "")
+if undef not in ("", "anyseq") or (undef and method != "cut"):
+    sys.exit(f"equiv: undefined values {undef} of {ident} need the cut method and are empty or anyseq")
+open(f"{work}/undef.txt", "w").write(undef + "\n")
 
 # Mark a line that only simulation reads, inside an `ifndef SYNTHESIS branch or the `else of an `ifdef SYNTHESIS
 branches = []
@@ -51,6 +55,7 @@ PY
 read -r file line top region < "$work/row.txt"
 read -r method < "$work/method.txt"
 read -r gate_flags < "$work/gate_flags.txt" || true
+read -r undef < "$work/undef.txt" || true
 others=$(grep -v '^+' "$root/rtl/lk_hbmc_src.f" | grep -v "^$file\$" | sed "s|^|$root/|" | tr '\n' ' ')
 
 # Take the register-file macro as a black box. Gold and gate keep the same instances, and a macro whose
@@ -127,6 +132,19 @@ if cmp -s "$work/gold.il" "$work/gate.il"; then
   exit 0
 fi
 
+# Free every undefined bit of both sides in each cycle (undef anyseq), before any pass can fold it, so that
+# a pass holds for every value that an undefined read can give. Note that the frontend already makes an
+# arithmetic result with an undefined operand wholly undefined, as the language does, and that the
+# original's own undefined bits are free as well, so a failure may come from either side.
+# Keep every register through the cut, because a register read only by a now undefined expression would
+# otherwise leave one side alone.
+free_undef=
+release_registers=
+if [ "$undef" = anyseq ]; then
+  free_undef="setundef -anyseq; setattr -set keep 1 t:\$*dff*;"
+  release_registers="setattr -unset keep t:\$*dff*;"
+fi
+
 # Cut both sides at their registers and register-file macros, and compare them as combinational logic
 # with SAT (method cut). Each register becomes an input for its output and outputs for its next value,
 # clock, reset and reset value, and each macro an input for its read data and outputs for its inputs.
@@ -135,10 +153,10 @@ fi
 # its own SAT problem over its whole input cone.
 if [ "$method" = cut ]; then
   start=$SECONDS
-  echo "equiv: $id $file:$line ($top), registers cut, unmatched: $(tr '\n' ' ' < "$work/unmatched.txt")"
+  echo "equiv: $id $file:$line ($top), registers cut, unmatched: $(tr '\n' ' ' < "$work/unmatched.txt")${undef:+, undefined bits $undef}"
   for side in gold gate; do
     yosys -q -l "$work/$side.cut.log" -p "read_slang -D SYNTHESIS $others $work/macro.v $work/$side.sv --top $top -I $root/rtl/common $(flags_of $side)
-      hierarchy -top $top; proc; flatten; memory_map; opt_dff -nodffe -nosdff; opt_clean; splitnets -driver
+      hierarchy -top $top; proc; flatten; $free_undef memory_map; opt_dff -nodffe -nosdff; opt_clean; splitnets -driver; $release_registers
       expose -dff -evert -evert-dff -sep @; opt_clean
       select -assert-none t:\$*dff* t:\$*latch* t:\$mem* t:\$fsm
       select -assert-none c:* t:\$* %d
