@@ -102,7 +102,8 @@ class Report {
   void pass_check() { checks_++; }
   long failures() const { return failures_; }
   long checks() const { return checks_; }
-  bool stop_requested() const { return failures_ >= kStopLimit; }
+  bool stop_requested() const { return failures_ >= (stop_at_first_ ? 1 : kStopLimit); }
+  void stop_at_first(bool on) { stop_at_first_ = on; }
   void clear() { failures_ = checks_ = 0; }
 
  private:
@@ -111,6 +112,7 @@ class Report {
   long failures_ = 0;
   long checks_ = 0;
   bool capture_ = false;
+  bool stop_at_first_ = false;
   std::vector<std::string> captured_;
 };
 

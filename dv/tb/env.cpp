@@ -93,6 +93,9 @@ Env::Env(const std::string& test, uint64_t seed, int64_t watchdog, int argc, cha
       reset_rng_(hash_string(test + "/reset") ^ seed) {
   context_->commandArgs(argc, argv);
   context_->fatalOnError(false);
+
+  // Hold the RTL assertions off until rst_ni first falls, because until then they see random power-up state
+  context_->assertOn(false);
   top_.reset(new Vlk_hbmc(context_.get(), "top"));
 
   // Hold rst_ni high until start() drives its first falling edge
@@ -311,9 +314,14 @@ void Env::sample_outputs() {
   }
 }
 
+// The evaluation that takes rst_ni low for the first time still runs without assertions
 void Env::eval_half() {
   top_->eval();
   context_->timeInc(1);
+  if (!assertions_on_ && !top_->rst_ni) {
+    context_->assertOn(true);
+    assertions_on_ = true;
+  }
 }
 
 // Enter reset at the falling edge of rst_ni: outputs are checked against the reset values from here on
@@ -339,8 +347,6 @@ void Env::enter_reset() {
 void Env::step() {
   const ResetPhase fall = fall_phase_;
   fall_phase_ = kNoFall;
-  // A first fall with or after the rising edge leaves that edge's assertions on the power-up state
-  const bool power_up_edge = !powered_ && (fall == kWithRisingEdge || fall == kHighHalf);
 
   // An early fall idles the inputs for the whole cycle, a late one lets this cycle's transfers run
   if (fall == kWithFallingEdge || fall == kLowHalf) enter_reset();
@@ -382,7 +388,6 @@ void Env::step() {
   if ((cycle_ & 255) == 0)
     for (auto& m : masters_) m->check_bound(cycle_);
 
-  if (power_up_edge) forget_power_up_errors("at the edge where rst_ni fell");
   if (context_->gotError()) {
     TB_FAIL("cycle %lld: RTL assertion failed (message above)", (long long)cycle_);
     throw StopTest{"RTL assertion"};
@@ -449,18 +454,6 @@ void Env::power_up() {
     top_->clk_i = 1;
     eval_half();
   }
-
-  // Assertions see the random power-up state until rst_ni falls
-  forget_power_up_errors("before the first reset");
-}
-
-// Clear the error flag and the finish flag that an assertion's $stop set, because Verilator ignores every
-// later $stop while the finish flag is set, and no assertion would fail a test
-void Env::forget_power_up_errors(const char* when) {
-  if (!context_->gotError()) return;
-  std::printf("env: RTL assertion messages above came %s and are not counted\n", when);
-  context_->gotError(false);
-  context_->gotFinish(false);
 }
 
 void Env::start() {

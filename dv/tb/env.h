@@ -133,7 +133,6 @@ class Env {
   void cover_w_beat(const Txn& t, int beat);
   void cover_data_read(int pc, uint32_t key, int slot_class, int outcome);
   void count_maintenance_write(int pc, uint32_t key);
-  void forget_power_up_errors(const char* when);
   void count_maintenance_read(int pc, uint32_t key, int outcome);
   void write_fcov(const std::string& test);
 
@@ -157,6 +156,7 @@ class Env {
   bool rst_n_ = false;
   bool rst_pin_ = true;
   bool powered_ = false;
+  bool assertions_on_ = false;
   ResetPhase fall_phase_ = kNoFall;
   Rng reset_rng_;
   bool logic_reset_ = true;

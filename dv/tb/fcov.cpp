@@ -3,6 +3,8 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstring>
+#include <iterator>
 
 #include "common.h"
 
@@ -81,6 +83,14 @@ std::string cat(std::initializer_list<std::string> parts) {
   return name;
 }
 
+// Position of a name in a table of names, or -1
+template <size_t N>
+int position(const char* const (&names)[N], const char* name) {
+  for (size_t k = 0; k < N; k++)
+    if (!std::strcmp(names[k], name)) return int(k);
+  return -1;
+}
+
 }  // namespace
 
 Fcov& Fcov::get() {
@@ -150,6 +160,20 @@ Fcov::Fcov() {
     declare(cat({"apb", dir, "okay"}));
     declare(cat({"apb", dir, "pslverr"}));
   }
+
+  // Find the bins of the per-cycle monitors once
+  for (size_t k = 0; k < std::size(kChannels); k++)
+    backpressure_bins_[k] = index_.at(cat({"axi", "backpressure", kChannels[k]}));
+  for (size_t k = 0; k < std::size(kColCommands); k++)
+    for (size_t n = 0; n < std::size(kColStates); n++)
+      column_bins_[k][n] = index_.at(cat({"cmd", kColCommands[k], kColStates[n]}));
+  for (size_t k = 0; k < std::size(kStrobes); k++)
+    strobe_bins_[k] = index_.at(cat({"axi", "write", "strobe", kStrobes[k]}));
+  for (int c = 0; c < 4; c++)
+    for (size_t k = 0; k < std::size(kKinds); k++)
+      for (size_t n = 0; n < std::size(kOutcomes); n++)
+        read_bins_[c][k][n] = index_.at(cat({"ecc", "class" + std::to_string(c), kKinds[k], kOutcomes[n]}));
+  closest_.assign(names_.size(), {0, 0});
 }
 
 void Fcov::declare(const std::string& name) {
@@ -186,26 +210,28 @@ void Fcov::rule_spacing(const char* rule, int64_t slack) {
   const size_t index = rule_index(rule);
   if (index >= names_.size()) return;
   if (slack == 0) counts_[index]++;
-  auto it = closest_.find(index);
-  if (it == closest_.end()) closest_.emplace(index, std::make_pair(slack, int64_t{1}));
-  else {
-    it->second.first = std::min(it->second.first, slack);
-    it->second.second++;
-  }
+  auto& [least, spacings] = closest_[index];
+  least = spacings == 0 ? slack : std::min(least, slack);
+  spacings++;
 }
 
 void Fcov::print_closest() const {
   for (const RuleBin& r : kRuleBins) {
     const size_t index = index_.at(cat({"timing_at_bound", r.bin}));
-    auto it = closest_.find(index);
-    if (it == closest_.end() || counts_[index] > 0) continue;
+    const auto& [least, spacings] = closest_[index];
+    if (spacings == 0 || counts_[index] > 0) continue;
     std::printf("fcov: %s never at its bound, closest %lld cycles past it in %lld spacings\n", names_[index].c_str(),
-                (long long)it->second.first, (long long)it->second.second);
+                (long long)least, (long long)spacings);
   }
 }
 
 void Fcov::phy_row(const char* command, const char* state) { hit(cat({"cmd", command, state})); }
-void Fcov::phy_col(const char* command, const char* state) { hit(cat({"cmd", command, state})); }
+void Fcov::phy_col(const char* command, const char* state) {
+  const int k = position(kColCommands, command);
+  const int n = position(kColStates, state);
+  if (k < 0 || n < 0) hit(cat({"cmd", command, state}));
+  else counts_[column_bins_[k][n]]++;
+}
 
 void Fcov::turn(bool to_write, const char* cause) { hit(cat({"turn", to_write ? "to_write" : "to_read", cause})); }
 
@@ -228,21 +254,25 @@ void Fcov::axi_burst(bool write, int burst, int size, int len) {
 }
 
 void Fcov::axi_strobe(uint64_t strobe, uint64_t lanes) {
-  hit(cat({"axi", "write", "strobe", strobe == 0 ? "none" : (strobe & lanes) == lanes ? "full" : "partial"}));
+  counts_[strobe_bins_[strobe == 0 ? 2 : (strobe & lanes) == lanes ? 0 : 1]]++;
 }
 
 void Fcov::axi_id(bool write, bool reused) {
   hit(cat({"axi", write ? "write" : "read", "id", reused ? "reused_outstanding" : "new"}));
 }
 
-void Fcov::axi_backpressure(const char* channel) { hit(cat({"axi", "backpressure", channel})); }
+void Fcov::axi_backpressure(const char* channel) {
+  const int k = position(kChannels, channel);
+  if (k < 0) hit(cat({"axi", "backpressure", channel}));
+  else counts_[backpressure_bins_[k]]++;
+}
 
 void Fcov::axi_error(bool write, int resp, BeatPosition position) {
   hit(cat({"axi", write ? "write" : "read", resp == 3 ? "DECERR" : "SLVERR", kPositions[int(position)]}));
 }
 
 void Fcov::ecc_read(int slot_class, ReadKind kind, Outcome outcome) {
-  hit(cat({"ecc", "class" + std::to_string(slot_class & 3), kKinds[int(kind)], kOutcomes[int(outcome)]}));
+  counts_[read_bins_[slot_class & 3][int(kind)][int(outcome)]]++;
 }
 
 void Fcov::ecc_full_write(int slot_class) { hit(cat({"ecc", "class" + std::to_string(slot_class & 3), "full_write"})); }

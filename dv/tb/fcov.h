@@ -60,8 +60,14 @@ class Fcov {
   std::vector<int64_t> counts_;
   std::unordered_map<std::string, size_t> index_;
   std::unordered_map<const char*, size_t> rules_;
-  // Smallest slack and number of spacings per bin, for the rule bins only
-  std::unordered_map<size_t, std::pair<int64_t, int64_t>> closest_;
+  // Smallest slack and number of spacings per bin, used by the rule bins only
+  std::vector<std::pair<int64_t, int64_t>> closest_;
+
+  // Bins hit every cycle, by channel, command and state, strobe, and class, kind and outcome
+  size_t backpressure_bins_[5] = {};
+  size_t column_bins_[4][2] = {};
+  size_t strobe_bins_[3] = {};
+  size_t read_bins_[4][3][4] = {};
 };
 
 }  // namespace tb

@@ -15,7 +15,8 @@ namespace {
 int this_build() { return kPorts == 8 && kPcs == 8 ? kFullOnly : kReducedOnly; }
 
 void usage() {
-  std::printf("usage: tb --test NAME [--seed N] [--watchdog CYCLES] [--trace FROM TO] [+verilator+...]\n"
+  std::printf("usage: tb --test NAME [--seed N] [--watchdog CYCLES] [--trace FROM TO] [--stop-on-fail] "
+              "[+verilator+...]\n"
               "       tb --list\n");
 }
 
@@ -27,6 +28,8 @@ int main(int argc, char** argv) {
   int64_t watchdog = -1;
   int64_t trace_from = 0;
   int64_t trace_to = 0;
+  const char* stop_env = std::getenv("LK_STOP_ON_FAIL");
+  bool stop_on_fail = stop_env && !std::strcmp(stop_env, "1");
   for (int k = 1; k < argc; k++) {
     if (!std::strcmp(argv[k], "--list")) {
       for (const TestInfo& t : registry())
@@ -36,6 +39,7 @@ int main(int argc, char** argv) {
     if (!std::strcmp(argv[k], "--test") && k + 1 < argc) name = argv[++k];
     else if (!std::strcmp(argv[k], "--seed") && k + 1 < argc) seed = std::strtoull(argv[++k], nullptr, 0);
     else if (!std::strcmp(argv[k], "--watchdog") && k + 1 < argc) watchdog = std::strtoll(argv[++k], nullptr, 0);
+    else if (!std::strcmp(argv[k], "--stop-on-fail")) stop_on_fail = true;
     else if (!std::strcmp(argv[k], "--trace") && k + 2 < argc) {
       trace_from = std::strtoll(argv[++k], nullptr, 0);
       trace_to = std::strtoll(argv[++k], nullptr, 0);
@@ -53,6 +57,12 @@ int main(int argc, char** argv) {
   if (!(test->builds & this_build())) {
     std::printf("FAIL: test %s does not run on the %dx%d build\n0 passed, 1 failed\n", name.c_str(), kPorts, kPcs);
     return 1;
+  }
+
+  // End the run at the first failed check, for the mutant runner
+  if (stop_on_fail) {
+    Report::get().stop_at_first(true);
+    std::printf("env: the run stops at the first failure\n");
   }
 
   Env env(test->name, seed, watchdog >= 0 ? watchdog : test->watchdog, argc, argv);

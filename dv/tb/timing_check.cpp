@@ -107,7 +107,9 @@ void TimingChecker::restart(int64_t cycle) {
   init_refab_ = false;
   growth_ = 0;
   paid_.fill(0);
+  least_paid_ = 0;
   debt_reported_.fill(false);
+  next_autoprecharge_ = kOpen;
   window_start_ = cycle;
   window_columns_ = 0;
 }
@@ -149,8 +151,14 @@ int64_t TimingChecker::earliest_pre(int bank, int64_t cycle) {
 }
 
 void TimingChecker::resolve_autoprecharge(int64_t cycle) {
+  if (cycle < next_autoprecharge_) return;
+  next_autoprecharge_ = kOpen;
   for (auto& k : banks_) {
-    if (!k.ap_pending || k.ap_cycle > cycle) continue;
+    if (!k.ap_pending) continue;
+    if (k.ap_cycle > cycle) {
+      next_autoprecharge_ = std::min(next_autoprecharge_, k.ap_cycle);
+      continue;
+    }
     k.open = false;
     k.ap_pending = false;
     k.pre = k.ap_cmd;
@@ -348,6 +356,7 @@ void TimingChecker::row_command(const Cmd& cmd) {
       } else {
         for (auto& paid : paid_) paid += 1;
       }
+      least_paid_ = *std::min_element(paid_.begin(), paid_.end());
       last_refab_ = cmd;
       refreshes_++;
       for (auto& count : sid_refreshes_) count++;
@@ -364,6 +373,7 @@ void TimingChecker::row_command(const Cmd& cmd) {
       last_refpb_ = cmd;
       sid_refreshes_[s]++;
       paid_[b] += 1;
+      least_paid_ = *std::min_element(paid_.begin(), paid_.end());
       refreshes_++;
       break;
     case kMrs:
@@ -463,6 +473,7 @@ void TimingChecker::col_command(const Cmd& cmd) {
     k.ap_pending = true;
     k.ap_cycle = earliest_pre(b, cmd.cycle);
     k.ap_cmd = cmd;
+    next_autoprecharge_ = std::min(next_autoprecharge_, k.ap_cycle);
   }
 }
 
@@ -514,6 +525,14 @@ void TimingChecker::phy_control(int64_t cycle, const PhyCycle& in) {
 
 void TimingChecker::refresh_debt(int64_t cycle, const PhyCycle& in) {
   if (power_ != kSelfRefresh) growth_ += double(rate_of(in.temp)) / double(t_->refi);
+
+  // Look at single banks only while the bank owed most is past the limit
+  const double worst = growth_ - least_paid_;
+  if (worst > max_debt_seen_) max_debt_seen_ = worst;
+  if (worst <= kDebtLimit + 1e-9) {
+    debt_reported_.fill(false);
+    return;
+  }
   for (int b = 0; b < kBanks; b++) {
     const double debt = growth_ - paid_[b];
     if (debt > max_debt_seen_) max_debt_seen_ = debt;

@@ -142,6 +142,8 @@ class TimingChecker {
   Cmd last_refpb_;
   std::array<int64_t, kSids> sid_refreshes_{};
   int64_t pre_any_cycle_ = kNever;
+  // Earliest pending auto-precharge, or kOpen
+  int64_t next_autoprecharge_ = kOpen;
   std::deque<Cmd> bus_;
   Power power_ = kActive;
   Cmd wake_;
@@ -162,6 +164,7 @@ class TimingChecker {
 
   double growth_ = 0;
   std::array<double, kBanks> paid_{};
+  double least_paid_ = 0;
   std::array<bool, kBanks> debt_reported_{};
   double max_debt_seen_ = 0;
   int refreshes_ = 0;
