@@ -673,8 +673,10 @@ these steps:
    decoder. Sideband bit r has failed when row r is left in the residual syndrome once the failed data bits
    are removed. Inline rows are not positions, so a word whose only failures sit in inline rows is dropped.
 5. The unit passes one erasure record (word offset, count and the lowest 4 positions, in the format of the
-   ECC chapter) with the region and PC to the defect unit, and steps ``PERSIST_COUNT`` of the PC. The
-   word then leaves the table for the PC's list of recent persistent words, which drops its oldest word
+   ECC chapter) with the region and PC to the defect unit, and steps ``PERSIST_COUNT`` of the PC in the
+   cycle in which the defect unit takes the record. The defect unit takes no record while a record intake
+   or a migration runs (Online re-profiling), so a word confirmed during a migration is held, and counted,
+   until the release. The word then leaves the table for the PC's list of recent persistent words, which drops its oldest word
    when full. Later errors of a listed word are ignored.
 
 Targeted scrubs and verify reads carry slot 7 in tag bits 5 to 3, like patrol scrubs, and 1 in bit 2.

@@ -36,10 +36,16 @@ TB_REDUCED_TESTS := random:1 random:2 early_traffic:3 bursts:1 id_order:1 w_befo
   order_reclaim_at_writeback:1 order_evict_at_writeback:1 order_fill_spacing:1 order_enqueue_at_completion:1 \
   boot_flow:1 boot_three_erasures:1 boot_list_overflow:1 boot_shared_profile:1 boot_pool_exhausted:1 \
   early_traffic:4 decerr:2 dr3_partial_write_under_stream:2 dr8_update_at_credit_end:2
-# Migration and maintenance tests. The re-profiling runs take about a million cycles each (about 700 s), so
-# CI starts them right after the reduced testbench is built. make tb-reprofile runs the pair alone.
+# Migration and maintenance tests. The re-profiling measurement runs as three processes of about a million
+# cycles each (about 700 s): the load without a migration and the walk of each class. The class targets
+# judge a walk against that baseline once both have run, so CI starts them right after the reduced testbench
+# is built. make tb-reprofile runs the measurement alone.
 TB_REDUCED_TESTS += migrate_writes:1 migrate_burst_slverr:1 migrate_stuck_bit:1 migrate_reset:1 migrate_read_retry:1 \
-  dr14_scrub_ahead_of_migration:1 dr14_retry_during_march:1 migrate_reprofile_class1:1 migrate_reprofile_class3:1
+  dr14_scrub_ahead_of_migration:1 dr14_retry_during_march:1 migrate_reprofile_baseline:1 \
+  migrate_reprofile_walk_class1:1 migrate_reprofile_walk_class3:1 migrate_reprofile_class1:1 migrate_reprofile_class3:1
+# Migration pacing, orders and resets
+TB_REDUCED_TESTS += migrate_pace_write:1 migrate_second_order:1 migrate_reset_paced:1 migrate_idle_unpaced:1 \
+  migrate_persistent_mid_walk:1
 # Check-column coherence and idle writeback tests
 TB_REDUCED_TESTS += slot_move_pools_off:1 zero_fill_after_traffic:1 idle_writeback:1 reset_in_self_refresh:1 \
   size_above_64:1
@@ -126,6 +132,14 @@ endef
 $(foreach t,$(TB_REDUCED_TESTS),$(eval $(call tb_test_rule,reduced,$(t),$(TB_REDUCED))))
 $(foreach t,$(TB_FULL_TESTS),$(eval $(call tb_test_rule,full,$(t),$(TB_FULL))))
 
+# A re-profiling judge reads the figures that the baseline and its walk leave beside their logs. The CI steps
+# wait the same way, so the baseline runs once for both classes.
+TB_REPROFILE_BASELINE := $(call tb_result,reduced,migrate_reprofile_baseline:1).status
+$(foreach c,1 3,$(eval $(call tb_result,reduced,migrate_reprofile_class$(c):1).status: $(TB_REPROFILE_BASELINE) \
+  $(call tb_result,reduced,migrate_reprofile_walk_class$(c):1).status))
+$(foreach c,1 3,$(eval run-tb-reduced-migrate-reprofile-class$(c)-s1: run-tb-reduced-migrate-reprofile-baseline-s1 \
+  run-tb-reduced-migrate-reprofile-walk-class$(c)-s1))
+
 # Measurements outside CI: one million reads against the codec, and slot use on degraded regions
 TB_MILLION_LIMIT := 36000
 .PHONY: tb-million tb-ecc-bandwidth tb-boot-rates
@@ -141,7 +155,7 @@ tb-million: $(TB_REDUCED)
 # figures per profile
 TB_MILLION_PARTS := 1 2 3 4 5 6 7 8
 TB_MILLION_PROCS ?= 4
-.PHONY: tb-million-parts tb-reprofile
+.PHONY: tb-million-parts
 tb-million-parts: $(TB_REDUCED)
 	@mkdir -p $(BUILD)/tb_reduced/results
 	@printf '%s\n' $(TB_MILLION_PARTS) | xargs -P $(TB_MILLION_PROCS) -I{} sh -c '\
@@ -160,7 +174,8 @@ tb-million-parts: $(TB_REDUCED)
 
 # Online migration tests side by side, with their figures
 TB_MIGRATE_TESTS := migrate_writes migrate_burst_slverr migrate_stuck_bit migrate_reset migrate_read_retry \
-  dr14_scrub_ahead_of_migration dr14_retry_during_march
+  dr14_scrub_ahead_of_migration dr14_retry_during_march migrate_pace_write migrate_second_order migrate_reset_paced \
+  migrate_idle_unpaced migrate_persistent_mid_walk
 TB_MIGRATE_LIMIT := 7200
 .PHONY: tb-migrate
 tb-migrate: $(TB_REDUCED)
@@ -180,28 +195,44 @@ tb-migrate: $(TB_REDUCED)
 	    { echo "FAIL: $$test ended with status $$status (failure, crash or time-out)"; failed=1; }; \
 	done; exit $$failed
 
-# Re-profiling of one region to a class-1 and to a class-3 profile under the random-read load, each against the
-# same traffic without the migration, side by side
-TB_REPROFILE_TESTS := migrate_reprofile_class1 migrate_reprofile_class3
+# Re-profiling measurement: the baseline and the walks run at once, each in its own process, and then the
+# judges. The reduced build adds the walk under the heaviest load and the stalled walk with its own baseline.
+TB_REPROFILE_RUNS := migrate_reprofile_baseline migrate_reprofile_walk_class1 migrate_reprofile_walk_class3
+TB_REPROFILE_JUDGES := migrate_reprofile_class1 migrate_reprofile_class3
+TB_REPROFILE_LONG_RUNS := migrate_reprofile_heavy migrate_reprofile_walk_stall migrate_reprofile_baseline_stall
+TB_REPROFILE_LONG_JUDGES := migrate_reprofile_stall
+TB_REPROFILE_PROCS ?= 6
 .PHONY: tb-reprofile tb-reprofile-full
 tb-reprofile: $(TB_REDUCED)
-	@$(MAKE) --no-print-directory tb_reprofile_run TB_REPROFILE_BIN=$(TB_REDUCED) TB_REPROFILE_DIR=$(BUILD)/tb_reduced
+	@$(MAKE) --no-print-directory tb_reprofile_run TB_REPROFILE_BIN=$(TB_REDUCED) TB_REPROFILE_DIR=$(BUILD)/tb_reduced \
+	  TB_REPROFILE_PROCESSES="$(TB_REPROFILE_RUNS) $(TB_REPROFILE_LONG_RUNS)" \
+	  TB_REPROFILE_VERDICTS="$(TB_REPROFILE_JUDGES) $(TB_REPROFILE_LONG_JUDGES)"
 
 tb-reprofile-full: $(TB_FULL)
-	@$(MAKE) --no-print-directory tb_reprofile_run TB_REPROFILE_BIN=$(TB_FULL) TB_REPROFILE_DIR=$(BUILD)/tb_full
+	@$(MAKE) --no-print-directory tb_reprofile_run TB_REPROFILE_BIN=$(TB_FULL) TB_REPROFILE_DIR=$(BUILD)/tb_full \
+	  TB_REPROFILE_PROCESSES="$(TB_REPROFILE_RUNS)" TB_REPROFILE_VERDICTS="$(TB_REPROFILE_JUDGES)"
 
+# Each process prints its progress lines as it runs, with its name in front
 .PHONY: tb_reprofile_run
 tb_reprofile_run:
 	@mkdir -p $(TB_REPROFILE_DIR)/results
-	@for test in $(TB_REPROFILE_TESTS); do \
-	  echo "tb: $$test seed 1 started"; \
-	  ( start=$$(date +%s); \
-	    timeout $(TB_MILLION_LIMIT) $(TB_REPROFILE_BIN) --test $$test --seed 1 +verilator+rand+reset+2 \
-	    +verilator+seed+1 > $(TB_REPROFILE_DIR)/results/$$test-s1.log 2>&1; \
-	    echo $$? > $(TB_REPROFILE_DIR)/results/$$test-s1.status; \
-	    echo "wall time: $$(( $$(date +%s) - start )) s" >> $(TB_REPROFILE_DIR)/results/$$test-s1.log ) & \
-	done; wait
-	@failed=0; for test in $(TB_REPROFILE_TESTS); do \
+	@printf '%s\n' $(TB_REPROFILE_PROCESSES) | xargs -P $(TB_REPROFILE_PROCS) -I{} bash -c '\
+	  result=$(TB_REPROFILE_DIR)/results/{}-s1; start=$$(date +%s); \
+	  echo "tb: {} seed 1 started"; \
+	  timeout $(TB_MILLION_LIMIT) $(TB_REPROFILE_BIN) --test {} --seed 1 +verilator+rand+reset+2 +verilator+seed+1 \
+	    > $$result.log 2>&1 & \
+	  pid=$$!; tail -n +1 --pid=$$pid -F $$result.log 2>/dev/null | grep --line-buffered "^progress" | \
+	    sed -u "s/^/{}: /" & \
+	  wait $$pid; status=$$?; echo $$status > $$result.status; wait; \
+	  echo "wall time: $$(( $$(date +%s) - start )) s" >> $$result.log; \
+	  echo "tb: {} seed 1 ended with status $$status after $$(( $$(date +%s) - start )) s"'
+	@for test in $(TB_REPROFILE_VERDICTS); do \
+	  result=$(TB_REPROFILE_DIR)/results/$$test-s1; \
+	  timeout $(TB_RUN_LIMIT) $(TB_REPROFILE_BIN) --test $$test --seed 1 +verilator+rand+reset+2 +verilator+seed+1 \
+	    > $$result.log 2>&1; \
+	  echo $$? > $$result.status; \
+	done
+	@failed=0; for test in $(TB_REPROFILE_PROCESSES) $(TB_REPROFILE_VERDICTS); do \
 	  result=$(TB_REPROFILE_DIR)/results/$$test-s1; \
 	  echo "$$test:"; grep -E "^(reprofile|wall time|PASS|FAIL)" $$result.log; \
 	  status=$$(cat $$result.status); test "$$status" = 0 || \
