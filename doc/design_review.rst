@@ -230,10 +230,12 @@ maintenance slots was reviewed in the same way before it was built.
        write turn, so the migration rate is set by the pace register, and only a pace of about 49 or
        less can reach 960,000 cycles for a region.
      - target miss
-     - The migrator enqueues the lines of one DRAM row back to back in batches of up to six, and the
-       pace spaces the batches.
-     - The re-profiling run (``make tb-reprofile``) reports the cycles per line: 30.1 for a class-1 and 30.8 for
-       a class-3 destination on the reduced build, so a region releases in 492,651 and 504,568 cycles.
+     - The migrator enqueues the lines of one DRAM row back to back in batches of up to six. The pace now
+       spaces the due cycles of the batches (register chapter, Online migration), so a walk under load ends
+       near 3,071 paces and an idle PC is not held.
+     - The re-profiling run (``make tb-reprofile``, and ``tb-reduced-migrate-reprofile-class1-s1`` and
+       ``-class3-s1`` in CI) reports 817,152 cycles to release for both classes at the reset pace of 266
+       on the reduced build, 49.9 cycles per line.
    * - 23
      - Each migrated line costs a read, a write, check-column traffic of the old and the new profile and a
        share of a turn pair, 3.6 to 5.7 column slots, against about 3.8 that 10 percent of one PC's
@@ -242,8 +244,9 @@ maintenance slots was reviewed in the same way before it was built.
      - The reads of a batch are row hits and its writes share one turn. The target is taken on the host
        bandwidth of the whole build, and the migrating PC's own loss is reported beside it.
      - ``make tb-reprofile`` and ``make tb-reprofile-full``, each for a class-1 and a class-3
-       destination. On the reduced build class 1 costs 9.87% and class 3 13.15% of the host bandwidth,
-       so class 3 misses the target. The full build has not been run.
+       destination, and the class targets in CI. With the walk paced over about 85% of the limit, the reduced
+       build loses 3.94% (class 1) and 5.91% (class 3) of the host bandwidth. The full build has not been
+       run.
    * - 24
      - A reset during self-refresh runs the init sequence without a self-refresh exit, and the profiles,
        the region table and the pools return to their reset values, so a clean check-column cache alone
@@ -255,3 +258,37 @@ maintenance slots was reviewed in the same way before it was built.
        pools again and zero fill the degraded regions.
      - Top-level tests ``reset_in_self_refresh`` and ``idle_writeback`` pass in CI. The first reads every
        line back after the reset under profile 0, installs the profiles again, zero fills and rereads.
+
+Review of the migration pacing
+------------------------------
+
+The change that spaces the due cycles of the migration batches instead of their starts was reviewed in the
+same way before it was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 10 30 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 25
+     - A persistent word of the migrating region is confirmed partway through the walk. If its record were
+       taken at once, the region's list would change under a running migration and a re-solve could order a
+       second migration of a region that has not been released.
+     - data corruption
+     - The defect unit takes no record while a migration runs, so the RAS unit holds the record until the
+       release. The word is then checked against the new profile's mask, and only a word that fails it
+       starts a re-solve and a second migration.
+     - Top-level test ``migrate_persistent_mid_walk`` passes in CI, with one word that the new mask passes
+       and one that it fails.
+   * - 26
+     - With the pace spacing every batch, a migration of an idle PC would take 3,071 paces, about 817,000
+       cycles at the reset pace, where the walk alone needs about 181,000, and would hold the region's
+       old slot that long for nothing.
+     - minor
+     - A batch is due at once while the PC's scheduler holds no host request (``sched_host_empty_o``).
+     - Top-level test ``migrate_idle_unpaced`` passes in CI: an idle walk at the reset pace ends within 3% of
+       the same walk at pace 0 (180,852 against 180,768 cycles).
