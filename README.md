@@ -53,7 +53,8 @@ on one 480 MHz clock, including the command-level PHY interface and the APB4 reg
   targeted scrubs and verify reads, rate-limited per region, and an erasure record for each persistent
   word. The record joins the region's list, and only a word that fails the current mask starts a
   re-solve and a migration. The migrator walks the region in batches of up to six lines of one DRAM row,
-  reads a line that decodes uncorrectable once more before it writes it poisoned,
+  each batch due a fixed pace after the one before (`MIGRATE_PACE`, which ends a walk under load at about
+  85% of the 2 ms limit) or at once while the PC holds no host request, reads a line that decodes uncorrectable once more before it writes it poisoned,
   requests bind to the old or new profile at enqueue, and the old slot's cached columns are invalidated
   before the slot returns to its pool. Software can also order a migration.
 - Register port with shadowed timing applied at safe points, an error log, CE and UE counters, an
@@ -108,23 +109,27 @@ the Python package `galois` and runs `make ci`.
 | Idle row-conflict read, same measure | at most 30 cycles | 29 (both builds) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
 | Switch throughput per PC, uniform random saturation, 8 x 8 | at least 90% | 90.8% requests, 94.4% responses (worst PC) | `make test` (`test-front-xbar`) |
 | One million reads with injected errors against the C++ codec, profiles 0 to 7 | every response and word as the codec gives, and every part passes | met: 1,000,000 reads, 0 mismatches, 861,535 OKAY and 138,465 SLVERR, all eight parts pass | `make tb-million-parts` |
-| Re-profiling a 1 MiB region under the random-read load (64 reads outstanding per port, writes mixed in), reduced build, class-1 destination | within 960,000 cycles, at most 10% of the whole build's host bandwidth | met: 490,579 cycles (29.9 cycles per line), 9.72% (81.30 against 90.05 host bytes per cycle) | `make test` (`tb-reduced-migrate-reprofile-class1-s1`), also `make tb-reprofile` |
-| Same, class-3 destination | same | cycles met, bandwidth not met: 491,615 cycles (30.0 cycles per line), 12.30% (79.03 against 90.11 bytes per cycle) | `make test` (`tb-reduced-migrate-reprofile-class3-s1`), also `make tb-reprofile` |
+| Re-profiling a 1 MiB region under the random-read load (64 reads outstanding per port, writes mixed in), reduced build, class-1 destination, reset pace | within 960,000 cycles, at most 10% of the whole build's host bandwidth | met: 817,152 cycles (49.9 cycles per line), 3.94% (86.46 against 90.01 host bytes per cycle) | `make test` (`tb-reduced-migrate-reprofile-class1-s1`), also `make tb-reprofile` |
+| Same, class-3 destination | same | met: 817,152 cycles (49.9 cycles per line), 5.91% (84.69 against 90.01 bytes per cycle) | `make test` (`tb-reduced-migrate-reprofile-class3-s1`), also `make tb-reprofile` |
+| Same, class 3 under the heaviest load (half the writes partial, refresh at the 4x rate, patrol scrub at interval 1) | within 960,000 cycles | met: 817,152 cycles, worst host wait 650 cycles against the bound of 8,448 (no baseline, so no cost) | `make tb-reprofile` (`migrate_reprofile_heavy`) |
 | Same, full build | same | not measured: one run was stopped at cycle 121,316 of about 1,000,000 after 65 minutes (31 cycles per second, against about 1,400 in the reduced build) | `make tb-reprofile-full` |
 | Ordering models, states explored | pass within 5 minutes each | 3,067,723 (75 s) and 574,295 (38 s) | `make model` |
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
-| March C- and erasure scan of one 1 MiB region, port always ready | none stated | 229,412 cycles (478 us) | `make test` (`test-march`) |
+| March C- and erasure scan of one 1 MiB region, port always ready | none stated | 229,435 cycles (478 us) | `make test` (`test-march`) |
 | CI wall time, clean clone, eight cores | at most 30 minutes | not met by 92 s: 1,892 s, of which `make ci` 1,883 s, 12,055 CPU seconds, with all 106 mutant rows, both re-profiling runs and the functional-coverage merge; the summary's replay estimates 1,875 s on eight cores and 6,078 s on two | `.ci/run` |
 
 The latency figures leave out samples whose SID was refreshing, which the test prints separately.
 
-Beside the re-profiling figures (`make tb-reprofile`, seed 1, on the state after the lent fill entries):
-the migrating PC loses as much as the whole build, 9.72% (40.60 against 44.97 bytes per cycle) for class 1
-and 12.30% (39.42 against 44.95) for class 3, because each port's 64 outstanding reads wait on the slower
-PC. The migration added 761 and 407 read-to-write turns on PCs 0 and 1 for class 1 (4,654 and 4,304
-against 3,893 and 3,897 without it), and 738 and 469 for class 3. The worst host wait during the
-migration was 497 and 557 cycles, against a completion bound of 8,448. Each run took about 710 s.
+Beside the re-profiling figures (`make tb-reprofile`, seed 1, reset pace of 266): the migrating PC loses
+about as much as the whole build, 3.95% (43.26 against 45.04 bytes per cycle) for class 1 and 5.94% (42.37
+against 45.04) for class 3, because each port's 64 outstanding reads wait on the slower PC. The migration
+added 195 and 271 read-to-write turns on PCs 0 and 1 for class 1 (6,703 and 6,779 against 6,508 each
+without it), and 303 and 351 for class 3. The worst host wait during the migration was 476 and 495 cycles,
+against a completion bound of 8,448. The baseline runs the whole 960,000-cycle window (981,275 cycles with
+its warm-up) and each walk 838,459 and 838,396 cycles, each in its own process, and each class is judged
+at exactly its walk's release step. The walk under a long PHY-update stall fails on the completion bound,
+with and without a migration (known issues), so it has no catch-up figure.
 
 Code coverage of the RTL (`make coverage`, in CI): Verilator line and branch coverage of the unit benches
 and the reduced top-level tests, merged, with the exclusions of `dv/coverage/exclusions.csv` (six files
@@ -267,26 +272,72 @@ mapping, after floorplan):
 | `lk_timing` | 22,746 / 23,161 | +0.1 ps / +58.0 ps | `make synth-lk_timing` |
 | `lk_defect_assign` | 9,252, 48 macros | +217 ps | `make synth-lk_defect_assign`, earlier state |
 | `lk_ras_suspect_pc` | 9,452 | +773 ps | `make synth-lk_ras_suspect_pc`, earlier state |
-| `lk_ras_migrate` | 1,318 | +788 ps | `make synth-lk_ras_migrate`, earlier state |
+| `lk_ras_migrate` | 1,318 / 1,622 (the paced walk's lead counter) | +788 ps / +700.5 ps, `pace_i` to `lead_q` | `make synth-lk_ras_migrate` |
+| `lk_defect_march_store` | 29,125 / 26,196 | +102.5 ps / +807.8 ps | `make synth-lk_defect_march_store` |
+| `lk_defect_march` | 74,226 / 71,775 | +366.6 ps / +19.1 ps, `u_store.s1_match_q` to `u_store.s2_idx_q` | `make synth-lk_defect_march` |
+| `lk_defect` (area mapping) | 287,954 / 284,891, 205 macros | -699.6 ps / -794.4 ps, now `u_core.g_pool[0].u_pool.head_q` | `ABC_AREA=1 make synth-lk_defect` (before: the whole `make synth`) |
 | `lk_csr` (8 x 8) | 4,184 | +574 ps | `make synth-lk_csr`, earlier state |
 | `lk_cbcache` | 120,086 | +52 ps | `make synth-lk_cbcache`, earlier state |
 | `lk_defect_select` | 86,332 | +970 ps | `make synth-lk_defect_select`, earlier state |
+
+## Layout
+
+`make pnr` lays out each unit of `PNR_UNITS` with the OpenROAD flow on ASAP7 through detailed routing,
+two units at a time on three cores each (`PNR_JOBS`, `PNR_CORES`), and ends with the table below.
+`make pnr-<unit>` lays out one unit, and `syn/pnr_report.py <run folder>...` reads the reports of
+finished runs again. Runs are written to `<build>/pnr/<unit>`. The flow takes the unit and its
+parameters from `syn/config.mk` and the clock and port budgets from `syn/constraint.sdc`, which are
+the same as in synthesis: a 2.083 ns clock, and on every port a maximum delay of 625 ps and a minimum
+delay of 0 ps. A unit without a clock port (`lk_addr_map`) is timed against a virtual clock with the
+same budgets.
+
+A run closes when every net is routed, the router reports no DRC violation, and setup and hold slack
+are not negative at the slow (WC) and fast (BC) corners after detailed routing. The slack is taken
+from a timing run on the routed database with parasitics extracted by OpenRCX. The report script
+exits with 1 when a report or one of its entries is missing and with 2 when a run does not close.
+
+A unit of up to about 40,000 cells is laid out whole, because such a run ends within about an hour.
+A larger unit is laid out as its own sub-units, each whole, or at the reduced build's size. Cell
+counts are from synthesis, per instance. The last column tells whether the unit or its listed
+sub-units have been laid out in this state (see the results below).
+
+| Unit | Cells | Laid out as | Reason | Laid out |
+| --- | --- | --- | --- | --- |
+| `lk_csr` | 4,184 | whole, 8 ports x 8 PCs | small enough | yes |
+| `lk_power` | 627 after layout | whole | small enough | yes |
+| `lk_refresh` | 11,379 after placement | whole | small enough | RESULT_REFRESH |
+| `lk_phy_if` | not measured | whole | small enough | RESULT_PHY |
+| `lk_addr_map` | not measured | whole, against a virtual clock | small enough | RESULT_ADDR |
+| `lk_timing` | 24,719 | whole | small enough | no, stopped in detailed routing |
+| `lk_ras` | 111,723 | `lk_ras_migrate` (1,318), `lk_ras_suspect_pc` (9,452), `lk_ras_log`, `lk_ras_scrub` | too large | `lk_ras_migrate` only |
+| `lk_axi_port` | 76,991 | `lk_axi_rd_split` (3,423), `lk_axi_wr_resp` (5,934), `lk_axi_rob` (27,742), `lk_axi_wr_data` (37,588) | too large | RESULT_AXI |
+| `lk_xbar` | 176,018 at 8 x 8 | 2 ports x 2 PCs (`NUM_PORTS=2 NUM_PCS=2`), as in the reduced build | too large at 8 x 8, the reduced size keeps the VOQ and iSLIP logic | no |
+| `lk_ols_codec` | 94,727 | `lk_ols_enc`, `lk_ols_dec`, `lk_ols_route_table` | too large | no |
+| `lk_cbcache` | 120,086 | `lk_cbcache_array`, and the rest, which has no module of its own | too large | no |
+| `lk_pc` glue | 195,658 | its `lk_pc_*` units | too large | no |
+| `lk_sched` | 227,378 | its `lk_sched_*` units | too large | no |
+| `lk_defect` | 287,954 | `lk_defect_regs` and the units of `lk_defect_core` | too large | no |
+
+The sub-unit counts of `lk_axi_port` are from synthesis with the flow's default mapping (`make
+synth-<unit>`), the others from earlier runs with the ABC area script.
+
+LAYOUT_RESULTS
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
 | CI takes longer than 30 minutes | The last clean-clone run of `.ci/run` took 1,892 s and 12,055 CPU seconds (tests 5,777, mutants 5,728, lint 221, formal 223), 92 s past the limit; the run before it, without the functional-coverage merge, took 1,811 s. The equivalence proof of M37 (776 s), the two re-profiling runs (about 550 s each) and `test-pc-smoke` (414 s) are the longest targets, and the graph ends with the reduced tests that wait on the reduced testbench. On two cores the replay estimates 6,078 s. |
-| A class-3 migration costs more than 10% of the host bandwidth | `migrate_reprofile_class3` releases in 491,615 cycles but costs 12.30% of the reduced build's host bandwidth (class 1: 9.72%). Each line costs a read, a write, the old and new check-column traffic and a share of a turn pair, and a class-3 column serves one line (review row 23). Two attempts were made at the target: the first, before the maintenance age cap and the row batches, had not released after 1,160,061 cycles, and the second measured 13.15%; the lent fill entries then brought it to 12.30%. The test fails in CI and is listed in `dv/known_failures.txt`. |
 | The re-profiling target is not measured on the full build | `make tb-reprofile-full` was started once and stopped at cycle 121,316 of each run after 65 minutes beside other jobs, so the full build has no figure; at that rate a run needs about nine hours, longer than a working session. The testbench spends 97% of its time in the Verilated RTL (70% in `lk_pc`). The two reduced runs take about 710 s each and run in CI. |
 | Class-1 random slot use is below its earlier figure | `make tb-ecc-bandwidth` measures 89.6% random on a class-1 region (99.9% streaming), against 90.7% before the lookup acceptance was registered. Two attempts were made (the pipelined lookup, then the two-entry lookup window), and the miss is left at that. Profile 0 measures 90.9% random in the same run. |
 | Class-2 and class-3 streams stay below the data share of an uncached stream | Lending up to 8 host entries to fills (second attempt) lifted classes 2 and 3 to 73.6% and 55.6% of the slots streaming, all commands counted, near the bounds of 75% and 59% that the fills' activates set. Their data reads take about 49% and 28% of the slots, against 67% and 50% if every fill were free. What is left is the carve-out row that each fill opens in the neighbouring bank group. |
-| One mutant row survives | M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) reads zero in Verilator, and in a two-state simulation any fixed value read there adds the same amount to every profile's row count, so no bench can see it. A four-state simulator would read X, but the defect bench runs only in Verilator (Icarus refuses the package's struct assignment patterns). Listed in `dv/known_failures.txt`. M36 and M37 are proved equivalent (`make equiv-M36`, a guard check; `make equiv-M37`, the mutant side elaborated with slang's index check relaxed), and the PHY-interface bench kills M65 by timing the end of the init sequence. |
-| Three formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10) and `cbcache` (depth 14) are bounded model checks, because their inductions stayed undecided for 600 s. Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). |
-| Three blocks miss 480 MHz in the full synthesis | The first whole `make synth` run gives the top -754.8 ps and the `lk_pc` glue -128.3 ps, both on the check-column invalidate handshake, whose fix in `lk_pc_check` has not been synthesized yet. `lk_defect` misses by 699.6 ps on the march engine's failing-column store, from the registered tag matches through the allocation to the enables of the 256 column tags; the store alone meets timing (+102.5 ps, `make synth-lk_defect_march_store`), so the miss comes from the placement of the 288,000-cell block. One attempt, writing every column's tag into the next free entry so that the enables do not wait for the compare, left a -469.8 ps path from `s2_idx_q` through the register-file read address in the store's own run and was not adopted. `lk_sched` is at -0.03 ps from `cfg_i`. |
+| One mutant row survives | M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) is not equivalent to the original, but no bench sees it. Verilator reads zero there, which leaves every profile's row count unchanged. Under the language rules the whole sum is X, and with every undefined bit free in each cycle the cut check (`EQUIV_METHOD=cut EQUIV_UNDEF=anyseq dv/mutants/prove_equiv.sh M68`) fails on the next value of `mask_rows_q` and on nothing else: a value that changes between the cycles that capture two profiles' counts can change the choice. A bench would need a simulator that models that read, and the defect bench runs only in Verilator (Icarus refuses the package's struct assignment patterns). Listed in `dv/known_failures.txt`. M36 and M37 are proved equivalent (`make equiv-M36`, a guard check; `make equiv-M37`, the cut method with the mutant side elaborated with slang's index check relaxed), and the PHY-interface bench kills M65 by timing the end of the init sequence. |
+| Three formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10) and `cbcache` (depth 14) are bounded model checks, because their inductions stayed undecided for 600 s with yices, bitwuzla and ABC PDR, also with added invariants (sums of queued beats against held slots, list rules per slot). Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). On a machine at a load of about 40, one `formal-cbcache` run timed out at 600 s, where it takes about 210 s otherwise. |
+| Three blocks miss 480 MHz in the full synthesis | The first whole `make synth` run gives the top -754.8 ps and the `lk_pc` glue -128.3 ps, both on the check-column invalidate handshake, whose fix in `lk_pc_check` has not been synthesized yet. `lk_defect` missed by 699.6 ps on the march engine's failing-column store. The second attempt writes a new column's tag a cycle after the allocation decision, which takes the store off the block's worst paths (+129.8 ps on its worst store path inside `ABC_AREA=1 make synth-lk_defect`, +807.8 ps alone); the first attempt, writing every column's tag into the next free entry, had left -469.8 ps. The block still misses by 794.4 ps (`ABC_AREA=1 make synth-lk_defect`, after floorplan), now in the slot pools, where an unbuffered inverter drives the queue macros' read address from `head_q` (6 endpoints, and -130.5 ps at the macros' `raddr_in`), with -94.3 ps from `reg_req_i` into the list store and -48.7 ps into `u_assign.fetch_region_q`. These are high-fanout nets that placement buffering may repair, which a layout run of the block must show. `lk_sched` is at -0.03 ps from `cfg_i`: `SCHED_CFG` takes effect in the cycle after its write by the register chapter, so a register at the scheduler's input would need `lk_csr` to present the next value, which was not done. |
 | The scheduler is still the largest block | Decoding each entry's bank once (second attempt) cut `lk_sched_select` from 82,875 to 66,235 cells and `lk_sched_pick` from 44,447 to 28,420, with the same command choices in every test run. The pair compares of the 64 entries (about 12,200 cells) stay, because the group pick, the SID row pick and the maintenance hold mask by age. `lk_sched` as a whole was last synthesized before this change at 227,378 cells. `lk_cbcache` was not reworked. |
 | The closed-bank latency figure is a power-down wake | `tb-reduced-latency-s1` leaves power-down enabled (PD_IDLE 64), so each closed-bank sample finds the PC in power-down. The figure moved from 27 to 26 when the wake state ended a cycle earlier, from 26 to 28 when the scheduler staged the auxiliary request and registered `hold_i`, and back to 26 when `lk_power` presented PDX a cycle earlier and released the queue two cycles before tXP ends. An idle read to a closed bank of an active PC takes 7 + tRCD + 7 = 21 cycles by the microarchitecture chapter; that has not been measured. |
-| Files past the split size | `lk_defect_regs.sv` (799 lines), `lk_defect_core.sv` (739) and `lk_ras.sv` (615) are past 600 lines, but none has more than 453 lines of logic. `lk_pc.sv` has 685 lines, about 200 of them declarations. |
+| Files past the split size | `lk_ras.sv` (617 lines) and `lk_defect_core.sv` (610) are past 600 lines, but neither has more than 453 lines of logic, the second being mostly ports and instance wiring. `lk_pc.sv` has 715 lines, about 200 of them declarations. |
 | The defect unit carries its own check-column encoder and decoder | The maintenance path has no check-column mode, so `lk_defect_xfer` encodes and decodes the erasure lists itself. A check-column mode in the PC would save that area. |
 | The completion-bound check of the testbench is stricter than the chapter | The harness measures a burst's wait from its address handshake, while the interface chapter starts it once the older bursts of the same ID have completed. |
+| A long PHY-update stall of one PC holds other PCs' bursts past the completion bound | `migrate_reprofile_walk_stall` and `migrate_reprofile_baseline_stall` (`make tb-reprofile`, outside CI, seed 1) hold 40 PHY updates of PC 0 back to back, each for 1,000 cycles after its acknowledge, from about cycle 221,296. Single-line reads of port 0 to PC 1, handshaken from cycle 221,148 on, were still without a beat 8,483 to 8,690 cycles later, past the 8,192 + 256 cycles that the interface chapter allows a burst on a PC without updates, with and without a migration and also with separate IDs per PC, so same-ID order does not explain it. Not traced. Both runs and their judge `migrate_reprofile_stall` fail, so the catch-up of a stalled walk has no figure. |
 | A word with three or more errors can be miscorrected at a bit-error rate of 10^-3 | This is a property of profile 0 (t = 1). The reference model treats such a line as unknown until rewritten. |
