@@ -162,11 +162,12 @@ run-tb-run: $(addprefix run-,$(TB_REDUCED_TARGETS) $(TB_FULL_TARGETS))
 # Start the longest targets first, because make starts ready targets in the order given. Every bench
 # compile shares the JOBS limit, because Verilator leaves out its own -j when it finds make's job server.
 # The top-level testbenches compile on their own TB_BUILD_JOBS cores on top, as they are on the longest path.
-# The re-profiling runs, the longest tests, start as soon as their testbench is built. The unit tests with the
-# most mutant rows come next, because their rows wait for them, and then the equivalence proofs, which wait
-# for nothing and take up to 700 s.
-FIRST_STEPS := tb-build-full tb-build-reduced tb-reduced-migrate-reprofile-class1-s1 \
-  tb-reduced-migrate-reprofile-class3-s1 test-pc-smoke test-sched test-defect test-csr \
+# The re-profiling runs, the longest tests, start as soon as their testbench is built, the baseline first. The
+# unit tests with the most mutant rows come next, because their rows wait for them, and then the equivalence
+# proofs, which wait for nothing.
+FIRST_STEPS := tb-build-full tb-build-reduced tb-reduced-migrate-reprofile-baseline-s1 \
+  tb-reduced-migrate-reprofile-walk-class1-s1 tb-reduced-migrate-reprofile-walk-class3-s1 \
+  test-pc-smoke test-sched test-defect test-csr \
   $(addprefix mutant-,$(EQUIV_IDS)) test-codec test-sched-smoke test-march lint-verilator-full elab-full
 TEST_STEPS = $(filter-out tb-%,$(TEST_TARGETS)) $(filter tb-%,$(TEST_TARGETS))
 order = $(filter $(1),$(FIRST_STEPS)) $(filter-out $(FIRST_STEPS),$(1))
