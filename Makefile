@@ -216,3 +216,21 @@ synth:
 
 synth-%:
 	@SYN_WORK=$(abspath $(BUILD))/syn syn/synth.sh $*
+
+# Lay out each unit through detailed routing, two at a time on three cores each. A unit over about 40,000
+# cells is laid out at a reduced size or as its sub-units, which are listed here in place of the unit.
+PNR_UNITS ?= lk_csr lk_power lk_refresh lk_phy_if lk_addr_map lk_timing lk_ras_migrate lk_ras_suspect_pc \
+  lk_axi_rd_split lk_axi_wr_resp lk_axi_rob lk_axi_wr_data lk_xbar
+PNR_CORES ?= 3
+PNR_PARAMS_lk_xbar := NUM_PORTS=2 NUM_PCS=2
+
+# Name a run as syn/synth.sh does, from the unit and its parameters
+pnr_run = $(subst $() ,,$(1)$(foreach param,$(PNR_PARAMS_$(1)),_$(subst =,,$(subst _,,$(param)))))
+
+pnr:
+	@$(MAKE) --no-print-directory -k -j$${PNR_JOBS:-2} $(addprefix pnr-,$(PNR_UNITS)); status=$$?; \
+	  syn/pnr_report.py --table $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(call pnr_run,$(unit))) && \
+	  exit $$status
+
+pnr-%:
+	@SYN_WORK=$(abspath $(BUILD))/pnr SYN_STOP=route NUM_CORES=$(PNR_CORES) syn/synth.sh $* $(PNR_PARAMS_$*)

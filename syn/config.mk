@@ -44,3 +44,21 @@ export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 export MACRO_PLACE_HALO  = 2 2
+
+# Layout
+export PLACE_DENSITY                ?= 0.60
+export HOLD_SLACK_MARGIN            ?= 20
+export SETUP_SLACK_MARGIN           ?= 0
+export MAX_REPAIR_ANTENNAS_ITER_DRT ?= 5
+export SKIP_INCREMENTAL_REPAIR      ?= 0
+
+# Lay out the small units at 20% utilization. lk_power and lk_addr_map have a few hundred cells and
+# need a core that the power grid can cover, and lk_refresh was measured at the same setting.
+ifneq ($(filter lk_power lk_refresh lk_addr_map,$(DESIGN_NAME)),)
+export CORE_UTILIZATION = 20
+endif
+
+# Spread the PHY interface, whose 2,540 pins need a die perimeter of about 245 um
+ifeq ($(DESIGN_NAME),lk_phy_if)
+export CORE_UTILIZATION = 8
+endif

@@ -1,8 +1,13 @@
 # Lockhart-HBMC timing constraints
 
 # Clock of 480 MHz in picoseconds
+# A unit without a clock port is timed against a virtual clock, so that its ports keep the same budget.
 set clk_period 2083
-create_clock -name clk_i -period $clk_period [get_ports clk_i]
+if {[llength [get_ports -quiet clk_i]] > 0} {
+  create_clock -name clk_i -period $clk_period [get_ports clk_i]
+} else {
+  create_clock -name clk_i -period $clk_period
+}
 
 # Port budget
 # Logic outside the block may use 30% of the period on the long path and none on the short path.

@@ -52,6 +52,12 @@ rm -rf "$run/rtl"
 cp -rp "${SYN_RTL:-$repo/rtl}" "$run/rtl"
 cd "$run"
 
+# Note the commit and the RTL files that differ from it at the time of the copy
+{
+  echo "commit $(git -C "$repo" rev-parse HEAD 2>/dev/null || echo unknown)"
+  git -C "$repo" status --porcelain -- rtl 2>/dev/null | sed 's/^/changed /'
+} >rtl_state.txt
+
 # Pick the top and its sources
 if [[ $target == *.f ]]; then
   top=${SYN_TOP:-lk_hbmc}
@@ -185,6 +191,82 @@ place_pins -hor_layers $::env(IO_PLACER_H) -ver_layers $::env(IO_PLACER_V) -rand
 write_abstract_lef -bloat_occupied_layers $::env(RESULTS_DIR)/$::env(DESIGN_NAME).lef
 EOF
 
+# Write the layout report script, which times the routed unit at both corners with extracted parasitics
+cat >pnr.tcl <<'EOF'
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 5_route.odb 5_route.sdc
+set_propagated_clock [all_clocks]
+
+set reports $::env(REPORTS_DIR)
+set summary [open $reports/lk_pnr.txt w]
+set block [ord::get_db_block]
+set dbu [expr {double([$block getDbUnitsPerMicron])}]
+
+# Measure the die and the core
+set die [$block getDieArea]
+set core [$block getCoreArea]
+set core_area [expr {[$core dx] * [$core dy] / $dbu / $dbu}]
+puts $summary "die [expr {[$die dx] / $dbu}] [expr {[$die dy] / $dbu}]"
+puts $summary "core [expr {[$core dx] / $dbu}] [expr {[$core dy] / $dbu}]"
+
+# Count the cells, leaving out fill, decap and tap cells
+set cells 0
+set physical 0
+set cell_area 0.0
+set macros [dict create]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {[$master getWidth] * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    dict incr macros [$master getName]
+    set cell_area [expr {$cell_area + $area}]
+  } elseif {[string match CORE_* [$master getType]] || [string match ENDCAP* [$master getType]]} {
+    incr physical
+  } else {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+puts $summary "cells $cells"
+puts $summary "physical $physical"
+dict for {master count} $macros {
+  puts $summary "macro $master $count"
+}
+puts $summary "utilization [expr {100.0 * $cell_area / $core_area}]"
+
+# Count the signal nets without wires
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[$net getITermCount] + [$net getBTermCount] > 1 && [$net getWire] == "NULL"} {
+    incr unrouted
+  }
+}
+puts $summary "unrouted $unrouted"
+puts $summary "antenna [check_antennas -report_file $reports/lk_antennas.txt]"
+
+# Extract the parasitics of the routes
+define_process_corner -ext_model_index 0 X
+extract_parasitics -ext_model_file $::env(RCX_RULES)
+write_spef $::env(RESULTS_DIR)/lk_pnr.spef
+read_spef $::env(RESULTS_DIR)/lk_pnr.spef
+
+# Report slack, skew and the worst paths at each corner
+foreach corner $::env(CORNERS) {
+  foreach {check flag} {setup -max hold -min} {
+    set wns [worst_slack $flag -corner $corner]
+    set tns [total_negative_slack $flag -corner $corner]
+    puts $summary "corner $corner $check wns $wns tns $tns"
+    report_clock_skew -$check -scenes $corner > $reports/lk_skew_${check}_${corner}.txt
+  }
+  report_checks -path_delay max -scenes $corner -group_path_count 3 > $reports/lk_route_setup_${corner}.txt
+  report_checks -path_delay min -scenes $corner -group_path_count 3 > $reports/lk_route_hold_${corner}.txt
+}
+close $summary
+EOF
+
 # Run the stock flow
 flow=(make -f "$FLOW_HOME/Makefile" --no-print-directory
   DESIGN_CONFIG="$repo/syn/config.mk"
@@ -296,6 +378,27 @@ else
   cp block_runs.txt "$reports/block_runs.txt"
 fi
 flow+=(LK_BLOCK_LEFS="${block_lefs[*]}" LK_WC_MODELS="${block_wc[*]}" LK_BC_MODELS="${block_bc[*]}")
+
+if [[ $stop == route ]]; then
+  echo "synth: layout on ${NUM_CORES:-all} cores, log in $run/flow_route.log"
+  start=$SECONDS
+  "${flow[@]}" route >flow_route.log 2>&1 || {
+    echo "synth: layout FAILED after $(((SECONDS - start) / 60)) minutes"
+    tail -20 flow_route.log
+    exit 1
+  }
+  echo "synth: routed in $(((SECONDS - start) / 60)) minutes"
+
+  echo "synth: extraction and timing of the routed unit"
+  "${flow[@]}" run RUN_SCRIPT="$run/pnr.tcl" RUN_LOG_NAME_STEM=lk_pnr >flow_pnr.log 2>&1 || {
+    echo "synth: layout report FAILED"
+    tail -20 flow_pnr.log
+    exit 1
+  }
+  "$repo/syn/pnr_report.py" "$run"
+  echo "synth: $name done"
+  exit 0
+fi
 
 if [[ $stop == floorplan ]]; then
   echo "synth: floorplan"

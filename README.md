@@ -285,7 +285,7 @@ mapping, after floorplan):
 `make pnr` lays out each unit of `PNR_UNITS` with the OpenROAD flow on ASAP7 through detailed routing,
 two units at a time on three cores each (`PNR_JOBS`, `PNR_CORES`), and ends with the table below.
 `make pnr-<unit>` lays out one unit, and `syn/pnr_report.py <run folder>...` reads the reports of
-finished runs again. Runs are written to `<build>/pnr/<unit>`. The flow takes the unit and its
+finished runs again. Runs are written to `<build>/pnr/<run>`. The flow takes the unit and its
 parameters from `syn/config.mk` and the clock and port budgets from `syn/constraint.sdc`, which are
 the same as in synthesis: a 2.083 ns clock, and on every port a maximum delay of 625 ps and a minimum
 delay of 0 ps. A unit without a clock port (`lk_addr_map`) is timed against a virtual clock with the
@@ -305,12 +305,12 @@ sub-units have been laid out in this state (see the results below).
 | --- | --- | --- | --- | --- |
 | `lk_csr` | 4,184 | whole, 8 ports x 8 PCs | small enough | yes |
 | `lk_power` | 627 after layout | whole | small enough | yes |
-| `lk_refresh` | 11,379 after placement | whole | small enough | RESULT_REFRESH |
-| `lk_phy_if` | not measured | whole | small enough | RESULT_PHY |
-| `lk_addr_map` | not measured | whole, against a virtual clock | small enough | RESULT_ADDR |
+| `lk_refresh` | 10,697 after layout | whole | small enough | yes |
+| `lk_phy_if` | 3,185 instances after placement | whole | small enough | no, stopped at hold repair |
+| `lk_addr_map` | 196 after layout | whole, against a virtual clock | small enough | yes |
 | `lk_timing` | 24,719 | whole | small enough | no, stopped in detailed routing |
 | `lk_ras` | 111,723 | `lk_ras_migrate` (1,318), `lk_ras_suspect_pc` (9,452), `lk_ras_log`, `lk_ras_scrub` | too large | `lk_ras_migrate` only |
-| `lk_axi_port` | 76,991 | `lk_axi_rd_split` (3,423), `lk_axi_wr_resp` (5,934), `lk_axi_rob` (27,742), `lk_axi_wr_data` (37,588) | too large | RESULT_AXI |
+| `lk_axi_port` | 76,991 | `lk_axi_rd_split` (3,423), `lk_axi_wr_resp` (5,934), `lk_axi_rob` (27,742), `lk_axi_wr_data` (37,588) | too large | `lk_axi_rd_split` and `lk_axi_wr_resp` |
 | `lk_xbar` | 176,018 at 8 x 8 | 2 ports x 2 PCs (`NUM_PORTS=2 NUM_PCS=2`), as in the reduced build | too large at 8 x 8, the reduced size keeps the VOQ and iSLIP logic | no |
 | `lk_ols_codec` | 94,727 | `lk_ols_enc`, `lk_ols_dec`, `lk_ols_route_table` | too large | no |
 | `lk_cbcache` | 120,086 | `lk_cbcache_array`, and the rest, which has no module of its own | too large | no |
@@ -319,9 +319,32 @@ sub-units have been laid out in this state (see the results below).
 | `lk_defect` | 287,954 | `lk_defect_regs` and the units of `lk_defect_core` | too large | no |
 
 The sub-unit counts of `lk_axi_port` are from synthesis with the flow's default mapping (`make
-synth-<unit>`), the others from earlier runs with the ABC area script.
+synth-<unit>`), the others from the synthesis results above.
 
-LAYOUT_RESULTS
+Each routed run is listed below as `syn/pnr_report.py --table` prints it, and is made by `make
+pnr-<run>`. Cells leave out fill, decap and tap cells and include the clock tree and the hold buffers.
+Slack is taken after detailed routing, skew is the setup skew of `clk_i` at WC, and the flow time is
+the wall time of the flow's steps on three cores of a shared machine.
+
+| Run | Die (um) | Util. | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | DRC | Antenna | Skew WC (ps) | Flow (min) | Closed |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| lk_csr | 42 x 42 | 50% | 7,029 | 0 | 233 / 751 | 66 / 25 | 0 | 0 | 20.2 | 43 | yes |
+| lk_power | 21 x 21 | 25% | 627 | 0 | 417 / 649 | 50 / 20 | 0 | 0 | 5.3 | 5 | yes |
+| lk_refresh | 78 x 78 | 22% | 10,697 | 0 | 17 / 490 | 78 / 19 | 0 | 0 | 13.9 | 27 | yes |
+| lk_addr_map | 13 x 13 | 25% | 196 | 0 | 514 / 688 | 42 / 21 | 0 | 0 | - | 1 | yes |
+| lk_ras_migrate | 25 x 25 | 53% | 2,287 | 0 | 577 / 1064 | 57 / 24 | 0 | 0 | 10.4 | 4 | yes |
+| lk_axi_rd_split | 51 x 51 | 44% | 4,258 | 2 | 24 / 458 | 40 / 12 | 0 | 0 | 14.4 | 11 | yes |
+| lk_axi_wr_resp | 49 x 49 | 42% | 5,969 | 0 | 476 / 687 | 80 / 34 | 0 | 0 | 15.4 | 9 | yes |
+
+`lk_addr_map` has no registers, so it has no clock skew. `lk_phy_if` is laid out at 8% utilization,
+because its 2,540 pins need a die perimeter of about 245 um. Its run stops at the clock tree, where
+1,222 register inputs miss hold by up to 185 ps (the worst on the registered read data `rd_data_o`),
+and the repair stops at the resizer's default buffer limit (RSZ-0060) after 658 hold buffers. A hold
+repair with a higher buffer limit, or a floorplan with a shorter clock tree, is needed before that
+unit can close. `lk_timing` (27,686 instances after placement) was stopped in its first
+detailed-routing pass, so it has no result. Before that, setup slack at WC after global routing was
++0.1 ps with estimated parasitics, and 1,879 buffers had repaired hold at the clock tree. The other
+units of the partition table have not been laid out.
 
 ## Known issues
 
@@ -334,6 +357,7 @@ LAYOUT_RESULTS
 | One mutant row survives | M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) is not equivalent to the original, but no bench sees it. Verilator reads zero there, which leaves every profile's row count unchanged. Under the language rules the whole sum is X, and with every undefined bit free in each cycle the cut check (`EQUIV_METHOD=cut EQUIV_UNDEF=anyseq dv/mutants/prove_equiv.sh M68`) fails on the next value of `mask_rows_q` and on nothing else: a value that changes between the cycles that capture two profiles' counts can change the choice. A bench would need a simulator that models that read, and the defect bench runs only in Verilator (Icarus refuses the package's struct assignment patterns). Listed in `dv/known_failures.txt`. M36 and M37 are proved equivalent (`make equiv-M36`, a guard check; `make equiv-M37`, the cut method with the mutant side elaborated with slang's index check relaxed), and the PHY-interface bench kills M65 by timing the end of the init sequence. |
 | Three formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10) and `cbcache` (depth 14) are bounded model checks, because their inductions stayed undecided for 600 s with yices, bitwuzla and ABC PDR, also with added invariants (sums of queued beats against held slots, list rules per slot). Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). On a machine at a load of about 40, one `formal-cbcache` run timed out at 600 s, where it takes about 210 s otherwise. |
 | Three blocks miss 480 MHz in the full synthesis | The first whole `make synth` run gives the top -754.8 ps and the `lk_pc` glue -128.3 ps, both on the check-column invalidate handshake, whose fix in `lk_pc_check` has not been synthesized yet. `lk_defect` missed by 699.6 ps on the march engine's failing-column store. The second attempt writes a new column's tag a cycle after the allocation decision, which takes the store off the block's worst paths (+129.8 ps on its worst store path inside `ABC_AREA=1 make synth-lk_defect`, +807.8 ps alone); the first attempt, writing every column's tag into the next free entry, had left -469.8 ps. The block still misses by 794.4 ps (`ABC_AREA=1 make synth-lk_defect`, after floorplan), now in the slot pools, where an unbuffered inverter drives the queue macros' read address from `head_q` (6 endpoints, and -130.5 ps at the macros' `raddr_in`), with -94.3 ps from `reg_req_i` into the list store and -48.7 ps into `u_assign.fetch_region_q`. These are high-fanout nets that placement buffering may repair, which a layout run of the block must show. `lk_sched` is at -0.03 ps from `cfg_i`: `SCHED_CFG` takes effect in the cycle after its write by the register chapter, so a register at the scheduler's input would need `lk_csr` to present the next value, which was not done. |
+| Most units are not yet laid out | `make pnr` closed seven runs (`lk_csr`, `lk_power`, `lk_refresh`, `lk_addr_map`, `lk_ras_migrate`, `lk_axi_rd_split`, `lk_axi_wr_resp`; see Layout). `lk_phy_if` stops at the clock tree, where 1,222 register inputs miss hold by up to 185 ps and the hold repair stops at the resizer's buffer limit after 658 buffers. `lk_timing` was stopped in detailed routing to free the machine, so it has no result. The other sub-units of the partition, the 2 x 2 switch and the gate-level checks of the synthesized netlist have not been run. |
 | The scheduler is still the largest block | Decoding each entry's bank once (second attempt) cut `lk_sched_select` from 82,875 to 66,235 cells and `lk_sched_pick` from 44,447 to 28,420, with the same command choices in every test run. The pair compares of the 64 entries (about 12,200 cells) stay, because the group pick, the SID row pick and the maintenance hold mask by age. `lk_sched` as a whole was last synthesized before this change at 227,378 cells. `lk_cbcache` was not reworked. |
 | The closed-bank latency figure is a power-down wake | `tb-reduced-latency-s1` leaves power-down enabled (PD_IDLE 64), so each closed-bank sample finds the PC in power-down. The figure moved from 27 to 26 when the wake state ended a cycle earlier, from 26 to 28 when the scheduler staged the auxiliary request and registered `hold_i`, and back to 26 when `lk_power` presented PDX a cycle earlier and released the queue two cycles before tXP ends. An idle read to a closed bank of an active PC takes 7 + tRCD + 7 = 21 cycles by the microarchitecture chapter; that has not been measured. |
 | Files past the split size | `lk_ras.sv` (617 lines) and `lk_defect_core.sv` (610) are past 600 lines, but neither has more than 453 lines of logic, the second being mostly ports and instance wiring. `lk_pc.sv` has 715 lines, about 200 of them declarations. |
