@@ -245,8 +245,8 @@ maintenance slots was reviewed in the same way before it was built.
        bandwidth of the whole build, and the migrating PC's own loss is reported beside it.
      - ``make tb-reprofile`` and ``make tb-reprofile-full``, each for a class-1 and a class-3
        destination, and the class targets in CI. With the walk paced over about 85% of the limit, the reduced
-       build loses 3.94% (class 1) and 5.91% (class 3) of the host bandwidth. The full build has not been
-       run.
+       build loses 3.94% (class 1) and 5.91% (class 3) of the host bandwidth, and the full build 3.08% and
+       4.93%.
    * - 24
      - A reset during self-refresh runs the init sequence without a self-refresh exit, and the profiles,
        the region table and the pools return to their reset values, so a clean check-column cache alone

@@ -112,7 +112,7 @@ the Python package `galois` and runs `make ci`.
 | Re-profiling a 1 MiB region under the random-read load (64 reads outstanding per port, writes mixed in), reduced build, class-1 destination, reset pace | within 960,000 cycles, at most 10% of the whole build's host bandwidth | met: 817,152 cycles (49.9 cycles per line), 3.94% (86.46 against 90.01 host bytes per cycle) | `make test` (`tb-reduced-migrate-reprofile-class1-s1`), also `make tb-reprofile` |
 | Same, class-3 destination | same | met: 817,152 cycles (49.9 cycles per line), 5.91% (84.69 against 90.01 bytes per cycle) | `make test` (`tb-reduced-migrate-reprofile-class3-s1`), also `make tb-reprofile` |
 | Same, class 3 under the heaviest load (half the writes partial, refresh at the 4x rate, patrol scrub at interval 1) | within 960,000 cycles | met: 817,152 cycles, worst host wait 650 cycles against the bound of 8,448 (no baseline, so no cost) | `make tb-reprofile` (`migrate_reprofile_heavy`) |
-| Same, full build | same | not measured: one run was stopped at cycle 121,316 of about 1,000,000 after 65 minutes (31 cycles per second, against about 1,400 in the reduced build) | `make tb-reprofile-full` |
+| Same, full build, class-1 and class-3 destinations | same | met: 817,152 cycles for both, 3.08% (348.14 against 359.21 host bytes per cycle) for class 1 and 4.93% (341.51 against 359.21) for class 3, worst host wait 569 and 627 cycles | `make tb-reprofile-full` |
 | Ordering models, states explored | pass within 5 minutes each | 3,067,723 (75 s) and 574,295 (38 s) | `make model` |
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
@@ -128,7 +128,10 @@ added 195 and 271 read-to-write turns on PCs 0 and 1 for class 1 (6,703 and 6,77
 without it), and 303 and 351 for class 3. The worst host wait during the migration was 476 and 495 cycles,
 against a completion bound of 8,448. The baseline runs the whole 960,000-cycle window (981,275 cycles with
 its warm-up) and each walk 838,459 and 838,396 cycles, each in its own process, and each class is judged
-at exactly its walk's release step. The walk under a long PHY-update stall fails on the completion bound,
+at exactly its walk's release step. On the full build (`make tb-reprofile-full`) PC 0 loses 3.11% (43.49
+against 44.89 bytes per cycle) for class 1 and 4.96% (42.66 against 44.89) for class 3. Its three processes
+ran side by side in 1,133 s (baseline), 969 s and 966 s, about 870 cycles per second each on an otherwise
+idle machine. The walk under a long PHY-update stall fails on the completion bound,
 with and without a migration (known issues), so it has no catch-up figure.
 
 Code coverage of the RTL (`make coverage`, in CI): Verilator line and branch coverage of the unit benches
@@ -351,7 +354,6 @@ units of the partition table have not been laid out.
 | Item | Reason |
 | --- | --- |
 | CI takes longer than 30 minutes | The last clean-clone run of `.ci/run` took 1,892 s and 12,055 CPU seconds (tests 5,777, mutants 5,728, lint 221, formal 223), 92 s past the limit; the run before it, without the functional-coverage merge, took 1,811 s. The equivalence proof of M37 (776 s), the two re-profiling runs (about 550 s each) and `test-pc-smoke` (414 s) are the longest targets, and the graph ends with the reduced tests that wait on the reduced testbench. On two cores the replay estimates 6,078 s. |
-| The re-profiling target is not measured on the full build | `make tb-reprofile-full` was started once and stopped at cycle 121,316 of each run after 65 minutes beside other jobs, so the full build has no figure; at that rate a run needs about nine hours, longer than a working session. The testbench spends 97% of its time in the Verilated RTL (70% in `lk_pc`). The two reduced runs take about 710 s each and run in CI. |
 | Class-1 random slot use is below its earlier figure | `make tb-ecc-bandwidth` measures 89.6% random on a class-1 region (99.9% streaming), against 90.7% before the lookup acceptance was registered. Two attempts were made (the pipelined lookup, then the two-entry lookup window), and the miss is left at that. Profile 0 measures 90.9% random in the same run. |
 | Class-2 and class-3 streams stay below the data share of an uncached stream | Lending up to 8 host entries to fills (second attempt) lifted classes 2 and 3 to 73.6% and 55.6% of the slots streaming, all commands counted, near the bounds of 75% and 59% that the fills' activates set. Their data reads take about 49% and 28% of the slots, against 67% and 50% if every fill were free. What is left is the carve-out row that each fill opens in the neighbouring bank group. |
 | One mutant row survives | M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) is not equivalent to the original, but no bench sees it. Verilator reads zero there, which leaves every profile's row count unchanged. Under the language rules the whole sum is X, and with every undefined bit free in each cycle the cut check (`EQUIV_METHOD=cut EQUIV_UNDEF=anyseq dv/mutants/prove_equiv.sh M68`) fails on the next value of `mask_rows_q` and on nothing else: a value that changes between the cycles that capture two profiles' counts can change the choice. A bench would need a simulator that models that read, and the defect bench runs only in Verilator (Icarus refuses the package's struct assignment patterns). Listed in `dv/known_failures.txt`. M36 and M37 are proved equivalent (`make equiv-M36`, a guard check; `make equiv-M37`, the cut method with the mutant side elaborated with slang's index check relaxed), and the PHY-interface bench kills M65 by timing the end of the init sequence. |
