@@ -153,19 +153,25 @@ run-%:
 	echo "$$start $$(date +%s) $${wall%.*} $$cpu $$(( $${memory:-0} / 1024 ))" > $(RESULTS)/$*.time; \
 	echo "$(call step_of,$*): $$word $* in $${wall%.*} s (CPU $$cpu s, largest process $$(( $${memory:-0} / 1024 )) MB)"
 
-# A top-level test waits for its own testbench only, so the reduced tests run while the full build compiles
+# A top-level test waits for its own testbench only, so the reduced tests run while the full build compiles.
+# make test and make ci build both testbenches before the graph (TB_PREBUILT), because make defers a goal
+# whose prerequisite is still running until it has passed every other goal once, which started the
+# re-profiling runs, the longest targets, near the end of the graph.
+TB_PREBUILT ?= 0
+ifneq ($(TB_PREBUILT),1)
 $(addprefix run-,$(TB_REDUCED_TARGETS)): run-tb-build-reduced
 $(addprefix run-,$(TB_FULL_TARGETS)): run-tb-build-full
-run-tb-build: run-tb-build-reduced run-tb-build-full run-tb-selftest
+run-tb-build: run-tb-build-reduced run-tb-build-full
+endif
+run-tb-build: run-tb-selftest
 run-tb-run: $(addprefix run-,$(TB_REDUCED_TARGETS) $(TB_FULL_TARGETS))
 
 # Start the longest targets first, because make starts ready targets in the order given. Every bench
 # compile shares the JOBS limit, because Verilator leaves out its own -j when it finds make's job server.
-# The top-level testbenches compile on their own TB_BUILD_JOBS cores on top, as they are on the longest path.
-# The re-profiling runs, the longest tests, start as soon as their testbench is built, the baseline first. The
-# unit tests with the most mutant rows come next, because their rows wait for them, and then the equivalence
-# proofs, which wait for nothing.
-FIRST_STEPS := tb-build-full tb-build-reduced tb-reduced-migrate-reprofile-baseline-s1 \
+# The top-level testbenches compile first, each on TB_BUILD_JOBS cores. The re-profiling runs, the longest
+# tests, then start at once, the baseline first. The unit tests with the most mutant rows come next, because
+# their rows wait for them, and then the equivalence proofs, which wait for nothing.
+FIRST_STEPS := tb-reduced-migrate-reprofile-baseline-s1 \
   tb-reduced-migrate-reprofile-walk-class1-s1 tb-reduced-migrate-reprofile-walk-class3-s1 \
   test-pc-smoke test-sched test-defect test-csr \
   $(addprefix mutant-,$(EQUIV_IDS)) test-codec test-sched-smoke test-march lint-verilator-full elab-full
@@ -182,7 +188,8 @@ endif
 test:
 	@rm -rf $(RESULTS) $(COVERAGE_DIR) && mkdir -p $(RESULTS)
 	@echo "test: $(words $(TEST_TARGETS)) targets, $(JOBS) jobs"
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix run-,$(call order,tb-build-full tb-build-reduced $(TEST_STEPS)))
+	@$(MAKE) --no-print-directory -j2 run-tb-build-reduced run-tb-build-full
+	@$(MAKE) --no-print-directory -j$(JOBS) TB_PREBUILT=1 $(addprefix run-,$(call order,$(TEST_STEPS)))
 	@dv/summarize.sh $(RESULTS) $(TEST_TARGETS)
 
 mutants:
@@ -197,9 +204,9 @@ CI_STEPS = $(LINT_STEPS) $(ELAB_STEPS) $(MUTANT_STEPS) $(TEST_TARGETS) coverage 
 ci:
 	@rm -rf $(RESULTS) $(COVERAGE_DIR) && mkdir -p $(RESULTS)
 	@echo "ci: $(words $(CI_STEPS)) targets, $(JOBS) jobs, $(HEAVY_JOBS) memory-heavy jobs"
-	@$(MAKE) --no-print-directory -j$(JOBS) COVERAGE_AFTER_TESTS=1 MUTANT_AFTER_TESTS=1 \
-	  $(addprefix run-,$(call order,tb-build-full tb-build-reduced $(TEST_STEPS) $(LINT_STEPS) $(ELAB_STEPS) \
-	  $(MUTANT_STEPS) coverage fcov))
+	@$(MAKE) --no-print-directory -j2 run-tb-build-reduced run-tb-build-full
+	@$(MAKE) --no-print-directory -j$(JOBS) TB_PREBUILT=1 COVERAGE_AFTER_TESTS=1 MUTANT_AFTER_TESTS=1 \
+	  $(addprefix run-,$(call order,$(TEST_STEPS) $(LINT_STEPS) $(ELAB_STEPS) $(MUTANT_STEPS) coverage fcov))
 	@dv/summarize.sh $(RESULTS) $(CI_STEPS)
 
 model:
