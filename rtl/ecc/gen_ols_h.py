@@ -64,8 +64,6 @@ def emit(bit_row, row_bit):
         "",
         "  localparam int unsigned OLS_GROUPS = 8;",
         "  localparam int unsigned ROW_IDX_W = 7;",
-        "  localparam int unsigned ROW_WEIGHT = 16;",
-        "  localparam int unsigned BIT_IDX_W = 8;",
         "",
         "  // Row r covers data bit b when bit b of H_ROW[r] is set",
         "  localparam logic [lk_pkg::WORD_W-1:0] H_ROW[lk_pkg::NUM_ROWS] = '{",
@@ -83,16 +81,6 @@ def emit(bit_row, row_bit):
     for bit in range(WORD):
         items = ", ".join(f"7'd{row}" for row in bit_row[bit])
         comma = "," if bit < WORD - 1 else ""
-        lines.append(f"      '{{{items}}}{comma}")
-    lines += [
-        "  };",
-        "",
-        "  // Data bits of each row in ascending order",
-        "  localparam logic [BIT_IDX_W-1:0] ROW_BIT[lk_pkg::NUM_ROWS][ROW_WEIGHT] = '{",
-    ]
-    for row in range(ROWS):
-        items = ", ".join(f"8'd{bit}" for bit in sorted(row_bit[row]))
-        comma = "," if row < ROWS - 1 else ""
         lines.append(f"      '{{{items}}}{comma}")
     lines += ["  };", "", "endpackage", ""]
     return "\n".join(lines)

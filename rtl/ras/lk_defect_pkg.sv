@@ -159,9 +159,31 @@ package lk_defect_pkg;
     return ok;
   endfunction
 
+  // Data bits of every row in ascending order, from the H-matrix constant
+  typedef logic [NUM_ROWS-1:0][GROUP_ROWS-1:0][7:0] row_bits_t;
+
+  function automatic row_bits_t row_bit_table();
+    row_bits_t   table_bits;
+    int unsigned seen;
+    for (int unsigned r = 0; r < NUM_ROWS; r++) begin
+      for (int unsigned k = 0; k < GROUP_ROWS; k++) table_bits[r][k] = '0;
+      seen = 0;
+      for (int unsigned b = 0; b < WORD_W; b++) begin
+        if (lk_ols_h_pkg::H_ROW[r][b] && seen < GROUP_ROWS) begin
+          table_bits[r][seen] = 8'(b);
+          seen++;
+        end
+      end
+    end
+    return table_bits;
+  endfunction
+
+  // Keep the search in a parameter, where it runs once at elaboration instead of in every evaluation
+  localparam row_bits_t ROW_BITS = row_bit_table();
+
   // Data bit k (ascending) of row r
   function automatic int unsigned row_bit(input row_t row, input int unsigned k);
-    return (k < GROUP_ROWS) ? 32'(lk_ols_h_pkg::ROW_BIT[row][k[$clog2(GROUP_ROWS)-1:0]]) : 0;
+    return 32'(ROW_BITS[row][k]);
   endfunction
 
   // Check the count and that the recorded positions are in range and ascend
