@@ -117,7 +117,8 @@ the Python package `galois` and runs `make ci`.
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
 | March C- and erasure scan of one 1 MiB region, port always ready | none stated | 229,435 cycles (478 us) | `make test` (`test-march`) |
-| CI wall time, clean clone, eight cores | at most 30 minutes | not met by 92 s: 1,892 s, of which `make ci` 1,883 s, 12,055 CPU seconds, with all 106 mutant rows, both re-profiling runs and the functional-coverage merge; the summary's replay estimates 1,875 s on eight cores and 6,078 s on two | `.ci/run` |
+| CI wall time, clean clone, eight cores | at most 30 minutes | met: 1,727 s, 12,126 CPU seconds (tests 7,012, mutants 4,546, lint 238, formal 219, elaboration 108), with all 106 mutant rows, the split re-profiling runs and the coverage merges; the summary's replay estimates 1,611 s on eight cores | `.ci/run` |
+| CI, the summary's estimate on two cores | under 5,000 s | not met: 6,070 s | `.ci/run` |
 
 The latency figures leave out samples whose SID was refreshing, which the test prints separately.
 
@@ -146,19 +147,19 @@ built.
 | codec | 98 / 98, 100.0% | 28 / 28, 100.0% |
 | common | 3 / 3, 100.0% | 6 / 6, 100.0% |
 | csr | 262 / 262, 100.0% | 97 / 97, 100.0% |
-| defect | 721 / 731, 98.6% | 612 / 625, 97.9% |
+| defect | 722 / 732, 98.6% | 614 / 627, 97.9% |
 | front | 352 / 352, 100.0% | 316 / 318, 99.4% |
-| march | 125 / 125, 100.0% | 108 / 108, 100.0% |
-| pc | 382 / 382, 100.0% | 486 / 490, 99.2% |
-| ras | 373 / 375, 99.5% | 296 / 304, 97.4% |
+| march | 126 / 126, 100.0% | 111 / 112, 99.1% |
+| pc | 383 / 383, 100.0% | 488 / 492, 99.2% |
+| ras | 374 / 376, 99.5% | 302 / 310, 97.4% |
 | sched | 531 / 531, 100.0% | 238 / 241, 98.8% |
-| all RTL | 3,003 / 3,015, 99.6% | 2,299 / 2,329, 98.7% |
+| all RTL | 3,007 / 3,019, 99.6% | 2,312 / 2,343, 98.7% |
 
 These figures are from the last clean-clone CI run. The register port reached every line once its
 reset-value and write-mask functions assigned one result instead of returning from each case arm, which
 Verilator counts no coverage on.
 
-Functional coverage (`make fcov`, in CI): the merge of the 88 top-level results of the last run hits 219 of
+Functional coverage (`make fcov`, in CI): the merge of the 96 top-level results of the last run hits 219 of
 229 bins, and the 10 missed bins are listed with their reasons in `dv/coverage/fcov_unhit.csv`: seven
 timing rules that the refresh and power units can only approach one or two cycles past their bound,
 because they present their commands from flops, the check-column reclaim, which leaves no trace at the
@@ -184,8 +185,10 @@ Mutants (`make mutants`; deliberate test bugs, one RTL line each, applied to a c
 killed, proved equivalent, waived and surviving. Nine rows that had left the table because their lines
 were rewritten (M18, M19, M20, M30, M37, M47, M82, M83 and M87) came back with their original faults on
 the lines that now do their jobs (`dv/mutants/README.rst`). In the last clean-clone CI run 94 rows were
-killed, 9 proved equivalent by `make equiv-<row>` (M02, M03, M24, M29, M36, M37, M39, M40 and M73), 2
-waived (M49 and M75) and one survived (M68, listed in `dv/known_failures.txt` and the known issues).
+killed, 9 proved equivalent by `make equiv-<row>` (M02, M03, M24, M29, M36, M37, M39, M40 and M73, the
+longest M29 in about 80 s), 2 waived (M49 and M75) and one survived (M68, listed in
+`dv/known_failures.txt` and the known issues). A mutant run sets `LK_STOP_ON_FAIL=1`, so each bench ends
+at the check that kills its row.
 Rows M91 to M106 were drawn to give the error log, scrub engine, migrator, pools, fill and boot flow at
 least three rows each. The PHY-interface bench kills M65 by timing the end of the init sequence, and
 earlier checks kill M18 (the PC bench's check of the profile bound to each request), M30 (a scheduler
@@ -353,7 +356,7 @@ units of the partition table have not been laid out.
 
 | Item | Reason |
 | --- | --- |
-| CI takes longer than 30 minutes | The last clean-clone run of `.ci/run` took 1,892 s and 12,055 CPU seconds (tests 5,777, mutants 5,728, lint 221, formal 223), 92 s past the limit; the run before it, without the functional-coverage merge, took 1,811 s. The equivalence proof of M37 (776 s), the two re-profiling runs (about 550 s each) and `test-pc-smoke` (414 s) are the longest targets, and the graph ends with the reduced tests that wait on the reduced testbench. On two cores the replay estimates 6,078 s. |
+| CI needs more than 5,000 s on two cores | The last clean-clone run of `.ci/run` took 1,727 s on eight cores and 12,126 CPU seconds, and the summary's replay estimates 6,070 s on two cores, where the CPU seconds alone set a floor of about 6,060 s. This attempt took M37's proof from 763 to 8 CPU seconds, ended every bench at its first failure in mutant runs, and cut the top-level testbench's own work a few percent, while the paced walks, the whole-window baseline and five new migration tests added about 1,000 CPU seconds of top-level tests. The longest remaining costs are the Verilator conversion of each mutant copy (20 to 50 s a row, never cached), the top-level testbenches' builds (about 1,070 s), the re-profiling runs (about 1,460 s) and `test-pc-smoke` (418 s). |
 | Class-1 random slot use is below its earlier figure | `make tb-ecc-bandwidth` measures 89.6% random on a class-1 region (99.9% streaming), against 90.7% before the lookup acceptance was registered. Two attempts were made (the pipelined lookup, then the two-entry lookup window), and the miss is left at that. Profile 0 measures 90.9% random in the same run. |
 | Class-2 and class-3 streams stay below the data share of an uncached stream | Lending up to 8 host entries to fills (second attempt) lifted classes 2 and 3 to 73.6% and 55.6% of the slots streaming, all commands counted, near the bounds of 75% and 59% that the fills' activates set. Their data reads take about 49% and 28% of the slots, against 67% and 50% if every fill were free. What is left is the carve-out row that each fill opens in the neighbouring bank group. |
 | One mutant row survives | M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) is not equivalent to the original, but no bench sees it. Verilator reads zero there, which leaves every profile's row count unchanged. Under the language rules the whole sum is X, and with every undefined bit free in each cycle the cut check (`EQUIV_METHOD=cut EQUIV_UNDEF=anyseq dv/mutants/prove_equiv.sh M68`) fails on the next value of `mask_rows_q` and on nothing else: a value that changes between the cycles that capture two profiles' counts can change the choice. A bench would need a simulator that models that read, and the defect bench runs only in Verilator (Icarus refuses the package's struct assignment patterns). Listed in `dv/known_failures.txt`. M36 and M37 are proved equivalent (`make equiv-M36`, a guard check; `make equiv-M37`, the cut method with the mutant side elaborated with slang's index check relaxed), and the PHY-interface bench kills M65 by timing the end of the init sequence. |
