@@ -96,10 +96,15 @@ for pair in sys.argv[2].split():
     if f"mutant-{row}" in targets and test in targets:
         needs[f"mutant-{row}"].add(test)
 # A re-profiling verdict waits for the baseline and its own walk
-for name in targets:
-    for cls in ("1", "3"):
-        if name == f"tb-reduced-migrate-reprofile-class{cls}-s1":
-            needs[name] |= {f"tb-reduced-migrate-reprofile-{part}-s1" for part in ("baseline", f"walk-class{cls}")} & targets.keys()
+for cls in ("1", "3"):
+    name = f"tb-reduced-migrate-reprofile-class{cls}-s1"
+    if name in targets:
+        needs[name] |= {f"tb-reduced-migrate-reprofile-{part}-s1" for part in ("baseline", f"walk-class{cls}")} & targets.keys()
+# make test and make ci build both testbenches before every other target
+builds = {"tb-build-reduced", "tb-build-full"}
+if builds <= targets.keys():
+    for name in targets.keys() - builds:
+        needs[name] |= builds
 # The coverage merge waits for every test
 if "coverage" in targets:
     needs["coverage"] = {name for name in targets
