@@ -1668,7 +1668,8 @@ int64_t reprofile_walk(Env& env, int destination, const char* name, const Reprof
            "MIGRATE_STATUS.ACTIVE after the order");
   const int64_t active = env.cycle();
 
-  // Step the window, polling the release inside each step so that the release falls on a step boundary
+  // Step the window and look for the release after each step, so that the release is counted at the step
+  // boundary where the baseline's figures are taken
   int64_t steps = 0;
   int64_t next_report = 50000;
   int64_t stall_end = kNever;

@@ -117,8 +117,8 @@ the Python package `galois` and runs `make ci`.
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
 | March C- and erasure scan of one 1 MiB region, port always ready | none stated | 229,435 cycles (478 us) | `make test` (`test-march`) |
-| CI wall time, clean clone, eight cores | at most 30 minutes | met: 1,727 s, 12,126 CPU seconds (tests 7,012, mutants 4,546, lint 238, formal 219, elaboration 108), with all 106 mutant rows, the split re-profiling runs and the coverage merges; the summary's replay estimates 1,611 s on eight cores | `.ci/run` |
-| CI, the summary's estimate on two cores | under 5,000 s | not met: 6,070 s | `.ci/run` |
+| CI wall time, clean clone, eight cores | at most 30 minutes | met: 1,727 s, 12,126 CPU seconds (tests 7,012, mutants 4,546, lint 238, formal 219, elaboration 108), with all 106 mutant rows, the split re-profiling runs and the coverage merges; the summary's replay of that run estimates 1,715 s on eight cores, now that it holds every target behind the two testbench builds as the graph does (the run itself printed 1,611 s and 6,070 s) | `.ci/run` |
+| CI, the summary's estimate on two cores | under 5,000 s | not met: 6,071 s | `.ci/run` |
 
 The latency figures leave out samples whose SID was refreshing, which the test prints separately.
 
@@ -356,7 +356,7 @@ units of the partition table have not been laid out.
 
 | Item | Reason |
 | --- | --- |
-| CI needs more than 5,000 s on two cores | The last clean-clone run of `.ci/run` took 1,727 s on eight cores and 12,126 CPU seconds, and the summary's replay estimates 6,070 s on two cores, where the CPU seconds alone set a floor of about 6,060 s. This attempt took M37's proof from 763 to 8 CPU seconds, ended every bench at its first failure in mutant runs, and cut the top-level testbench's own work a few percent, while the paced walks, the whole-window baseline and five new migration tests added about 1,000 CPU seconds of top-level tests. The longest remaining costs are the Verilator conversion of each mutant copy (20 to 50 s a row, never cached), the top-level testbenches' builds (about 1,070 s), the re-profiling runs (about 1,460 s) and `test-pc-smoke` (418 s). |
+| CI needs more than 5,000 s on two cores | The last clean-clone run of `.ci/run` took 1,727 s on eight cores and 12,126 CPU seconds, and the summary's replay estimates 6,071 s on two cores, where the CPU seconds alone set a floor of about 6,060 s. This attempt took M37's proof from 763 to 8 CPU seconds, ended every bench at its first failure in mutant runs, and cut the top-level testbench's own work a few percent, while the paced walks, the whole-window baseline and five new migration tests added about 1,000 CPU seconds of top-level tests. The longest remaining costs are the Verilator conversion of each mutant copy (20 to 50 s a row, never cached), the top-level testbenches' builds (about 1,070 s), the re-profiling runs (about 1,460 s) and `test-pc-smoke` (418 s). |
 | Class-1 random slot use is below its earlier figure | `make tb-ecc-bandwidth` measures 89.6% random on a class-1 region (99.9% streaming), against 90.7% before the lookup acceptance was registered. Two attempts were made (the pipelined lookup, then the two-entry lookup window), and the miss is left at that. Profile 0 measures 90.9% random in the same run. |
 | Class-2 and class-3 streams stay below the data share of an uncached stream | Lending up to 8 host entries to fills (second attempt) lifted classes 2 and 3 to 73.6% and 55.6% of the slots streaming, all commands counted, near the bounds of 75% and 59% that the fills' activates set. Their data reads take about 49% and 28% of the slots, against 67% and 50% if every fill were free. What is left is the carve-out row that each fill opens in the neighbouring bank group. |
 | One mutant row survives | M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) is not equivalent to the original, but no bench sees it. Verilator reads zero there, which leaves every profile's row count unchanged. Under the language rules the whole sum is X, and with every undefined bit free in each cycle the cut check (`EQUIV_METHOD=cut EQUIV_UNDEF=anyseq dv/mutants/prove_equiv.sh M68`) fails on the next value of `mask_rows_q` and on nothing else: a value that changes between the cycles that capture two profiles' counts can change the choice. A bench would need a simulator that models that read, and the defect bench runs only in Verilator (Icarus refuses the package's struct assignment patterns). Listed in `dv/known_failures.txt`. M36 and M37 are proved equivalent (`make equiv-M36`, a guard check; `make equiv-M37`, the cut method with the mutant side elaborated with slang's index check relaxed), and the PHY-interface bench kills M65 by timing the end of the init sequence. |
