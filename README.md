@@ -359,7 +359,8 @@ units of the partition table have not been laid out.
 | CI needs more than 5,000 s on two cores | The last clean-clone run of `.ci/run` took 1,727 s on eight cores and 12,126 CPU seconds, and the summary's replay estimates 6,071 s on two cores, where the CPU seconds alone set a floor of about 6,060 s. This attempt took M37's proof from 763 to 8 CPU seconds, ended every bench at its first failure in mutant runs, and cut the top-level testbench's own work a few percent, while the paced walks, the whole-window baseline and five new migration tests added about 1,000 CPU seconds of top-level tests. The longest remaining costs are the Verilator conversion of each mutant copy (20 to 50 s a row, never cached), the top-level testbenches' builds (about 1,070 s), the re-profiling runs (about 1,460 s) and `test-pc-smoke` (418 s). |
 | Class-1 random slot use is below its earlier figure | `make tb-ecc-bandwidth` measures 89.6% random on a class-1 region (99.9% streaming), against 90.7% before the lookup acceptance was registered. Two attempts were made (the pipelined lookup, then the two-entry lookup window), and the miss is left at that. Profile 0 measures 90.9% random in the same run. |
 | Class-2 and class-3 streams stay below the data share of an uncached stream | Lending up to 8 host entries to fills (second attempt) lifted classes 2 and 3 to 73.6% and 55.6% of the slots streaming, all commands counted, near the bounds of 75% and 59% that the fills' activates set. Their data reads take about 49% and 28% of the slots, against 67% and 50% if every fill were free. What is left is the carve-out row that each fill opens in the neighbouring bank group. |
-| One mutant row survives | M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) is not equivalent to the original, but no bench sees it. Verilator reads zero there, which leaves every profile's row count unchanged. Under the language rules the whole sum is X, and with every undefined bit free in each cycle the cut check (`EQUIV_METHOD=cut EQUIV_UNDEF=anyseq dv/mutants/prove_equiv.sh M68`) fails on the next value of `mask_rows_q` and on nothing else: a value that changes between the cycles that capture two profiles' counts can change the choice. A bench would need a simulator that models that read, and the defect bench runs only in Verilator (Icarus refuses the package's struct assignment patterns). Listed in `dv/known_failures.txt`. M36 and M37 are proved equivalent (`make equiv-M36`, a guard check; `make equiv-M37`, the cut method with the mutant side elaborated with slang's index check relaxed), and the PHY-interface bench kills M65 by timing the end of the init sequence. |
+| Two mutant rows are not killed | M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) is not equivalent to the original, but no bench sees it. Verilator reads zero there, which leaves every profile's row count unchanged. Under the language rules the whole sum is X, and with every undefined bit free in each cycle the cut check (`EQUIV_METHOD=cut EQUIV_UNDEF=anyseq dv/mutants/prove_equiv.sh M68`) fails on the next value of `mask_rows_q` and on nothing else: a value that changes between the cycles that capture two profiles' counts can change the choice. A bench would need a simulator that models that read, and the defect bench runs only in Verilator (Icarus refuses the package's struct assignment patterns). Listed in `dv/known_failures.txt`. M36 is proved equivalent (`make equiv-M36`, a guard check), and the PHY-interface bench kills M65 by timing the end of the init sequence. |
+| M37 has no proof | M37 (a generate loop in `lk_defect_score` that runs one pass past the end, whose pass writes one element past the end of `step` from reads past the end of `bad_one_i` and `bad_two_i`) is equivalent under the language rules, which drop a write past the end of an array, but no run here proves it. slang refuses the mutated file; with its index check relaxed (`-Wno-index-oob`) the cut proof passed in one work folder and failed in another, and two elaborations of the same mutated file in two folders were shown not equivalent to each other with the same SAT check, so the elaboration of that write is not defined and the earlier proof is withdrawn. `make equiv-M37` now fails at the mutant side's elaboration; listed in `dv/known_failures.txt`. |
 | Three formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10) and `cbcache` (depth 14) are bounded model checks, because their inductions stayed undecided for 600 s with yices, bitwuzla and ABC PDR, also with added invariants (sums of queued beats against held slots, list rules per slot). Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). On a machine at a load of about 40, one `formal-cbcache` run timed out at 600 s, where it takes about 210 s otherwise. |
 | Three blocks miss 480 MHz in the full synthesis | The first whole `make synth` run gives the top -754.8 ps and the `lk_pc` glue -128.3 ps, both on the check-column invalidate handshake, whose fix in `lk_pc_check` has not been synthesized yet. `lk_defect` missed by 699.6 ps on the march engine's failing-column store. The second attempt writes a new column's tag a cycle after the allocation decision, which takes the store off the block's worst paths (+129.8 ps on its worst store path inside `ABC_AREA=1 make synth-lk_defect`, +807.8 ps alone); the first attempt, writing every column's tag into the next free entry, had left -469.8 ps. The block still misses by 794.4 ps (`ABC_AREA=1 make synth-lk_defect`, after floorplan), now in the slot pools, where an unbuffered inverter drives the queue macros' read address from `head_q` (6 endpoints, and -130.5 ps at the macros' `raddr_in`), with -94.3 ps from `reg_req_i` into the list store and -48.7 ps into `u_assign.fetch_region_q`. These are high-fanout nets that placement buffering may repair, which a layout run of the block must show. `lk_sched` is at -0.03 ps from `cfg_i`: `SCHED_CFG` takes effect in the cycle after its write by the register chapter, so a register at the scheduler's input would need `lk_csr` to present the next value, which was not done. |
 | Most units are not yet laid out | `make pnr` closed seven runs (`lk_csr`, `lk_power`, `lk_refresh`, `lk_addr_map`, `lk_ras_migrate`, `lk_axi_rd_split`, `lk_axi_wr_resp`; see Layout). `lk_phy_if` stops at the clock tree, where 1,222 register inputs miss hold by up to 185 ps and the hold repair stops at the resizer's buffer limit after 658 buffers. `lk_timing` was stopped in detailed routing to free the machine, so it has no result. The other sub-units of the partition, the 2 x 2 switch and the gate-level checks of the synthesized netlist have not been run. |
