@@ -148,6 +148,15 @@ returns the line on ``wdb_rd_data_i`` one cycle later, and the switch presents i
 one cycle after the descriptor. The write is then counted as accepted into the PC queue, because the credit
 guarantees it a place.
 
+A port has one request output, so its line requests reach the switch in one order: reads in AR order, write
+lines in the order their data completes, the two alternating. A PC that issues nothing for a long time, for
+example during a PHY update, uses up its host credits, and the port's descriptor queue for that PC then
+fills. The port's next request for that PC stays at the output with ``req_ready_i`` low, and every younger
+request of the port waits behind it, whatever its PC. Those requests keep their reorder-buffer slots and
+write-data buffer entries meanwhile, and the AR and AW tables fill until the port stops accepting addresses.
+The completion bound of the interface chapter makes no allowance for this coupling, so a long stall of one
+PC can hold the bursts of a port to other PCs past that bound.
+
 The response switch mirrors it. ``pc_rsp_avail_i[c][p]`` says that PC c holds a beat for port p, counting
 the pops already made. Each cycle each port takes one beat from one PC and each PC gives one beat, round
 robin. The switch registers the flags and matches on this copy, which is one cycle old, so that both

@@ -369,5 +369,5 @@ units of the partition table have not been laid out.
 | Files past the split size | `lk_ras.sv` (617 lines) and `lk_defect_core.sv` (610) are past 600 lines, but neither has more than 453 lines of logic, the second being mostly ports and instance wiring. `lk_pc.sv` has 715 lines, about 200 of them declarations. |
 | The defect unit carries its own check-column encoder and decoder | The maintenance path has no check-column mode, so `lk_defect_xfer` encodes and decodes the erasure lists itself. A check-column mode in the PC would save that area. |
 | The completion-bound check of the testbench is stricter than the chapter | The harness measures a burst's wait from its address handshake, while the interface chapter starts it once the older bursts of the same ID have completed. |
-| A long PHY-update stall of one PC holds other PCs' bursts past the completion bound | `migrate_reprofile_walk_stall` and `migrate_reprofile_baseline_stall` (`make tb-reprofile`, outside CI, seed 1) hold 40 PHY updates of PC 0 back to back, each for 1,000 cycles after its acknowledge, from about cycle 221,296. Single-line reads of port 0 to PC 1, handshaken from cycle 221,148 on, were still without a beat 8,483 to 8,690 cycles later, past the 8,192 + 256 cycles that the interface chapter allows a burst on a PC without updates, with and without a migration and also with separate IDs per PC, so same-ID order does not explain it. Not traced. Both runs and their judge `migrate_reprofile_stall` fail, so the catch-up of a stalled walk has no figure. |
+| A long PHY-update stall of one PC holds other PCs' bursts past the completion bound | `migrate_reprofile_walk_stall` and `migrate_reprofile_baseline_stall` (`make tb-reprofile`, outside CI, seed 1) hold 40 PHY updates of PC 0 back to back, each for 1,000 cycles after its acknowledge, from about cycle 221,296. Reads of port 0 to PC 1 handshaken between cycles 221,290 and 221,420 were still without a beat about 8,470 to 8,600 cycles later, past the 8,192 + 256 cycles that the interface chapter allows a burst on a PC without updates. The cause is head-of-line blocking at the port's one request output (microarchitecture chapter, Port and switch): PC 0 uses up its 56 host credits, each port's 8-entry queue in the switch for PC 0 fills, the port's next PC 0 request waits at its output with `req_ready_i` low, and every younger line of the port waits behind it whatever its PC. Probes in a scratch build showed the reorder buffer with 21 of 64 slots used and PC 1 idle with every credit free, so neither limits it. Two ways out were weighed and neither is made: a switch that keeps one store per port with a list per PC, deep enough for every line a port can hold, so that a port's output never waits (a multi-line read already under way on R would still couple), or a completion bound that counts the other PCs' updates and maintenance for bursts of the same port. With the second rule in a scratch copy of the testbench all three stall runs passed (longest completion 43,279 cycles, catch-up spell 11.63% of the host bandwidth against 35.81% in the stall), but the bound stays as the chapter states it, so both runs and their judge `migrate_reprofile_stall` fail. |
 | A word with three or more errors can be miscorrected at a bit-error rate of 10^-3 | This is a property of profile 0 (t = 1). The reference model treats such a line as unknown until rewritten. |
