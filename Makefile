@@ -227,7 +227,7 @@ synth-%:
 # Lay out each unit through detailed routing, two at a time on three cores each. A unit over about 40,000
 # cells is laid out at a reduced size or as its sub-units, which are listed here in place of the unit.
 PNR_UNITS ?= lk_csr lk_power lk_refresh lk_phy_if lk_addr_map lk_timing lk_ras_migrate lk_ras_suspect_pc \
-  lk_axi_rd_split lk_axi_wr_resp lk_axi_rob lk_axi_wr_data lk_xbar
+  lk_ras_log lk_ras_scrub lk_axi_rd_split lk_axi_wr_resp lk_axi_rob lk_axi_wr_data lk_xbar
 PNR_CORES ?= 3
 PNR_PARAMS_lk_xbar := NUM_PORTS=2 NUM_PCS=2
 

@@ -58,7 +58,38 @@ ifneq ($(filter lk_power lk_refresh lk_addr_map,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 20
 endif
 
-# Spread the PHY interface, whose 2,540 pins need a die perimeter of about 245 um
+# Spread the 2 x 2 switch, whose 4,642 pins need a die perimeter of about 446 um
+ifeq ($(DESIGN_NAME),lk_xbar)
+export CORE_UTILIZATION = 14
+endif
+
+# Place the PHY interface's 2,540 pins on a 69 um die, whose perimeter they need, and its cells in a
+# 35 um core at the centre, which shortens the clock tree. Every register fed straight from an input
+# must add the tree's latency in hold delay, because the ports' minimum delay is 0 ps.
 ifeq ($(DESIGN_NAME),lk_phy_if)
-export CORE_UTILIZATION = 8
+export CORE_UTILIZATION =
+export DIE_AREA         = 0 0 69 69
+export CORE_AREA        = 17 17 52 52
+
+# Build the clock tree from BUFx12f and BUFx16f in clusters of 20 sinks, which lowers its latency
+# at WC from 173 to 142 ps before hold repair
+export CTS_BUF_LIST         = BUFx12f_ASAP7_75t_R BUFx16f_ASAP7_75t_R
+export CTS_CLUSTER_SIZE     = 20
+export CTS_CLUSTER_DIAMETER = 20
+endif
+
+# Let the hold repair at the clock tree add buffers past the resizer's limit of 20% of the instances
+# in the units where most registers take an input directly, because each of those needs at least one
+# hold buffer and the stock repair stops with RSZ-0060 before it is done
+ifneq ($(filter lk_phy_if lk_ras_suspect_pc lk_xbar,$(DESIGN_NAME)),)
+export PRE_CTS_TCL = $(syn_dir)/lk_cts_hold.tcl
+endif
+
+# Allow the hold buffers (HB1xp67 to HB4xp67) in the units whose registers take hundreds of inputs
+# directly, which the platform's ban of every xp cell also removes. Against the 0 ps minimum input
+# delay, each such register needs the clock tree's latency in added delay. One HB4xp67 gives about
+# three times the delay of BUFx2, so the hold repair stays within its buffer limit in lk_ras_log.
+ifneq ($(filter lk_phy_if lk_ras_log lk_ras_suspect_pc lk_xbar,$(DESIGN_NAME)),)
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp2*_ASAP7* *xp33*_ASAP7* *xp5*_ASAP7* *xp75*_ASAP7* \
+  INVxp67* NAND2xp67* NOR2xp67* AOI31xp67* OAI31xp67* SDF* ICG*
 endif
