@@ -5,7 +5,7 @@ TB_CXX_SRC := $(addprefix dv/tb/,tb_main.cpp env.cpp tests.cpp tests_power.cpp t
   dv/model/ols_select.cpp dv/model/defect_map.cpp
 TB_MODEL_SRC := $(addprefix dv/tb/,selftest.cpp timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp fcov.cpp) \
   dv/model/ols_codec.cpp
-TB_DEPS := $(wildcard dv/tb/*.h dv/tb/*.cpp dv/model/*.h dv/model/*.cpp rtl/*.f rtl/*/*.sv rtl/*/*.svh) \
+TB_DEPS := $(wildcard dv/tb/*.h dv/tb/*.cpp dv/tb/*.vlt dv/model/*.h dv/model/*.cpp rtl/*.f rtl/*/*.sv rtl/*/*.svh) \
   sw/lk_hbmc_regs.h dv/coverage/coverage.h
 TB_CFLAGS := -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/sw
 TB_BUILD_JOBS ?= 4
@@ -90,7 +90,7 @@ define tb_verilate
 	  echo "FAIL: $(1) testbench build failed before, see $(@D)/build.log"; exit 1; fi
 	@echo "tb: building the $(1) testbench in $(@D)"
 	@rm -f $(@D)/failed
-	@$(4) env -u MAKEFLAGS $(VERILATOR) $(TB_VFLAGS) -f $(2) --Mdir $(@D) -o tb -CFLAGS "$(TB_CFLAGS) $(3)" \
+	@$(4) env -u MAKEFLAGS $(VERILATOR) $(TB_VFLAGS) dv/tb/tb.vlt -f $(2) --Mdir $(@D) -o tb -CFLAGS "$(TB_CFLAGS) $(3)" \
 	  $(abspath $(TB_CXX_SRC)) > $(@D)/build.log 2>&1 || \
 	  { touch $(@D)/failed; tail -40 $(@D)/build.log; echo "FAIL: $(1) testbench conversion"; exit 1; }
 	@echo "tb: $(1) model converted, compiling"

@@ -60,10 +60,25 @@ module lk_sched_entry
   logic line_read_ok_d, line_read_ok_q;
   logic line_write_ok_d, line_write_ok_q;
   logic                complete;
+  logic                read_again;
+  logic                read_retry;
+  logic                read_write;
   bank_t               bank;
   logic  [ENTRY_W-1:0] rank_drop;
 
   assign bank = bank_of(addr_q);
+
+  // Decide the step after decoded read data, and completion. A scrub writes back only a line that it
+  // corrected, and a scrub that fails twice ends without a write, so that a transient fault never becomes
+  // a stored poison. A read whose check column was not held is repeated without using the retry. This
+  // block reads no other entry's completion, so that the completions of the queue form no loop.
+  always_comb begin
+    read_again = rd_held_i;
+    read_retry = !rd_held_i && rd_ue_i && !retried_q && kind_retry(kind_q);
+    read_write = !rd_held_i && !read_retry && kind_rmw(kind_q) &&
+        !(kind_q == REQ_SCRUB && (rd_ue_i || !rd_ce_i));
+    complete = (issue_i && phase_q != PH_READ) || (rd_done_i && !read_again && !read_retry && !read_write);
+  end
 
   // Count older entries that left last cycle
   always_comb begin
@@ -93,7 +108,6 @@ module lk_sched_entry
     age_d         = (age_q == '1) ? age_q : age_q + 1'b1;
     pinned_d      = pinned_q;
     line_d        = line_q;
-    complete      = 1'b0;
 
     // Track the open row of the bank
     if (bank_event_i.close_all
@@ -135,25 +149,18 @@ module lk_sched_entry
     end
 
     // Advance on column issue
-    if (issue_i) begin
-      if (phase_q == PH_READ) phase_d = PH_READ_WAIT;
-      else complete = 1'b1;
-    end
+    if (issue_i && phase_q == PH_READ) phase_d = PH_READ_WAIT;
 
-    // Advance on decoded read data. A scrub writes back only a line that it corrected, and a scrub that
-    // fails twice ends without a write, so that a transient fault never becomes a stored poison. A read
-    // whose check column was not held is repeated without using the retry.
+    // Advance on decoded read data
     if (rd_done_i) begin
-      if (rd_held_i) begin
+      if (read_again) begin
         phase_d = PH_READ;
-      end else if (rd_ue_i && !retried_q && kind_retry(kind_q)) begin
+      end else if (read_retry) begin
         phase_d   = PH_READ;
         retried_d = 1'b1;
-      end else if (kind_rmw(kind_q) && !(kind_q == REQ_SCRUB && (rd_ue_i || !rd_ce_i))) begin
+      end else if (read_write) begin
         phase_d  = PH_WRITE;
         poison_d = rd_ue_i;
-      end else begin
-        complete = 1'b1;
       end
     end
 
