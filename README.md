@@ -341,6 +341,8 @@ the wall time of the flow's steps on three cores of a shared machine.
 | lk_ras_migrate | 25 x 25 | 53% | 2,287 | 0 | 577 / 1064 | 57 / 24 | 0 | 0 | 10.4 | 4 | yes |
 | lk_axi_rd_split | 51 x 51 | 44% | 4,258 | 2 | 24 / 458 | 40 / 12 | 0 | 0 | 14.4 | 11 | yes |
 | lk_axi_wr_resp | 49 x 49 | 42% | 5,969 | 0 | 476 / 687 | 80 / 34 | 0 | 0 | 15.4 | 9 | yes |
+| lk_ras_suspect_pc | 61 x 61 | 49% | 11,775 | 0 | 337 / 613 | 64 / 28 | 0 | 0 | 19.9 | 19 | yes |
+| lk_xbar_NUMPORTS2_NUMPCS2 | 119 x 119 | 21% | 20,989 | 0 | 24 / 469 | 66 / 28 | 0 | 0 | 33.5 | 34 | yes |
 
 `lk_addr_map` has no registers, so it has no clock skew. `lk_phy_if` is laid out at 8% utilization,
 because its 2,540 pins need a die perimeter of about 245 um. Its run stops at the clock tree, where
