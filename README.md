@@ -315,9 +315,9 @@ sub-units have been laid out in this state (see the results below).
 | `lk_phy_if` | 3,185 instances after placement | whole | small enough | no, stopped at hold repair |
 | `lk_addr_map` | 196 after layout | whole, against a virtual clock | small enough | yes |
 | `lk_timing` | 24,719 | whole | small enough | no, stopped in detailed routing |
-| `lk_ras` | 111,723 | `lk_ras_migrate` (1,318), `lk_ras_suspect_pc` (9,452), `lk_ras_log`, `lk_ras_scrub` | too large | `lk_ras_migrate` only |
+| `lk_ras` | 111,723 | `lk_ras_migrate` (1,318), `lk_ras_suspect_pc` (9,452), `lk_ras_log`, `lk_ras_scrub` | too large | `lk_ras_migrate` and `lk_ras_suspect_pc` |
 | `lk_axi_port` | 76,991 | `lk_axi_rd_split` (3,423), `lk_axi_wr_resp` (5,934), `lk_axi_rob` (27,742), `lk_axi_wr_data` (37,588) | too large | `lk_axi_rd_split` and `lk_axi_wr_resp` |
-| `lk_xbar` | 176,018 at 8 x 8 | 2 ports x 2 PCs (`NUM_PORTS=2 NUM_PCS=2`), as in the reduced build | too large at 8 x 8, the reduced size keeps the VOQ and iSLIP logic | no |
+| `lk_xbar` | 176,018 at 8 x 8 | 2 ports x 2 PCs (`NUM_PORTS=2 NUM_PCS=2`), as in the reduced build | too large at 8 x 8, the reduced size keeps the VOQ and iSLIP logic | yes |
 | `lk_ols_codec` | 94,727 | `lk_ols_enc`, `lk_ols_dec`, `lk_ols_route_table` | too large | no |
 | `lk_cbcache` | 120,086 | `lk_cbcache_array`, and the rest, which has no module of its own | too large | no |
 | `lk_pc` glue | 195,658 | its `lk_pc_*` units | too large | no |
@@ -365,7 +365,7 @@ units of the partition table have not been laid out.
 | M37 has no proof | M37 (a generate loop in `lk_defect_score` that runs one pass past the end, whose pass writes one element past the end of `step` from reads past the end of `bad_one_i` and `bad_two_i`) is equivalent under the language rules, which drop a write past the end of an array, but no run here proves it. slang refuses the mutated file; with its index check relaxed (`-Wno-index-oob`) the cut proof passed in one work folder and failed in another, and two elaborations of the same mutated file in two folders were shown not equivalent to each other with the same SAT check, so the elaboration of that write is not defined and the earlier proof is withdrawn. `make equiv-M37` now fails at the mutant side's elaboration; listed in `dv/known_failures.txt`. |
 | Three formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10) and `cbcache` (depth 14) are bounded model checks, because their inductions stayed undecided for 600 s with yices, bitwuzla and ABC PDR, also with added invariants (sums of queued beats against held slots, list rules per slot). Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). On a machine at a load of about 40, one `formal-cbcache` run timed out at 600 s, where it takes about 210 s otherwise. |
 | Three blocks miss 480 MHz in the full synthesis | The first whole `make synth` run gives the top -754.8 ps and the `lk_pc` glue -128.3 ps, both on the check-column invalidate handshake, whose fix in `lk_pc_check` has not been synthesized yet. `lk_defect` missed by 699.6 ps on the march engine's failing-column store. The second attempt writes a new column's tag a cycle after the allocation decision, which takes the store off the block's worst paths (+129.8 ps on its worst store path inside `ABC_AREA=1 make synth-lk_defect`, +807.8 ps alone); the first attempt, writing every column's tag into the next free entry, had left -469.8 ps. The block still misses by 794.4 ps (`ABC_AREA=1 make synth-lk_defect`, after floorplan), now in the slot pools, where an unbuffered inverter drives the queue macros' read address from `head_q` (6 endpoints, and -130.5 ps at the macros' `raddr_in`), with -94.3 ps from `reg_req_i` into the list store and -48.7 ps into `u_assign.fetch_region_q`. These are high-fanout nets that placement buffering may repair, which a layout run of the block must show. `lk_sched` is at -0.03 ps from `cfg_i`: `SCHED_CFG` takes effect in the cycle after its write by the register chapter, so a register at the scheduler's input would need `lk_csr` to present the next value, which was not done. |
-| Most units are not yet laid out | `make pnr` closed seven runs (`lk_csr`, `lk_power`, `lk_refresh`, `lk_addr_map`, `lk_ras_migrate`, `lk_axi_rd_split`, `lk_axi_wr_resp`; see Layout). `lk_phy_if` stops at the clock tree, where 1,222 register inputs miss hold by up to 185 ps and the hold repair stops at the resizer's buffer limit after 658 buffers. `lk_timing` was stopped in detailed routing to free the machine, so it has no result. The other sub-units of the partition, the 2 x 2 switch and the gate-level checks of the synthesized netlist have not been run. |
+| Most units are not yet laid out | `make pnr` closed nine runs (`lk_csr`, `lk_power`, `lk_refresh`, `lk_addr_map`, `lk_ras_migrate`, `lk_ras_suspect_pc`, `lk_axi_rd_split`, `lk_axi_wr_resp` and the 2 x 2 `lk_xbar`; see Layout). `lk_axi_rob` stopped at the clock tree. `lk_phy_if` stops at the clock tree, where 1,222 register inputs miss hold by up to 185 ps and the hold repair stops at the resizer's buffer limit after 658 buffers. `lk_timing` was stopped in detailed routing to free the machine, so it has no result. The other sub-units of the partition have not been laid out, and no gate-level check has been run on the netlist of `lk_pc`. |
 | The scheduler is still the largest block | Decoding each entry's bank once (second attempt) cut `lk_sched_select` from 82,875 to 66,235 cells and `lk_sched_pick` from 44,447 to 28,420, with the same command choices in every test run. The pair compares of the 64 entries (about 12,200 cells) stay, because the group pick, the SID row pick and the maintenance hold mask by age. `lk_sched` as a whole was last synthesized before this change at 227,378 cells. `lk_cbcache` was not reworked. |
 | The closed-bank latency figure is a power-down wake | `tb-reduced-latency-s1` leaves power-down enabled (PD_IDLE 64), so each closed-bank sample finds the PC in power-down. The figure moved from 27 to 26 when the wake state ended a cycle earlier, from 26 to 28 when the scheduler staged the auxiliary request and registered `hold_i`, and back to 26 when `lk_power` presented PDX a cycle earlier and released the queue two cycles before tXP ends. An idle read to a closed bank of an active PC takes 7 + tRCD + 7 = 21 cycles by the microarchitecture chapter; that has not been measured. |
 | Files past the split size | `lk_ras.sv` (617 lines) and `lk_defect_core.sv` (610) are past 600 lines, but neither has more than 453 lines of logic, the second being mostly ports and instance wiring. `lk_pc.sv` has 715 lines, about 200 of them declarations. |
