@@ -3,6 +3,7 @@
 # Take the top, the nickname and the flat source list from the caller
 syn_dir := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 rtl_dir := $(abspath $(syn_dir)/../rtl)
+export LK_SYN_DIR := $(syn_dir)
 
 export PLATFORM        = asap7
 export DESIGN_NAME     ?= lk_hbmc

@@ -19,6 +19,9 @@ set_output_delay -max $io_max -clock clk_i [all_outputs]
 set_output_delay -min $io_min -clock clk_i [all_outputs]
 
 # Asynchronous reset
-# rst_ni asserts asynchronously and is released through lk_sync_reset, so the port has no timed
-# relation to clk_i. The synchronizer output is timed as a recovery and removal check.
-set_false_path -from [get_ports -quiet rst_ni]
+# The top's rst_ni asserts asynchronously and reaches only the clear of lk_sync_reset, so it has no timed
+# relation to clk_i. Every unit below the top takes the synchronizer's output on its rst_ni, which is
+# timed like any other input, with recovery and removal checks on each asynchronous clear.
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "lk_hbmc"} {
+  set_false_path -from [get_ports -quiet rst_ni]
+}

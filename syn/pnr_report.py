@@ -9,6 +9,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+ASYNC_CHECKS = ("recovery", "removal")
 
 
 class Missing(Exception):
@@ -22,7 +23,7 @@ def read_text(path):
 
 
 def read_summary(path):
-    summary = {"macros": {}, "corners": {}}
+    summary = {"macros": {}, "corners": {}, "async": {}}
     for line in read_text(path).splitlines():
         fields = line.split()
         if not fields:
@@ -35,6 +36,8 @@ def read_summary(path):
             summary["utilization"] = float(fields[1])
         elif fields[0] == "macro":
             summary["macros"][fields[1]] = int(fields[2])
+        elif fields[0] == "corner" and fields[2] in ASYNC_CHECKS:
+            summary["async"][(fields[1], fields[2])] = None if fields[3] == "none" else float(fields[4])
         elif fields[0] == "corner":
             summary["corners"][(fields[1], fields[2])] = (float(fields[4]), float(fields[6]))
     for key in ("die", "core", "cells", "physical", "utilization", "unrouted", "antenna"):
@@ -43,6 +46,9 @@ def read_summary(path):
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check) not in summary["corners"]:
+                raise Missing(f"no {check} slack at {corner} in {path}")
+        for check in ASYNC_CHECKS:
+            if (corner, check) not in summary["async"]:
                 raise Missing(f"no {check} slack at {corner} in {path}")
     return summary
 
@@ -120,7 +126,15 @@ def failures(result):
     for (corner, check), (wns, _) in result["corners"].items():
         if wns < 0:
             found.append(f"{check} WNS {wns:.1f} ps at {corner}")
+    for (corner, check), wns in result["async"].items():
+        if wns is not None and wns < 0:
+            found.append(f"{check} WNS {wns:.1f} ps at {corner}")
     return found
+
+
+def async_text(result, check):
+    return " / ".join("none" if result["async"][(corner, check)] is None
+                      else f"{result['async'][(corner, check)]:.0f}" for corner in CORNERS)
 
 
 def skew_text(skew):
@@ -145,6 +159,8 @@ def print_run(result):
         print(f"  {corner:6s} {setup[0]:10.1f} {setup[1]:10.1f} {hold[0]:10.1f} {hold[1]:10.1f} "
               f"{skew_text(result['skew'][(corner, 'setup')]):>11s} "
               f"{skew_text(result['skew'][(corner, 'hold')]):>10s}")
+    print(f"  recovery WNS WC / BC {async_text(result, 'recovery')} ps, "
+          f"removal WNS WC / BC {async_text(result, 'removal')} ps")
     print(f"  flow {result['minutes']:.0f} min, peak memory {result['memory']:.1f} GB")
     found = failures(result)
     print("  " + (f"FAILS: {'; '.join(found)}" if found else "closed: routed, no DRC, slack met at WC and BC"))
@@ -152,11 +168,12 @@ def print_run(result):
 
 def print_table(results):
     print("| Run | Die (um) | Util. | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) "
-          "| DRC | Antenna | Skew WC (ps) | Flow (min) | Closed |")
-    print("|" + " --- |" * 12)
+          "| Recovery WNS WC / BC (ps) | Removal WNS WC / BC (ps) | DRC | Antenna | Skew WC (ps) | Flow (min) "
+          "| Closed |")
+    print("|" + " --- |" * 14)
     for result in results:
         if "error" in result:
-            print(f"| {result['name']} | no result | | | | | | | | | | no |")
+            print(f"| {result['name']} | no result | | | | | | | | | | | | no |")
             continue
         die, corners = result["die"], result["corners"]
         macros = sum(result["macros"].values())
@@ -164,6 +181,7 @@ def print_table(results):
               f"| {result['cells']:,} | {macros} "
               f"| {corners[('WC', 'setup')][0]:.0f} / {corners[('BC', 'setup')][0]:.0f} "
               f"| {corners[('WC', 'hold')][0]:.0f} / {corners[('BC', 'hold')][0]:.0f} "
+              f"| {async_text(result, 'recovery')} | {async_text(result, 'removal')} "
               f"| {result['drc']} | {result['antenna']} | {skew_text(result['skew'][('WC', 'setup')])} "
               f"| {result['minutes']:.0f} | {'no' if failures(result) else 'yes'} |")
 

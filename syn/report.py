@@ -7,6 +7,7 @@ import sys
 from pathlib import Path
 
 PICO = 1e12
+ASYNC_CHECKS = ("recovery", "removal")
 
 
 def clean(name):
@@ -31,11 +32,13 @@ def read_cells(stat):
 
 
 def read_summary(path):
-    summary = {"stage": "", "corners": {}, "focus": [], "macros": {}, "parts": {}}
+    summary = {"stage": "", "corners": {}, "async": {}, "focus": [], "macros": {}, "parts": {}}
     for line in path.read_text().splitlines():
         fields = line.split()
         if fields[0] == "stage":
             summary["stage"] = fields[1]
+        elif fields[0] == "corner" and fields[2] in ASYNC_CHECKS:
+            summary["async"].setdefault(fields[1], {})[fields[2]] = None if fields[3] == "none" else float(fields[4])
         elif fields[0] == "corner":
             summary["corners"].setdefault(fields[1], {})[fields[2]] = (float(fields[4]), float(fields[6]))
         elif fields[0] == "focus":
@@ -151,6 +154,14 @@ def main():
     for corner, checks in corners.items():
         setup, hold = checks["setup"], checks["hold"]
         print(f"    {corner:6s} {setup[0]:11.1f} {setup[1]:12.1f} {hold[0]:10.1f} {hold[1]:12.1f}")
+    print("    corner  recovery WNS  removal WNS")
+    for corner in corners:
+        found = summary["async"].get(corner, {})
+        if set(found) != set(ASYNC_CHECKS):
+            print(f"report: no recovery or removal slack at {corner}")
+            return 1
+        print(f"    {corner:6s} " + " ".join(
+            f"{'none' if found[check] is None else f'{found[check]:.1f}':>12s}" for check in ASYNC_CHECKS))
     for corner in corners:
         print_paths(f"worst setup paths at {corner}", read_paths(reports / f"lk_paths_{corner}.json"))
     for corner in corners:
@@ -174,7 +185,11 @@ def main():
             print(f"    {step:28s} {seconds:8.0f} s {memory:9.0f} MB")
     failing = [corner for corner, checks in corners.items() if checks["setup"][0] < 0]
     print("  setup " + (f"FAILS at {', '.join(failing)}" if failing else "met at every corner"))
+    failing = [corner for corner, found in summary["async"].items()
+               if found["recovery"] is not None and found["recovery"] < 0]
+    print("  recovery " + (f"FAILS at {', '.join(failing)}" if failing else "met at every corner"))
+    return 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

@@ -105,11 +105,13 @@ cat >timing.tcl <<'EOF'
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design $::env(LK_TIMING_DB).odb $::env(LK_TIMING_DB).sdc
 
-# Skip recovery and removal checks, because the reset tree is buffered only at placement
-set sta_recovery_removal_checks_enabled 0
+# Time the release of every asynchronous clear
+set sta_recovery_removal_checks_enabled 1
 
 set reports $::env(REPORTS_DIR)
 set summary [open $reports/lk_timing.txt w]
+
+source $::env(LK_SYN_DIR)/lk_async_slack.tcl
 puts $summary "stage $::env(LK_TIMING_DB)"
 puts $summary "instances [llength [get_cells *]]"
 
@@ -147,6 +149,7 @@ foreach corner $::env(CORNERS) {
     set tns [total_negative_slack $flag -corner $corner]
     puts $summary "corner $corner $check wns $wns tns $tns"
   }
+  lk_async_slack $summary $corner
   report_checks -path_delay max -scenes $corner -group_path_count $::env(LK_PATHS) -format json \
     > $reports/lk_paths_${corner}.json
   report_checks -path_delay min -scenes $corner -group_path_count $::env(LK_PATHS) -format json \
@@ -177,7 +180,7 @@ EOF
 cat >abstract.tcl <<'EOF'
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design $::env(LK_TIMING_DB).odb $::env(LK_TIMING_DB).sdc
-set sta_recovery_removal_checks_enabled 0
+set sta_recovery_removal_checks_enabled 1
 
 # Keep the clock's source latency out of the models
 set_clock_latency -source 0 [all_clocks]
@@ -196,9 +199,11 @@ cat >pnr.tcl <<'EOF'
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 5_route.odb 5_route.sdc
 set_propagated_clock [all_clocks]
+set sta_recovery_removal_checks_enabled 1
 
 set reports $::env(REPORTS_DIR)
 set summary [open $reports/lk_pnr.txt w]
+source $::env(LK_SYN_DIR)/lk_async_slack.tcl
 set block [ord::get_db_block]
 set dbu [expr {double([$block getDbUnitsPerMicron])}]
 
@@ -261,6 +266,11 @@ foreach corner $::env(CORNERS) {
     puts $summary "corner $corner $check wns $wns tns $tns"
     report_clock_skew -$check -scenes $corner > $reports/lk_skew_${check}_${corner}.txt
   }
+  lk_async_slack $summary $corner
+  report_checks -path_delay max -path_group asynchronous -scenes $corner \
+    > $reports/lk_route_recovery_${corner}.txt
+  report_checks -path_delay min -path_group asynchronous -scenes $corner \
+    > $reports/lk_route_removal_${corner}.txt
   report_checks -path_delay max -scenes $corner -group_path_count 3 > $reports/lk_route_setup_${corner}.txt
   report_checks -path_delay min -scenes $corner -group_path_count 3 > $reports/lk_route_hold_${corner}.txt
 }
