@@ -277,8 +277,9 @@ foreach corner $::env(CORNERS) {
 close $summary
 EOF
 
-# Run the stock flow
-flow=(make -f "$FLOW_HOME/Makefile" --no-print-directory
+# Run the stock flow serially. A make that calls this script passes its job server in MAKEFLAGS, and the
+# flow's steps then race for the files that one step leaves to the next.
+flow=(env -u MAKEFLAGS -u MFLAGS make -f "$FLOW_HOME/Makefile" --no-print-directory
   DESIGN_CONFIG="$repo/syn/config.mk"
   WORK_HOME="$run"
   DESIGN_NAME="$top"
