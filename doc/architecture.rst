@@ -548,8 +548,9 @@ PHY update, timing apply and init
 ``lk_phy_if`` runs the init sequence on its own slots while ``hold_o`` keeps the scheduler silent. A
 PHY-update request and a timing-apply quiesce are handled the same way: if ``credit_ok_o`` is clear,
 ``lk_phy_if`` raises ``pull_in_o`` until it is set. It then holds the scheduler, waits until the command
-pipe is empty and every read in flight has returned, and acknowledges. A request that drops during the
-pull-in is abandoned.
+pipe is empty and every read in flight has returned, and acknowledges. A PHY-update request that drops
+before the acknowledge is abandoned in any phase, and once the scheduler is held it stays held until the
+pipe is empty and the reads in flight have returned.
 
 A timing apply (``timing_apply_req_i``) that arrives before the init sequence starts loads the shadow set
 at once. Otherwise the PC waits for a safe point, at which every bank is precharged, every timer of
@@ -1016,3 +1017,9 @@ Every array sits behind ``lk_ram_1r1w`` (one write port, one registered read por
    * - Region table
      - per PC
      - 1,024 x 19
+
+Clock gate
+----------
+
+``lk_icg`` wraps the library's integrated clock gate (``ICGx1_ASAP7_75t_R`` in synthesis). ``clk_o`` is
+``clk_i`` while ``en_i`` or ``test_en_i``, latched while ``clk_i`` is low, is high. No unit instantiates it.

@@ -190,13 +190,22 @@ Completion bound
 ~~~~~~~~~~~~~~~~
 
 When the manager keeps RREADY and BREADY high, every read burst returns its last beat and every write
-burst its B within 8,192 cycles plus 256 cycles per beat of the burst, counted from the later of its
-address handshake and the completion of the older bursts that it must follow (same ID on the same port),
-plus ``PHY_UPD_MAX`` (1,024) cycles for each PHY update that is acknowledged meanwhile on a PC that the
-burst uses, plus 64 cycles for each maintenance request (a scrub, a migration line, or a maintenance or
-raw access of the defect unit) that such a PC takes into its queue meanwhile. Refresh and check-column
-traffic are included in the bound. Bursts with different IDs whose data is ready are started round robin
-on R and B.
+burst its B within the sum below, counted from the later of its address handshake and the completion of
+the older bursts that it must follow (same ID on the same port):
+
+* 8,192 cycles,
+* 256 cycles per beat of the burst,
+* 128 cycles for each RD, RDA, WR or WRA that a PC issues meanwhile to a bank that the burst uses, other
+  than those of the burst itself,
+* ``PHY_UPD_MAX`` (1,024) cycles for each PHY update that is acknowledged meanwhile on a PC that the burst
+  uses,
+* 64 cycles for each maintenance request (a scrub, a migration line, or a maintenance or raw access of the
+  defect unit) that such a PC takes into its queue meanwhile.
+
+Refresh and check-column traffic are included in the bound. The bank term holds for the default parameter
+set and covers, for each of those commands, a row miss that must first close a row opened for a younger
+request, together with the bank's share of refresh at the 4x rate. Bursts with different IDs whose data is
+ready are started round robin on R and B.
 
 The maintenance term exists because a maintenance read past ``MAINT_CFG.AGE_CAP`` goes ahead of host
 requests and holds back the younger requests of its bank until it issues, and maintenance writes past
@@ -326,8 +335,10 @@ first issues refreshes until it is not. It then stops issuing, waits until every
 returned, and raises ``phy_upd_ack_o`` within 2,048 cycles of the request, or of the end of the init
 sequence for a request that came earlier. While ``phy_upd_ack_o`` is high, the PC issues nothing. The PHY
 must drop ``phy_upd_req_i`` within ``PHY_UPD_MAX`` (1,024) cycles of the acknowledge, and the PC then drops
-``phy_upd_ack_o`` in the next cycle and resumes. Before it acknowledges, the PC holds enough refresh credit
-that no refresh deadline can pass during the window.
+``phy_upd_ack_o`` in the next cycle and resumes. The PHY may drop ``phy_upd_req_i`` before the acknowledge,
+which abandons the update. ``phy_upd_ack_o`` can then be high only in the first cycle in which the request
+is low. Before it acknowledges, the PC holds enough refresh credit that no refresh deadline can pass during
+the window.
 
 A PC in power-down or self-refresh acknowledges without PDX or SRX and stays in that state through the
 update. Only a PC in power-down whose credit is short leaves power-down first to refresh. A request that
@@ -454,7 +465,7 @@ between the end of a read burst and the start of a write burst.
      - same bank
      - tRP
    * - PRE, PREA (or auto-precharge)
-     - REFAB, SRE
+     - REFAB, PDE, SRE
      - any bank
      - tRP
    * - RD, RDA
@@ -601,7 +612,9 @@ Requests on one address or resource
    * - Uncorrectable demand read
      - retried once from its queue entry; SLVERR only if the retry fails too
    * - Many requests for one bank
-     - served oldest row hit first; no request waits past the completion bound
+     - served oldest row hit first, and the oldest request of the PC goes ahead of the other requests of
+       its bank once it has been queued for ``SCHED_CFG.AGE_CAP`` cycles. Every request completes within
+       the completion bound, whose bank term grows with each access made to its bank for other requests
    * - Refresh deadline inside a row-hit streak
      - the streak is stopped and the bank refreshed before the debt limit
    * - Request in the cycle that SRE issues
@@ -639,8 +652,8 @@ Requests to the same line follow the table above.
        comes at acceptance. If the stored column is poisoned or fails both fill reads, every slot of the
        column is held poisoned, a full-line write clears its own line's slot and that line reads back OKAY,
        a partial write writes its line poisoned, and the other lines of the column return SLVERR until a
-       full-line write replaces each of them. The inline ECC chapter gives the one exception, a class-1
-       profile with so few inline rows that a refilled line decodes its data
+       full-line write replaces each of them, or, in a class-1 or class-2 column, until the column has been
+       written back and refilled and the line decodes (inline ECC chapter, Poison)
    * - Fill of a column whose writeback is still queued
      - the fill enters the queue behind the writeback and reads what the writeback wrote
    * - Lookup of a column whose writeback is queued or issuing (the writeback races the lookup)

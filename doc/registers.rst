@@ -541,7 +541,8 @@ the PC index into L at the granule bit.
      - SYNDROME [15:0], PROFILE [18:16], REQ [23:20]
      - RO
      - 0
-     - Oldest log entry, continued. SYNDROME holds rows 0 to 15 of the syndrome, REQ the request kind.
+     - Oldest log entry, continued. SYNDROME holds rows 0 to 15 of the syndrome, and REQ the kind of
+       the request whose read raised the event (see Error events).
    * - 0x1110
      - ``LOG_POP``
      - GO [0]
@@ -628,6 +629,36 @@ event per cycle, going round the PCs from the one after the PC it took last (PC 
 When the log is full the staged events wait, so the log keeps the oldest events. An event that finds the
 stage of its PC still occupied is dropped, counted in ``LOG_DROPPED`` and raises LOG_OVERFLOW. The
 counts include dropped events.
+
+``LOG_HEAD1.REQ`` encodes the request kind as follows.
+
+.. list-table:: Request kinds
+   :header-rows: 1
+
+   * - REQ
+     - Request
+   * - 0
+     - host read
+   * - 1
+     - host write
+   * - 2
+     - partial write
+   * - 3
+     - check-column fill
+   * - 4
+     - check-column writeback
+   * - 5
+     - scrub
+   * - 6
+     - migration
+   * - 7
+     - maintenance read
+   * - 8
+     - maintenance write
+   * - 9
+     - raw read
+   * - 10
+     - raw write
 
 Patrol scrub
 ~~~~~~~~~~~~
@@ -1276,7 +1307,7 @@ except those to ``SELECT_EVENT`` and ``POOL_EVENT``.
      - Step in progress
    * - 0
      - idle
-     - none, from reset and after the flow ends
+     - none, from reset, from the start until the first step begins, and after the flow ends
    * - 1
      - march
      - the march test of the region
@@ -1337,7 +1368,8 @@ the region's list first. An online record loads the list of its region when the 
      - RO
      - 0
      - HELD is set while the working list is the list of region REGION in PC PC. BUSY is set while a
-       store or a load runs. LOAD_ERROR is set when the last load found the list's first column
+       store or a load runs. A store ends when its last column has been handed to the PC, which orders a
+       later load of the list behind it. LOAD_ERROR is set when the last load found the list's first column
        uncorrectable, written for another region or never written. The list is then loaded empty with
        ``LIST_STATUS.OVERFLOW`` set, so a selection on it takes the region to profile 7.
    * - 0x22B8
@@ -1422,7 +1454,9 @@ from step 5 on.
        the new entry. NO_SLOT is set when the pool of the new class had no slot, so no order was sent
        and the region stayed on its profile. SAME is set when the region was already on the profile, so
        nothing was sent. FROM_RECORD is set when the order came from a record intake. OLD_PROFILE is
-       the region's profile before the order, and SLOT the new entry's slot.
+       the region's profile before the order, and SLOT the new entry's slot. Until an order is decided,
+       a few cycles after a write to ``MIGRATE``, the fields other than BUSY still describe the previous
+       order.
    * - 0x22B0
      - ``INTAKE_STATUS``
      - BUSY [0], MERGED [1], FAILED [2], ORDERED [3]
