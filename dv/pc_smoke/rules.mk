@@ -1,13 +1,14 @@
-# Pseudo-channel benches: refresh, power, PHY interface, and the whole PC
+# Pseudo-channel benches: refresh, power, PHY interface, timing, and the whole PC
 PC_SMOKE_BUILD := $(BUILD)/pc_smoke
 PC_SMOKE_VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal --x-assign unique --x-initial unique \
   $(VERILATOR_OPT) +incdir+rtl/common +incdir+dv/pc_smoke $(BENCH_CXX_OPT)
 PC_SMOKE_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7 $(if $(filter 1,$(LK_STOP_ON_FAIL)),+stop_on_fail)
-PC_SMOKE_BENCHES := refresh power phy_if pc
+PC_SMOKE_BENCHES := refresh power phy_if pc timing
 
 PC_SMOKE_SRC_refresh := rtl/pkg/lk_pkg.sv rtl/pc/lk_refresh.sv dv/pc_smoke/tb_refresh.sv
 PC_SMOKE_SRC_power := rtl/pkg/lk_pkg.sv rtl/pc/lk_power.sv dv/pc_smoke/tb_power.sv
 PC_SMOKE_SRC_phy_if := rtl/pkg/lk_pkg.sv rtl/pc/lk_phy_if.sv dv/pc_smoke/tb_phy_if.sv
+PC_SMOKE_SRC_timing := rtl/pkg/lk_pkg.sv rtl/pc/lk_sched_pkg.sv rtl/pc/lk_timing.sv dv/pc_smoke/tb_timing.sv
 PC_SMOKE_SRC_pc := rtl/pkg/lk_pkg.sv rtl/pc/lk_sched_pkg.sv $(wildcard rtl/ecc/lk_ols*_pkg.sv) \
   rtl/ecc/lk_cbcache_pkg.sv rtl/common/lk_ram_1r1w.sv $(filter-out %_pkg.sv,$(wildcard rtl/ecc/lk_ols*.sv)) \
   rtl/ecc/lk_cbcache_array.sv rtl/ecc/lk_cbcache.sv rtl/pc/lk_timing.sv \

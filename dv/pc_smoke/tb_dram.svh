@@ -12,6 +12,7 @@ longint refpb_at[NUM_BANKS];
 longint ap_at[NUM_BANKS];
 longint sid_refpb_at[NUM_SIDS];
 longint sid_act_at[NUM_SIDS];
+longint sid_faw_at[NUM_SIDS][4];
 longint group_act_at[NUM_GROUPS];
 longint group_col_at[NUM_GROUPS];
 longint group_wr_at[NUM_GROUPS];
@@ -23,6 +24,7 @@ longint pde_at;
 longint pdx_at;
 longint sre_at;
 longint srx_at;
+longint ap_close_last;
 bit in_pd;
 bit in_sr;
 bit debt_frozen;
@@ -39,6 +41,7 @@ longint t_ras;
 longint t_rc;
 longint t_rrd_s;
 longint t_rrd_l;
+longint t_faw;
 longint t_ccd_s;
 longint t_ccd_l;
 longint t_wtr_s;
@@ -62,6 +65,7 @@ function automatic void model_params();
   t_rc = longint'(tp.rc);
   t_rrd_s = longint'(tp.rrd_s);
   t_rrd_l = longint'(tp.rrd_l);
+  t_faw = longint'(tp.faw);
   t_ccd_s = longint'(tp.ccd_s);
   t_ccd_l = longint'(tp.ccd_l);
   t_wtr_s = longint'(tp.wtr_s);
@@ -95,6 +99,7 @@ function automatic void model_reset();
   for (int s = 0; s < NUM_SIDS; s++) begin
     sid_refpb_at[s] = NEVER;
     sid_act_at[s]   = NEVER;
+    for (int k = 0; k < 4; k++) sid_faw_at[s][k] = NEVER;
   end
   for (int g = 0; g < NUM_GROUPS; g++) begin
     group_act_at[g] = NEVER;
@@ -109,6 +114,7 @@ function automatic void model_reset();
   pdx_at = NEVER;
   sre_at = NEVER;
   srx_at = NEVER;
+  ap_close_last = NEVER;
   in_pd = 0;
   in_sr = 0;
   debt_frozen = 0;
@@ -152,6 +158,7 @@ function automatic bit can_act(int b, longint t);
   if (t < pre_at[b] + t_rp || t < act_at[b] + t_rc || t < refpb_at[b] + t_rfcpb) return 0;
   if (t < sid_refpb_at[s] + t_rrefd) return 0;
   if (t < group_act_at[g] + t_rrd_l || t < sid_act_at[s] + t_rrd_s) return 0;
+  if (t < sid_faw_at[s][3] + t_faw) return 0;
   return 1;
 endfunction
 
@@ -169,7 +176,8 @@ function automatic string act_rule(int b, longint t);
   if (t < refpb_at[b] + t_rfcpb) return $sformatf("tRFCpb after REFPB at %0d", refpb_at[b]);
   if (t < sid_refpb_at[s] + t_rrefd) return $sformatf("tRREFD after REFPB at %0d", sid_refpb_at[s]);
   if (t < group_act_at[g] + t_rrd_l) return $sformatf("tRRD_L after ACT at %0d", group_act_at[g]);
-  return $sformatf("tRRD_S after ACT at %0d", sid_act_at[s]);
+  if (t < sid_act_at[s] + t_rrd_s) return $sformatf("tRRD_S after ACT at %0d", sid_act_at[s]);
+  return $sformatf("tFAW after ACT at %0d", sid_faw_at[s][3]);
 endfunction
 
 function automatic longint earliest_pre(int b);
@@ -222,13 +230,13 @@ function automatic bit can_col(int b, bit write, longint t);
   if (t < group_col_at[g] + t_ccd_l || t < col_at + t_ccd_s) return 0;
   if (!write && t < group_wr_at[g] + t_wl + 1 + t_wtr_l) return 0;
   if (!write && t < wr_any_at + t_wl + 1 + t_wtr_s) return 0;
-  if (write && t < rd_any_at + t_rtw) return 0;
+  if (write && t < rd_any_at + t_rl + 1 + t_rtw - t_wl) return 0;
   return 1;
 endfunction
 
 function automatic bit can_pde(longint t);
   if (low_power() || t < any_ready()) return 0;
-  return bank_open == '0;
+  return closed_settled(t);
 endfunction
 
 function automatic bit can_sre(longint t);
@@ -250,6 +258,7 @@ function automatic void resolve_ap(longint t);
     if (ap_at[k] != NEVER && t >= ap_at[k]) begin
       bank_open[k] = 0;
       pre_at[k] = ap_at[k];
+      ap_close_last = maxl(ap_close_last, ap_at[k]);
       ap_at[k] = NEVER;
     end
   end
@@ -305,6 +314,8 @@ function automatic void model_step(row_cmd_t row, col_cmd_t col);
       act_at[b] = t;
       sid_act_at[sid_of(b)] = t;
       group_act_at[group_of(b)] = t;
+      for (int k = 3; k > 0; k--) sid_faw_at[sid_of(b)][k] = sid_faw_at[sid_of(b)][k-1];
+      sid_faw_at[sid_of(b)][0] = t;
     end
     ROW_PRE: begin
       if (!can_pre(b, t)) model_error($sformatf("illegal PRE bank %0d", b));
@@ -313,9 +324,7 @@ function automatic void model_step(row_cmd_t row, col_cmd_t col);
     end
     ROW_PREA: begin
       if (!can_prea(t)) model_error("illegal PREA");
-      for (int k = 0; k < NUM_BANKS; k++) begin
-        if (bank_open[k]) pre_at[k] = t;
-      end
+      for (int k = 0; k < NUM_BANKS; k++) pre_at[k] = t;
       bank_open = '0;
     end
     ROW_REFPB: begin

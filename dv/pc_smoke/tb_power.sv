@@ -41,6 +41,8 @@ module tb_power;
   bit                 arrive_on_sre;
   bit                 race_q;
   longint             idle_since;
+  longint             idle_before;
+  longint             entry_from;
   longint             arrive_at;
   longint             sre_race_at;
   int                 entry_late_max;
@@ -114,10 +116,13 @@ lk_power u_dut (
       ack_q       <= 0;
     end else begin
       model_step(row_q, col_q);
+      // A request that arrives in the last cycles before PDE does not cancel it, so measure such an
+      // entry from the idle time that the request ended
       if (row_q.cmd == ROW_PDE) begin
+        entry_from = (idle_since != NEVER) ? idle_since : idle_before;
         pde_count++;
-        if (int'(cycle_now - idle_since) - int'(PD_IDLE) > entry_late_max)
-          entry_late_max = int'(cycle_now - idle_since) - int'(PD_IDLE);
+        if (int'(cycle_now - entry_from) - int'(PD_IDLE) > entry_late_max)
+          entry_late_max = int'(cycle_now - entry_from) - int'(PD_IDLE);
         if (idle_since != NEVER && int'(cycle_now - idle_since) < int'(PD_IDLE) / 2) entry_early++;
       end
       if (row_q.cmd == ROW_SRE) sre_count++;
@@ -187,6 +192,7 @@ lk_power u_dut (
         end
       end
       if (work == 0 && idle_since == NEVER) idle_since = cycle_now;
+      if (work != 0 && idle_since != NEVER) idle_before = idle_since;
       if (work != 0) idle_since = NEVER;
 
       tim_q <= status_at(cycle_now);
@@ -205,6 +211,7 @@ lk_power u_dut (
     work = 0;
     arrivals = 0;
     idle_since = NEVER;
+    idle_before = NEVER;
     arrive_at = NEVER;
     sre_race_at = NEVER;
     entry_late_max = 0;

@@ -300,7 +300,7 @@ module lk_timing
     status_d.idle     = idle && (&bank_idle) && (&group_idle) && (&sid_idle);
     status_d.prea_ok  = free && (&bank_prea_ok);
     status_d.refab_ok = free && all_closed && prechg_d <= T_W'(1);
-    status_d.pde_ok   = free && all_closed;
+    status_d.pde_ok   = free && all_closed && prechg_d <= T_W'(1);
     status_d.pdx_ok   = settled && pd_d && pdx_d <= T_W'(1);
     status_d.sre_ok   = free && all_closed && prechg_d <= T_W'(1);
     status_d.srx_ok   = settled && sr_d && srx_d <= T_W'(1);
@@ -434,7 +434,7 @@ module lk_timing
   `LK_ASSERT(PreaLegal,
              row_cmd_i.cmd == ROW_PREA |-> free_now && (ap_q | (open_q & ~pre_legal)) == '0)
   `LK_ASSERT(RefabLegal, row_cmd_i.cmd == ROW_REFAB |-> free_now && open_q == '0 && prechg_q == '0)
-  `LK_ASSERT(PdeLegal, row_cmd_i.cmd == ROW_PDE |-> free_now && open_q == '0)
+  `LK_ASSERT(PdeLegal, row_cmd_i.cmd == ROW_PDE |-> free_now && open_q == '0 && prechg_q == '0)
   `LK_ASSERT(PdxLegal, row_cmd_i.cmd == ROW_PDX |-> pd_q && pdx_q == '0)
   `LK_ASSERT(SreLegal, row_cmd_i.cmd == ROW_SRE |-> free_now && open_q == '0 && prechg_q == '0)
   `LK_ASSERT(SrxLegal, row_cmd_i.cmd == ROW_SRX |-> sr_q && srx_q == '0)
