@@ -3,6 +3,7 @@ module tb_timing;
   import lk_pkg::*;
 
   localparam int unsigned SEED = 32'h5eed_0005;
+  localparam int RANDOM_SETS = 100;
   localparam int RUN_CYCLES = 6000;
 
   // Nothing issues while the status waits out the growth from the reset set
@@ -310,7 +311,36 @@ lk_timing u_dut (
           ));
   endtask
 
+  // Draw a legal set with short spacings, and tXP and tXS often 1 or 2
+  function automatic timing_t random_set();
+    timing_t values;
+    values = TIMING_DEFAULT;
+    values.rcd = T_W'(rand_range(1, 9));
+    values.rp = T_W'(rand_range(1, 9));
+    values.ras = T_W'(rand_range(1, 18));
+    values.rc = T_W'(rand_range(1, 27));
+    values.rrd_s = T_W'(rand_range(1, 4));
+    values.rrd_l = T_W'(rand_range(1, 6));
+    values.faw = T_W'(rand_range(1, 16));
+    values.ccd_s = T_W'(rand_range(1, 3));
+    values.ccd_l = T_W'(rand_range(2, 5));
+    values.wtr_s = T_W'(rand_range(1, 4));
+    values.wtr_l = T_W'(rand_range(1, 6));
+    values.rtw = T_W'(rand_range(1, 5));
+    values.wr = T_W'(rand_range(1, 10));
+    values.rtp = T_W'(rand_range(1, 5));
+    values.rfcab = T_LONG_W'(rand_range(1, 40));
+    values.rfcpb = T_LONG_W'(rand_range(1, 30));
+    values.rrefd = T_W'(rand_range(1, 6));
+    values.xp = T_W'((rand_next() % 2 == 0) ? rand_range(1, 2) : rand_range(1, 8));
+    values.xs = T_LONG_W'((rand_next() % 2 == 0) ? rand_range(1, 2) : rand_range(1, 40));
+    values.rl = T_W'(rand_range(1, 14));
+    values.wl = T_W'(rand_range(1, 8));
+    return values;
+  endfunction
+
   initial begin
+    timing_t values;
     $assertoff;
     passed = 0;
     failed = 0;
@@ -325,6 +355,75 @@ lk_timing u_dut (
 
     $display("timing: default set");
     run_set("default_set", TIMING_DEFAULT);
+
+    // Register values of a set with tXP = 2
+    $display("timing: set with tXP 2");
+    values = TIMING_DEFAULT;
+    {values.rc, values.ras, values.rp, values.rcd} = {6'h1C, 6'h12, 6'h0A, 6'h04};
+    {values.faw, values.rrd_l, values.rrd_s} = {6'h0C, 6'h02, 6'h01};
+    {values.wtr_l, values.wtr_s, values.ccd_l, values.ccd_s} = {6'h02, 6'h03, 6'h04, 6'h02};
+    {values.rrefd, values.rtp, values.wr, values.rtw} = {6'h06, 6'h04, 6'h0B, 6'h02};
+    {values.rfcab, values.refi} = {9'h0DF, 12'h8F6};
+    {values.xs, values.rfcpb} = {9'h082, 9'h086};
+    {values.wl, values.rl, values.xp} = {6'h04, 6'h0A, 6'h02};
+    run_set("short_xp_set", values);
+
+    $display("timing: smallest legal set");
+    values = '{
+        rcd: 1,
+        rp: 1,
+        ras: 1,
+        rc: 1,
+        rrd_s: 1,
+        rrd_l: 1,
+        faw: 1,
+        ccd_s: 1,
+        ccd_l: 2,
+        wtr_s: 1,
+        wtr_l: 1,
+        rtw: 1,
+        wr: 1,
+        rtp: 1,
+        refi: 1,
+        rfcab: 1,
+        rfcpb: 1,
+        rrefd: 1,
+        xp: 1,
+        xs: 1,
+        rl: 1,
+        wl: 1
+    };
+    run_set("smallest_set", values);
+
+    $display("timing: every spacing 2");
+    values = '{
+        rcd: 2,
+        rp: 2,
+        ras: 2,
+        rc: 2,
+        rrd_s: 2,
+        rrd_l: 2,
+        faw: 2,
+        ccd_s: 2,
+        ccd_l: 2,
+        wtr_s: 2,
+        wtr_l: 2,
+        rtw: 2,
+        wr: 2,
+        rtp: 2,
+        refi: 2,
+        rfcab: 2,
+        rfcpb: 2,
+        rrefd: 2,
+        xp: 2,
+        xs: 2,
+        rl: 2,
+        wl: 2
+    };
+    run_set("twos_set", values);
+
+    $display("timing: %0d random legal sets", RANDOM_SETS);
+    for (int k = 0; k < RANDOM_SETS; k++) run_set($sformatf("random_set_%0d", k), random_set());
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -306,26 +306,41 @@ module lk_timing
     status_d.srx_ok   = settled && sr_d && srx_d <= T_W'(1);
   end
 
-  // Readiness one cycle further ahead, for the registered first pick level. It leaves out the
-  // commands of the next two cycles, which the pick covers with its masks and a recheck of status_o.
+  // Readiness one cycle further ahead, for the registered first pick level. It must cover the status
+  // after whatever command issues next cycle. Most commands only add waits, which the pick's masks and
+  // recheck of status_o handle, but PDX, SRX, ACT, a precharge and an auto-precharge free commands in
+  // the cycle after them when tXP, tXS, tRCD, tRAS or tRP is 1 or 2. Assume each of those whenever it
+  // could issue next cycle.
   always_comb begin
-    logic free;
-    free = settled_early && !pd_d && !sr_d && all_d <= ALL_W'(2);
+    logic active, free, wake;
+    logic short_rcd, short_ras, short_rp;
+    active = !pd_d && !sr_d && all_d <= ALL_W'(2);
+    wake = (pd_d && pdx_d == '0 && t_xp <= T_W'(1)) || (sr_d && srx_d == '0 && t_xs <= T_LONG_W'(1));
+    free = settled_early && (active || wake);
+    short_rcd = t_rcd <= T_W'(1);
+    short_ras = t_ras <= T_W'(1);
+    short_rp = t_rp <= T_W'(1);
     for (int b = 0; b < NUM_BANKS; b++) begin
       group_t group;
       logic [SID_W-1:0] sid;
-      logic act_wait, col_wait;
+      logic act_wait, col_wait, may_close, may_open, usable;
       group = group_t'(b / BANKS_PER_BG);
       sid = SID_W'(b / (BANKS_PER_BG * BG_PER_SID));
       act_wait = act_d[b] > ACT_W'(2) || rrd_l_d[group] > T_W'(2) || rrd_s_d[sid] > T_W'(2)
           || faw_d[sid][FAW_SLOTS-1] > T_W'(2) || rrefd_d[sid] > T_W'(2);
       col_wait = rcd_d[b] > RCD_W'(2) || ccd_l_d[group] > T_W'(2) || ccd_s_d > T_W'(2);
 
-      early_d.act_ok[b] = free && !open_d[b] && !act_wait;
-      early_d.pre_ok[b] = free && open_d[b] && !ap_d[b] && pre_d[b] <= PRE_W'(2);
-      early_d.rd_ok[b] = free && open_d[b] && !ap_d[b] && !col_wait
-          && wtr_l_d[group] <= WTR_W'(2) && wtr_s_d <= WTR_W'(2);
-      early_d.wr_ok[b] = free && open_d[b] && !ap_d[b] && !col_wait && rtw_d <= WTR_W'(2);
+      // Bank states that a command or an auto-precharge of the next cycle can reach
+      may_close = open_d[b] && short_rp && pre_d[b] == '0;
+      may_open = !open_d[b] && act_d[b] == '0;
+      usable = (open_d[b] && !ap_d[b]) || (may_open && short_rcd);
+
+      early_d.act_ok[b] = free && (!open_d[b] || may_close) && !act_wait;
+      early_d.pre_ok[b] = free
+          && ((open_d[b] && !ap_d[b] && pre_d[b] <= PRE_W'(2)) || (may_open && short_ras));
+      early_d.rd_ok[b] = free && usable && !col_wait && wtr_l_d[group] <= WTR_W'(2)
+          && wtr_s_d <= WTR_W'(2);
+      early_d.wr_ok[b] = free && usable && !col_wait && rtw_d <= WTR_W'(2);
     end
   end
 
