@@ -67,9 +67,44 @@ module lk_timing
   logic [WTR_W-1:0] t_wtr_s, t_wtr_l, t_wr, t_rtw;
   logic [T_LONG_W-1:0] t_rfcab, t_rfcpb, t_xs;
 
+  // Commands of this cycle
+  logic col_read, col_write, col_any, prechg_any;
+  logic [NUM_BANKS-1:0] act_here, refpb_here, close, ap_close, col_hit;
+  logic [NUM_GROUPS-1:0] act_group, col_in_group, write_group;
+  logic [NUM_SIDS-1:0] act_sid, refpb_sid;
+
+  // Bit k of a flag is set when its value is at most k
+  localparam int unsigned NEAR = 3;
+  typedef logic [NEAR-1:0] near_t;
+
+  near_t rcd_near, rp_near, ras_near, rc_near, rrd_s_near, rrd_l_near, ccd_s_near, ccd_l_near;
+  near_t wtr_s_near, wtr_l_near, wr_near, rtp_near, rtw_near, rfcab_near, rfcpb_near, rrefd_near;
+  near_t xp_near, xs_near, ckesr_near;
+  near_t [NUM_BANKS-1:0] act_next, pre_next, rcd_next;
+  near_t [NUM_GROUPS-1:0] ccd_l_next, wtr_l_next, rrd_l_next;
+  near_t [NUM_SIDS-1:0] rrd_s_next, rrefd_next, faw_next;
+  // Not every compare of the pseudo-channel's counters takes part in the readiness
+  /* verilator lint_off UNUSEDSIGNAL */
+  near_t ccd_s_next, wtr_s_next, rtw_next, prechg_next, all_next, pdx_next, srx_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Count down towards zero
   function automatic wait_t count_down(input wait_t current);
     return (current != '0) ? current - 1'b1 : '0;
+  endfunction
+
+  // Compare a value with 0, 1 and 2
+  function automatic near_t at_most(input wait_t value);
+    near_t near;
+    for (int k = 0; k < NEAR; k++) near[k] = value <= wait_t'(k);
+    return near;
+  endfunction
+
+  // The same for the next value of a counter that counts down
+  function automatic near_t next_at_most(input wait_t current);
+    near_t near;
+    for (int k = 0; k < NEAR; k++) near[k] = current <= wait_t'(k + 1);
+    return near;
   endfunction
 
   // Load one less than the spacing, so that zero means the command is allowed
@@ -167,58 +202,71 @@ module lk_timing
   assign settled = !change_q && !later_q && grace_d <= wait_t'(1);
   assign settled_early = !change_q && grace_d <= wait_t'(2);
 
+  // Decode the commands of this cycle
+  always_comb begin
+    logic row_hit;
+    group_t row_group, col_group;
+    logic [SID_W-1:0] row_sid;
+    row_group = row_cmd_i.bank[BANK_W-1:BA_W];
+    row_sid   = row_cmd_i.bank[BANK_W-1-:SID_W];
+    col_group = col_cmd_i.bank[BANK_W-1:BA_W];
+    col_read  = col_cmd_i.cmd inside {COL_RD, COL_RDA};
+    col_write = col_cmd_i.cmd inside {COL_WR, COL_WRA};
+    col_any   = col_read || col_write;
+
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      row_hit = row_cmd_i.bank == bank_t'(b);
+      act_here[b] = row_cmd_i.cmd == ROW_ACT && row_hit;
+      refpb_here[b] = row_cmd_i.cmd == ROW_REFPB && row_hit;
+      ap_close[b] = ap_q[b] && pre_q[b] == '0;
+      close[b] = ap_close[b] || (row_cmd_i.cmd == ROW_PRE && row_hit) || row_cmd_i.cmd == ROW_PREA;
+      col_hit[b] = col_any && col_cmd_i.bank == bank_t'(b);
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      act_group[g] = row_cmd_i.cmd == ROW_ACT && row_group == group_t'(g);
+      col_in_group[g] = col_any && col_group == group_t'(g);
+      write_group[g] = col_write && col_group == group_t'(g);
+    end
+    for (int s = 0; s < NUM_SIDS; s++) begin
+      act_sid[s]   = row_cmd_i.cmd == ROW_ACT && row_sid == SID_W'(s);
+      refpb_sid[s] = row_cmd_i.cmd == ROW_REFPB && row_sid == SID_W'(s);
+    end
+    prechg_any = row_cmd_i.cmd inside {ROW_PRE, ROW_PREA} || (|ap_close);
+  end
+
   // A legal command finds its own counters at zero, and a later command of one kind always ends
   // its window last, so most counters are loaded rather than compared. Only a precharge against
   // tRC and a column command against tRAS need the larger of the two.
   always_comb begin
-    logic row_hit, col_hit, col_read, col_write, ap_close, close, act_here, prechg_set;
     logic [ACT_W-1:0] act_left;
     logic [PRE_W-1:0] pre_left, col_need;
-    group_t row_group, col_group;
-    logic [SID_W-1:0] row_sid;
-
-    row_group  = row_cmd_i.bank[BANK_W-1:BA_W];
-    row_sid    = row_cmd_i.bank[BANK_W-1-:SID_W];
-    col_group  = col_cmd_i.bank[BANK_W-1:BA_W];
-    col_read   = col_cmd_i.cmd inside {COL_RD, COL_RDA};
-    col_write  = col_cmd_i.cmd inside {COL_WR, COL_WRA};
-    col_need   = col_write ? PRE_W'(t_wr) : PRE_W'(t_rtp);
-    prechg_set = row_cmd_i.cmd inside {ROW_PRE, ROW_PREA};
+    col_need = col_write ? PRE_W'(t_wr) : PRE_W'(t_rtp);
 
     // Per bank; an auto-precharge closes the bank in the first cycle in which a PRE would be legal
     for (int b = 0; b < NUM_BANKS; b++) begin
-      row_hit    = row_cmd_i.bank == bank_t'(b);
-      col_hit    = col_cmd_i.bank == bank_t'(b) && (col_read || col_write);
-      act_here   = row_cmd_i.cmd == ROW_ACT && row_hit;
-      ap_close   = ap_q[b] && pre_q[b] == '0;
-      close      = ap_close || (row_cmd_i.cmd == ROW_PRE && row_hit) || row_cmd_i.cmd == ROW_PREA;
-      prechg_set = prechg_set || ap_close;
-      act_left   = (act_q[b] != '0) ? act_q[b] - 1'b1 : '0;
-      pre_left   = (pre_q[b] != '0) ? pre_q[b] - 1'b1 : '0;
+      act_left = (act_q[b] != '0) ? act_q[b] - 1'b1 : '0;
+      pre_left = (pre_q[b] != '0) ? pre_q[b] - 1'b1 : '0;
 
-      open_d[b]  = (open_q[b] && !close) || act_here;
-      ap_d[b]    = (ap_q[b] && !ap_close) || (col_hit && col_cmd_i.cmd inside {COL_RDA, COL_WRA});
+      open_d[b] = (open_q[b] && !close[b]) || act_here[b];
+      ap_d[b]   = (ap_q[b] && !ap_close[b]) || (col_hit[b] && col_cmd_i.cmd inside {COL_RDA, COL_WRA});
 
-      if (act_here) act_d[b] = ACT_W'(t_rc);
-      else if (row_cmd_i.cmd == ROW_REFPB && row_hit) act_d[b] = ACT_W'(t_rfcpb);
-      else if (close && ACT_W'(t_rp) > act_left) act_d[b] = ACT_W'(t_rp);
+      if (act_here[b]) act_d[b] = ACT_W'(t_rc);
+      else if (refpb_here[b]) act_d[b] = ACT_W'(t_rfcpb);
+      else if (close[b] && ACT_W'(t_rp) > act_left) act_d[b] = ACT_W'(t_rp);
       else act_d[b] = act_left;
 
-      if (act_here) pre_d[b] = PRE_W'(t_ras);
-      else if (col_hit && col_need > pre_left) pre_d[b] = col_need;
+      if (act_here[b]) pre_d[b] = PRE_W'(t_ras);
+      else if (col_hit[b] && col_need > pre_left) pre_d[b] = col_need;
       else pre_d[b] = pre_left;
 
-      rcd_d[b] = act_here ? RCD_W'(t_rcd) : ((rcd_q[b] != '0) ? rcd_q[b] - 1'b1 : '0);
+      rcd_d[b] = act_here[b] ? RCD_W'(t_rcd) : ((rcd_q[b] != '0) ? rcd_q[b] - 1'b1 : '0);
     end
 
     // Per group
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      ccd_l_d[g] = T_W'(count_down(wait_t'(ccd_l_q[g])));
-      wtr_l_d[g] = WTR_W'(count_down(wait_t'(wtr_l_q[g])));
-      rrd_l_d[g] = T_W'(count_down(wait_t'(rrd_l_q[g])));
-      if ((col_read || col_write) && col_group == group_t'(g)) ccd_l_d[g] = T_W'(t_ccd_l);
-      if (col_write && col_group == group_t'(g)) wtr_l_d[g] = WTR_W'(t_wtr_l);
-      if (row_cmd_i.cmd == ROW_ACT && row_group == group_t'(g)) rrd_l_d[g] = T_W'(t_rrd_l);
+      ccd_l_d[g] = col_in_group[g] ? T_W'(t_ccd_l) : T_W'(count_down(wait_t'(ccd_l_q[g])));
+      wtr_l_d[g] = write_group[g] ? WTR_W'(t_wtr_l) : WTR_W'(count_down(wait_t'(wtr_l_q[g])));
+      rrd_l_d[g] = act_group[g] ? T_W'(t_rrd_l) : T_W'(count_down(wait_t'(rrd_l_q[g])));
     end
 
     // Per SID, with the last four ACTs for the four-activate window
@@ -226,8 +274,8 @@ module lk_timing
       rrd_s_d[s] = T_W'(count_down(wait_t'(rrd_s_q[s])));
       rrefd_d[s] = T_W'(count_down(wait_t'(rrefd_q[s])));
       for (int k = 0; k < FAW_SLOTS; k++) faw_d[s][k] = T_W'(count_down(wait_t'(faw_q[s][k])));
-      if (row_cmd_i.cmd == ROW_REFPB && row_sid == SID_W'(s)) rrefd_d[s] = T_W'(t_rrefd);
-      if (row_cmd_i.cmd == ROW_ACT && row_sid == SID_W'(s)) begin
+      if (refpb_sid[s]) rrefd_d[s] = T_W'(t_rrefd);
+      if (act_sid[s]) begin
         rrd_s_d[s] = T_W'(t_rrd_s);
         for (int k = FAW_SLOTS - 1; k > 0; k--) faw_d[s][k] = faw_d[s][k-1];
         faw_d[s][0] = T_W'(t_faw);
@@ -242,10 +290,10 @@ module lk_timing
     all_d    = ALL_W'(count_down(wait_t'(all_q)));
     pdx_d    = T_W'(count_down(wait_t'(pdx_q)));
     srx_d    = T_W'(count_down(wait_t'(srx_q)));
-    if (col_read || col_write) ccd_s_d = T_W'(t_ccd_s);
+    if (col_any) ccd_s_d = T_W'(t_ccd_s);
     if (col_write) wtr_s_d = WTR_W'(t_wtr_s);
     if (col_read) rtw_d = t_rtw;
-    if (prechg_set) prechg_d = T_W'(t_rp);
+    if (prechg_any) prechg_d = T_W'(t_rp);
     if (row_cmd_i.cmd == ROW_REFAB) all_d = ALL_W'(t_rfcab);
     if (row_cmd_i.cmd == ROW_PDX) all_d = ALL_W'(t_xp);
     if (row_cmd_i.cmd == ROW_SRX) all_d = ALL_W'(t_xs);
@@ -255,16 +303,84 @@ module lk_timing
     sr_d = (sr_q || row_cmd_i.cmd == ROW_SRE) && row_cmd_i.cmd != ROW_SRX;
   end
 
+  // Compare the next value of every counter with 0, 1 and 2 for the readiness. The compares work on
+  // the registered counts and on the spacings, and the command only selects among their results, so
+  // that the path from row_cmd_i and col_cmd_i to the status registers stays short.
+  assign rcd_near   = at_most(wait_t'(t_rcd));
+  assign rp_near    = at_most(wait_t'(t_rp));
+  assign ras_near   = at_most(wait_t'(t_ras));
+  assign rc_near    = at_most(wait_t'(t_rc));
+  assign rrd_s_near = at_most(wait_t'(t_rrd_s));
+  assign rrd_l_near = at_most(wait_t'(t_rrd_l));
+  assign ccd_s_near = at_most(wait_t'(t_ccd_s));
+  assign ccd_l_near = at_most(wait_t'(t_ccd_l));
+  assign wtr_s_near = at_most(wait_t'(t_wtr_s));
+  assign wtr_l_near = at_most(wait_t'(t_wtr_l));
+  assign wr_near    = at_most(wait_t'(t_wr));
+  assign rtp_near   = at_most(wait_t'(t_rtp));
+  assign rtw_near   = at_most(wait_t'(t_rtw));
+  assign rfcab_near = at_most(wait_t'(t_rfcab));
+  assign rfcpb_near = at_most(wait_t'(t_rfcpb));
+  assign rrefd_near = at_most(wait_t'(t_rrefd));
+  assign xp_near    = at_most(wait_t'(t_xp));
+  assign xs_near    = at_most(wait_t'(t_xs));
+  assign ckesr_near = at_most(load(wait_t'(T_CKESR)));
+
+  always_comb begin
+    near_t col_need_near;
+    col_need_near = col_write ? wr_near : rtp_near;
+
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      act_next[b] = next_at_most(wait_t'(act_q[b]));
+      if (act_here[b]) act_next[b] = rc_near;
+      else if (refpb_here[b]) act_next[b] = rfcpb_near;
+      else if (close[b]) act_next[b] = act_next[b] & rp_near;
+
+      pre_next[b] = next_at_most(wait_t'(pre_q[b]));
+      if (act_here[b]) pre_next[b] = ras_near;
+      else if (col_hit[b]) pre_next[b] = pre_next[b] & col_need_near;
+
+      rcd_next[b] = act_here[b] ? rcd_near : next_at_most(wait_t'(rcd_q[b]));
+    end
+
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      ccd_l_next[g] = col_in_group[g] ? ccd_l_near : next_at_most(wait_t'(ccd_l_q[g]));
+      wtr_l_next[g] = write_group[g] ? wtr_l_near : next_at_most(wait_t'(wtr_l_q[g]));
+      rrd_l_next[g] = act_group[g] ? rrd_l_near : next_at_most(wait_t'(rrd_l_q[g]));
+    end
+
+    // An ACT moves the third newest slot of the window to the oldest
+    for (int s = 0; s < NUM_SIDS; s++) begin
+      rrd_s_next[s] = act_sid[s] ? rrd_s_near : next_at_most(wait_t'(rrd_s_q[s]));
+      rrefd_next[s] = refpb_sid[s] ? rrefd_near : next_at_most(wait_t'(rrefd_q[s]));
+      faw_next[s] = act_sid[s] ? next_at_most(wait_t'(faw_q[s][FAW_SLOTS-2])) :
+          next_at_most(wait_t'(faw_q[s][FAW_SLOTS-1]));
+    end
+
+    ccd_s_next  = col_any ? ccd_s_near : next_at_most(wait_t'(ccd_s_q));
+    wtr_s_next  = col_write ? wtr_s_near : next_at_most(wait_t'(wtr_s_q));
+    rtw_next    = col_read ? rtw_near : next_at_most(wait_t'(rtw_q));
+    prechg_next = prechg_any ? rp_near : next_at_most(wait_t'(prechg_q));
+    pdx_next    = row_cmd_i.cmd == ROW_PDE ? xp_near : next_at_most(wait_t'(pdx_q));
+    srx_next    = row_cmd_i.cmd == ROW_SRE ? ckesr_near : next_at_most(wait_t'(srx_q));
+    unique case (row_cmd_i.cmd)
+      ROW_REFAB: all_next = rfcab_near;
+      ROW_PDX:   all_next = xp_near;
+      ROW_SRX:   all_next = xs_near;
+      default:   all_next = next_at_most(wait_t'(all_q));
+    endcase
+  end
+
   // Status for a command placed in the cycle after next, from the state of the next cycle
   always_comb begin
     logic free, all_closed, idle;
     logic [NUM_BANKS-1:0] bank_prea_ok, bank_idle;
     logic [NUM_GROUPS-1:0] group_idle;
     logic [  NUM_SIDS-1:0] sid_idle;
-    free = settled && !pd_d && !sr_d && all_d <= ALL_W'(1);
+    free = settled && !pd_d && !sr_d && all_next[1];
     all_closed = !(|open_d);
-    idle       = free && all_closed && prechg_d <= T_W'(1) && ccd_s_d <= T_W'(1)
-        && wtr_s_d <= WTR_W'(1) && rtw_d <= WTR_W'(1) && pdx_d <= T_W'(1) && srx_d <= T_W'(1);
+    idle       = free && all_closed && prechg_next[1] && ccd_s_next[1] && wtr_s_next[1]
+        && rtw_next[1] && pdx_next[1] && srx_next[1];
 
     for (int b = 0; b < NUM_BANKS; b++) begin
       group_t group;
@@ -272,38 +388,37 @@ module lk_timing
       logic act_wait, col_wait;
       group = group_t'(b / BANKS_PER_BG);
       sid = SID_W'(b / (BANKS_PER_BG * BG_PER_SID));
-      act_wait = act_d[b] > ACT_W'(1) || rrd_l_d[group] > T_W'(1) || rrd_s_d[sid] > T_W'(1)
-          || faw_d[sid][FAW_SLOTS-1] > T_W'(1) || rrefd_d[sid] > T_W'(1);
-      col_wait = rcd_d[b] > RCD_W'(1) || ccd_l_d[group] > T_W'(1) || ccd_s_d > T_W'(1);
+      act_wait = !act_next[b][1] || !rrd_l_next[group][1] || !rrd_s_next[sid][1]
+          || !faw_next[sid][1] || !rrefd_next[sid][1];
+      col_wait = !rcd_next[b][1] || !ccd_l_next[group][1] || !ccd_s_next[1];
 
       status_d.open[b] = open_d[b];
       status_d.act_ok[b] = free && !open_d[b] && !act_wait;
-      status_d.refpb_ok[b] = free && !open_d[b] && act_d[b] <= ACT_W'(1) && rrefd_d[sid] <= T_W'(1);
-      status_d.pre_ok[b] = free && open_d[b] && !ap_d[b] && pre_d[b] <= PRE_W'(1);
-      status_d.rd_ok[b]    = free && open_d[b] && !ap_d[b] && !col_wait
-          && wtr_l_d[group] <= WTR_W'(1) && wtr_s_d <= WTR_W'(1);
-      status_d.wr_ok[b] = free && open_d[b] && !ap_d[b] && !col_wait && rtw_d <= WTR_W'(1);
+      status_d.refpb_ok[b] = free && !open_d[b] && act_next[b][1] && rrefd_next[sid][1];
+      status_d.pre_ok[b] = free && open_d[b] && !ap_d[b] && pre_next[b][1];
+      status_d.rd_ok[b]    = free && open_d[b] && !ap_d[b] && !col_wait && wtr_l_next[group][1]
+          && wtr_s_next[1];
+      status_d.wr_ok[b] = free && open_d[b] && !ap_d[b] && !col_wait && rtw_next[1];
 
-      bank_prea_ok[b] = !ap_d[b] && (!open_d[b] || pre_d[b] <= PRE_W'(1));
-      bank_idle[b] = act_d[b] <= ACT_W'(1) && pre_d[b] <= PRE_W'(1) && rcd_d[b] <= RCD_W'(1);
+      bank_prea_ok[b] = !ap_d[b] && (!open_d[b] || pre_next[b][1]);
+      bank_idle[b] = act_next[b][1] && pre_next[b][1] && rcd_next[b][1];
     end
 
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      group_idle[g] = ccd_l_d[g] <= T_W'(1) && wtr_l_d[g] <= WTR_W'(1) && rrd_l_d[g] <= T_W'(1);
+      group_idle[g] = ccd_l_next[g][1] && wtr_l_next[g][1] && rrd_l_next[g][1];
     end
     for (int s = 0; s < NUM_SIDS; s++) begin
-      sid_idle[s] = rrd_s_d[s] <= T_W'(1) && rrefd_d[s] <= T_W'(1)
-          && faw_d[s][FAW_SLOTS-1] <= T_W'(1);
+      sid_idle[s] = rrd_s_next[s][1] && rrefd_next[s][1] && faw_next[s][1];
     end
 
     // Reduce the banks as vectors, which gives a tree rather than a chain
     status_d.idle     = idle && (&bank_idle) && (&group_idle) && (&sid_idle);
     status_d.prea_ok  = free && (&bank_prea_ok);
-    status_d.refab_ok = free && all_closed && prechg_d <= T_W'(1);
-    status_d.pde_ok   = free && all_closed && prechg_d <= T_W'(1);
-    status_d.pdx_ok   = settled && pd_d && pdx_d <= T_W'(1);
-    status_d.sre_ok   = free && all_closed && prechg_d <= T_W'(1);
-    status_d.srx_ok   = settled && sr_d && srx_d <= T_W'(1);
+    status_d.refab_ok = free && all_closed && prechg_next[1];
+    status_d.pde_ok   = free && all_closed && prechg_next[1];
+    status_d.pdx_ok   = settled && pd_d && pdx_next[1];
+    status_d.sre_ok   = free && all_closed && prechg_next[1];
+    status_d.srx_ok   = settled && sr_d && srx_next[1];
   end
 
   // Readiness one cycle further ahead, for the registered first pick level. It must cover the status
@@ -313,34 +428,29 @@ module lk_timing
   // could issue next cycle.
   always_comb begin
     logic active, free, wake;
-    logic short_rcd, short_ras, short_rp;
-    active = !pd_d && !sr_d && all_d <= ALL_W'(2);
-    wake = (pd_d && pdx_d == '0 && t_xp <= T_W'(1)) || (sr_d && srx_d == '0 && t_xs <= T_LONG_W'(1));
-    free = settled_early && (active || wake);
-    short_rcd = t_rcd <= T_W'(1);
-    short_ras = t_ras <= T_W'(1);
-    short_rp = t_rp <= T_W'(1);
+    active = !pd_d && !sr_d && all_next[2];
+    wake   = (pd_d && pdx_next[0] && xp_near[1]) || (sr_d && srx_next[0] && xs_near[1]);
+    free   = settled_early && (active || wake);
     for (int b = 0; b < NUM_BANKS; b++) begin
       group_t group;
       logic [SID_W-1:0] sid;
       logic act_wait, col_wait, may_close, may_open, usable;
       group = group_t'(b / BANKS_PER_BG);
       sid = SID_W'(b / (BANKS_PER_BG * BG_PER_SID));
-      act_wait = act_d[b] > ACT_W'(2) || rrd_l_d[group] > T_W'(2) || rrd_s_d[sid] > T_W'(2)
-          || faw_d[sid][FAW_SLOTS-1] > T_W'(2) || rrefd_d[sid] > T_W'(2);
-      col_wait = rcd_d[b] > RCD_W'(2) || ccd_l_d[group] > T_W'(2) || ccd_s_d > T_W'(2);
+      act_wait = !act_next[b][2] || !rrd_l_next[group][2] || !rrd_s_next[sid][2]
+          || !faw_next[sid][2] || !rrefd_next[sid][2];
+      col_wait = !rcd_next[b][2] || !ccd_l_next[group][2] || !ccd_s_next[2];
 
       // Bank states that a command or an auto-precharge of the next cycle can reach
-      may_close = open_d[b] && short_rp && pre_d[b] == '0;
-      may_open = !open_d[b] && act_d[b] == '0;
-      usable = (open_d[b] && !ap_d[b]) || (may_open && short_rcd);
+      may_close = open_d[b] && rp_near[1] && pre_next[b][0];
+      may_open = !open_d[b] && act_next[b][0];
+      usable = (open_d[b] && !ap_d[b]) || (may_open && rcd_near[1]);
 
       early_d.act_ok[b] = free && (!open_d[b] || may_close) && !act_wait;
       early_d.pre_ok[b] = free
-          && ((open_d[b] && !ap_d[b] && pre_d[b] <= PRE_W'(2)) || (may_open && short_ras));
-      early_d.rd_ok[b] = free && usable && !col_wait && wtr_l_d[group] <= WTR_W'(2)
-          && wtr_s_d <= WTR_W'(2);
-      early_d.wr_ok[b] = free && usable && !col_wait && rtw_d <= WTR_W'(2);
+          && ((open_d[b] && !ap_d[b] && pre_next[b][2]) || (may_open && ras_near[1]));
+      early_d.rd_ok[b] = free && usable && !col_wait && wtr_l_next[group][2] && wtr_s_next[2];
+      early_d.wr_ok[b] = free && usable && !col_wait && rtw_next[2];
     end
   end
 
