@@ -472,8 +472,10 @@ Timing
 RD, WR and REFpb, and whether PREA, REFab, PDE, PDX, SRE and SRX may issue. Its readiness is computed from
 the counters' next state, so commands in consecutive cycles see each other. It also registers the early
 readiness (``early_o``), which tells which banks may take ACT, PRE, RD and WR one cycle later than the
-status does, ignoring the commands of the next two cycles. Only the first pick level uses it, and the
-pick's masks and recheck cover the commands that it ignores.
+status does. It cannot see the command of the next cycle, so it assumes each command that could issue then
+and free another: PDX, SRX, ACT and a precharge free commands in the cycle after them when tXP, tXS, tRCD,
+tRAS or tRP is 1 or 2. Only the first pick level uses it, and the pick's masks and recheck of the status
+cover the waits that the next two cycles' commands add.
 
 Refresh
 ~~~~~~~
