@@ -32,6 +32,7 @@ rtl/front/lk_axi_wr_resp.sv
 rtl/front/lk_rr_arb.sv
 rtl/front/lk_xbar.sv
 rtl/front/lk_xbar_islip.sv
+rtl/front/lk_xbar_spill.sv
 rtl/front/lk_xbar_voq.sv
 rtl/pc/lk_pc.sv
 rtl/pc/lk_pc_apply.sv

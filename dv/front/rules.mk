@@ -3,8 +3,8 @@ FRONT_BUILD := $(BUILD)/front
 FRONT_VFLAGS := --cc --exe --build --assert -j 4 -Wno-fatal --x-assign unique --x-initial unique \
   -Irtl/common $(BENCH_CXX_OPT) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/front"
 FRONT_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
-FRONT_XBAR_SRC := rtl/pkg/lk_pkg.sv rtl/front/lk_xbar_voq.sv \
-  rtl/front/lk_xbar_islip.sv rtl/front/lk_xbar.sv
+FRONT_XBAR_SRC := rtl/pkg/lk_pkg.sv rtl/common/lk_ram_1r1w.sv rtl/front/lk_rr_arb.sv rtl/front/lk_xbar_voq.sv \
+  rtl/front/lk_xbar_spill.sv rtl/front/lk_xbar_islip.sv rtl/front/lk_xbar.sv
 
 TEST_TARGETS += test-front-xbar
 

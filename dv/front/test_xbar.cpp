@@ -15,6 +15,7 @@ namespace {
 constexpr int kPorts = 8;
 constexpr int kPcs = 8;
 constexpr int kWdbEntries = 64;
+constexpr int kRobSlots = 64;
 constexpr int kHostCredits = 56;
 constexpr int kWrCredits = 32;
 constexpr int kPoolDepth = 32;
@@ -23,6 +24,7 @@ constexpr double kTarget = 0.90;
 constexpr int kWaitLimit = 2 * kPorts * kPcs;
 
 struct Req {
+  uint64_t offered = 0;
   uint64_t taken = 0;
   uint32_t serial = 0;
   int port = 0;
@@ -37,6 +39,7 @@ struct Beat {
   uint64_t serial = 0;
   int port = 0;
   int tag = 0;
+  int slot = -1;
   int resp = 0;
   Line data;
 };
@@ -63,24 +66,42 @@ class Bench {
   uint64_t accepted = 0;
   uint64_t max_wait = 0;
 
+  // Lines of one port watched while one PC holds its credits
+  int watch_port = -1;
+  int watch_pc = -1;
+  uint64_t watch_other = 0;
+  uint64_t watch_held = 0;
+  uint64_t watch_other_max = 0;
+
   void error(const std::string& what) {
     if (errors < 20) std::printf("  ERROR cycle %llu: %s\n", (unsigned long long)cycle, what.c_str());
     errors++;
   }
 
-  void reset() {
+  // Reset, then run the first clock edge out of reset; READY must be low before it and high after
+  bool reset() {
     dut_->rst_ni = 0;
     Verilated::assertOn(true);
     dut_->clk_i = 0;
     dut_->eval();
     for (int i = 0; i < 3; i++) tick_clock();
+    bool low_in_reset = dut_->req_ready_o == 0;
+    dut_->req_valid_i = 0;
+    dut_->pc_host_credit_i = 0;
+    dut_->pc_wr_credit_i = 0;
+    dut_->pc_rsp_avail_i = 0;
+    dut_->pc_rsp_valid_i = 0;
     dut_->rst_ni = 1;
     dut_->eval();
+    bool low_at_release = dut_->req_ready_o == 0;
+    tick_clock();
+    bool high_after = dut_->req_ready_o == (1u << kPorts) - 1;
+    return low_in_reset && low_at_release && high_after;
   }
 
   bool quiet() const {
     for (int p = 0; p < kPorts; p++) {
-      if (cur_[p].valid || wdb_read_[p].valid) return false;
+      if (cur_[p].valid || wdb_read_[p].valid || !plan_[p].empty()) return false;
       for (int c = 0; c < kPcs; c++)
         if (!expect_[p][c].empty()) return false;
       if (!deliver_[p].empty()) return false;
@@ -101,6 +122,11 @@ class Bench {
     tick_clock();
     cycle++;
   }
+
+  // Queue a line for a port to present once it has the buffer entry for it
+  void plan(int port, int pc, bool write) { plan_[port].push_back({pc, write}); }
+
+  bool plan_done(int port) const { return plan_[port].empty() && !cur_[port].valid; }
 
   // Issue one request on an idle switch and check the bypass timing
   bool directed_latency(int port, int pc, bool write) {
@@ -173,8 +199,15 @@ class Bench {
   std::unique_ptr<Vlk_xbar> dut_;
 
   // Port side
+  struct Planned {
+    int pc = 0;
+    bool write = false;
+  };
+
   Pending cur_[kPorts];
+  std::deque<Planned> plan_[kPorts];
   uint32_t next_serial_[kPorts] = {};
+  bool slot_busy_[kPorts][kRobSlots] = {};
   bool wdb_busy_[kPorts][kWdbEntries] = {};
   Req wdb_owner_[kPorts][kWdbEntries];
   Line wdb_data_[kPorts][kWdbEntries];
@@ -212,6 +245,7 @@ class Bench {
     req.port = port;
     req.pc = pc;
     req.write = write;
+    req.offered = cycle;
     req.tag = int(rng_.below(64));
     if (write) {
       int idx = int(rng_.below(kWdbEntries));
@@ -223,9 +257,19 @@ class Bench {
       req.full = (wdb_strb_[port][idx] == ~uint64_t(0));
       wdb_owner_[port][idx] = req;
     } else {
+      int slot = int(rng_.below(kRobSlots));
+      while (slot_busy_[port][slot]) slot = (slot + 1) % kRobSlots;
+      req.tag = slot;
+      slot_busy_[port][slot] = true;
       req.wdb = int(rng_.below(kWdbEntries));
     }
     return req;
+  }
+
+  int busy_slots(int port) const {
+    int total = 0;
+    for (int i = 0; i < kRobSlots; i++) total += slot_busy_[port][i];
+    return total;
   }
 
   int busy_wdb(int port) const {
@@ -250,9 +294,18 @@ class Bench {
     // Requests, new ones drawn at random destinations
     uint32_t valid = 0;
     for (int p = 0; p < kPorts; p++) {
-      if (!cur_[p].valid && gen_requests && rng_.chance(uint32_t(request_percent))) {
-        bool write = rng_.chance(50) && busy_wdb(p) < kWdbEntries - 1;
-        cur_[p] = {true, make_request(p, int(rng_.below(kPcs)), write)};
+      // A port sends a line only while it holds the buffer entry that the line names
+      bool wdb_free = busy_wdb(p) < kWdbEntries - 1;
+      bool slot_free = busy_slots(p) < kRobSlots;
+      if (!cur_[p].valid && !plan_[p].empty()) {
+        Planned next = plan_[p].front();
+        if (next.write ? wdb_free : slot_free) {
+          plan_[p].pop_front();
+          cur_[p] = {true, make_request(p, next.pc, next.write)};
+        }
+      } else if (!cur_[p].valid && gen_requests && rng_.chance(uint32_t(request_percent))) {
+        bool write = wdb_free && (rng_.chance(50) || !slot_free);
+        if (write || slot_free) cur_[p] = {true, make_request(p, int(rng_.below(kPcs)), write)};
       }
       uint64_t word = cur_[p].valid ? encode(cur_[p].req) : (rng_.next() & ((uint64_t(1) << 44) - 1));
       if (!cur_[p].valid) word = set_bits(word, layout::kReqPort, 3, uint64_t(p));
@@ -366,6 +419,14 @@ class Bench {
       if (word != encode(req))
         error("descriptor at PC " + std::to_string(c) + " from port " + std::to_string(port) +
               " is not the oldest queued one");
+      if (port == watch_port) {
+        if (c == watch_pc) {
+          watch_held++;
+        } else {
+          watch_other++;
+          watch_other_max = std::max(watch_other_max, cycle - req.offered);
+        }
+      }
       req_count[c]++;
       host_granted_[c]++;
       if (host_granted_[c] > kHostCredits + host_returned_prev2_[c]) error("host credit overrun");
@@ -378,6 +439,7 @@ class Bench {
         beat.serial = next_beat_serial_++;
         beat.port = port;
         beat.tag = req.tag;
+        beat.slot = req.tag;
         beat.resp = rng_.chance(5) ? 2 : 0;
         beat.data = rng_.line();
         pool_[c][port].push_back(beat);
@@ -404,6 +466,7 @@ class Bench {
           int(get_bits(dut_->rsp_o.data(), base + layout::kRspResp, 2)) != beat.resp ||
           int(get_bits(dut_->rsp_o.data(), base + layout::kRspPort, 3)) != p)
         error("port " + std::to_string(p) + " received a different beat");
+      if (beat.slot >= 0) slot_busy_[p][beat.slot] = false;
       delivered++;
     }
   }
@@ -464,7 +527,8 @@ int main(int argc, char** argv) {
   };
 
   Bench bench(test_seed(7));
-  bench.reset();
+  std::printf("test: reset\n");
+  report("req_ready_o is low in reset and high from the first cycle out of reset", bench.reset());
 
   // Bypass timing on an idle switch
   std::printf("test: bypass timing\n");
@@ -573,6 +637,57 @@ int main(int argc, char** argv) {
   std::printf("  %llu requests accepted, %llu beats delivered, drained in %d cycles\n",
               (unsigned long long)bench.accepted, (unsigned long long)bench.delivered, drain);
   report("every request and beat delivered exactly once", bench.quiet() && bench.errors == errors_before);
+
+  // One PC out of host credits, with one port sending lines to it and to the other PCs in turn
+  std::printf("test: one PC out of credits, port 3 streaming to it and to the others\n");
+  errors_before = bench.errors;
+  const int held_pc = 6;
+  const int held_port = 3;
+  const int rounds = 40;
+  const uint64_t other_limit = 4;
+  bench.hold_credits[held_pc] = true;
+  bench.watch_port = held_port;
+  bench.watch_pc = held_pc;
+  int held_lines = 0;
+  int other_lines = 0;
+  for (int i = 0; i < kHostCredits + 8; i++, held_lines++) bench.plan(held_port, held_pc, i % 2 == 1);
+  for (int i = 0; i < rounds; i++) {
+    bench.plan(held_port, held_pc, i % 2 == 0);
+    bench.plan(held_port, held_pc, i % 2 == 1);
+    bench.plan(held_port, (held_pc + 1 + i % (kPcs - 1)) % kPcs, i % 3 == 0);
+    held_lines += 2;
+    other_lines++;
+  }
+  int sent = 0;
+  while (!bench.plan_done(held_port) && sent < 4000) {
+    bench.step();
+    sent++;
+  }
+  for (int i = 0; i < 20; i++) bench.step();
+  std::printf("  %d lines planned in %d cycles, %llu of %d lines to other PCs reached them, slowest after %llu "
+              "cycles, limit %llu\n",
+              held_lines + other_lines, sent, (unsigned long long)bench.watch_other, other_lines,
+              (unsigned long long)bench.watch_other_max, (unsigned long long)other_limit);
+  std::printf("  %llu of %d lines to PC %d delivered while its credits are withheld\n",
+              (unsigned long long)bench.watch_held, held_lines, held_pc);
+  report("a PC out of credits holds no line of the port for another PC",
+         bench.plan_done(held_port) && bench.watch_other == uint64_t(other_lines) &&
+             bench.watch_held == uint64_t(kHostCredits) &&
+             bench.watch_other_max <= other_limit && bench.errors == errors_before);
+
+  std::printf("test: credits returned\n");
+  bench.hold_credits[held_pc] = false;
+  drain = 0;
+  while (!bench.quiet() && drain < 20000) {
+    bench.step();
+    drain++;
+  }
+  for (int i = 0; i < 50; i++) bench.step();
+  std::printf("  %llu of %d lines to PC %d delivered, drained in %d cycles\n", (unsigned long long)bench.watch_held,
+              held_lines, held_pc, drain);
+  report("every held line reaches its PC once, in order and intact",
+         bench.quiet() && bench.watch_held == uint64_t(held_lines) && bench.errors == errors_before);
+  bench.watch_port = -1;
 
   lk::write_coverage("front-xbar");
   std::printf("%d passed, %d failed\n", passed, failed);

@@ -151,8 +151,8 @@ gate-reset-xbar: $(GATE_XBAR_NETLIST)
 
 # Run the switch's RTL and netlist side by side on random inputs and compare their outputs. The inputs
 # break the handshake rules, so the RTL assertions are off.
-GATE_XBAR_RTL := rtl/pkg/lk_pkg.sv rtl/front/lk_rr_arb.sv rtl/front/lk_xbar_voq.sv rtl/front/lk_xbar_islip.sv \
-  rtl/front/lk_xbar.sv
+GATE_XBAR_RTL := rtl/pkg/lk_pkg.sv rtl/common/lk_ram_1r1w.sv rtl/front/lk_rr_arb.sv rtl/front/lk_xbar_voq.sv \
+  rtl/front/lk_xbar_spill.sv rtl/front/lk_xbar_islip.sv rtl/front/lk_xbar.sv
 
 .PHONY: gate-cosim-xbar
 gate-cosim-xbar: $(GATE_XBAR_NETLIST)
@@ -161,7 +161,7 @@ gate-cosim-xbar: $(GATE_XBAR_NETLIST)
 	@echo "gate: building the switch co-simulation in $(GATE_BUILD)/xbar/cosim"
 	@rm -rf $(GATE_BUILD)/xbar/cosim && mkdir -p $(GATE_BUILD)/xbar/cosim
 	@$(VERILATOR) --binary --timing -j $(TB_BUILD_JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	  -Wno-TIMESCALEMOD -Irtl/common --top-module cosim_xbar $(GATE_XBAR_RTL) $< $(GATE_VERILATOR_CELLS) \
+	  -Wno-TIMESCALEMOD -Irtl/common --top-module cosim_xbar $(GATE_XBAR_RTL) $< $(GATE_MACRO) $(GATE_VERILATOR_CELLS) \
 	  dv/gate/cosim_xbar.sv --Mdir $(GATE_BUILD)/xbar/cosim -o cosim_xbar > $(GATE_BUILD)/xbar/cosim/build.log 2>&1 || \
 	  { tail -30 $(GATE_BUILD)/xbar/cosim/build.log; echo "FAIL: gate: co-simulation build"; exit 1; }
 	@$(GATE_BUILD)/xbar/cosim/cosim_xbar +verilator+rand+reset+2 +verilator+seed+1 +verilator+noassert \

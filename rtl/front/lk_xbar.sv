@@ -5,7 +5,8 @@ module lk_xbar
     parameter int unsigned NUM_PORTS = 8,
     parameter int unsigned NUM_PCS   = 8,
     parameter int unsigned VOQ_DEPTH = 8,
-    parameter int unsigned ITERS     = 2
+    parameter int unsigned ITERS     = 2,
+    parameter int unsigned LINE_ID_W = 1 + TAG_W
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -36,16 +37,25 @@ module lk_xbar
   localparam int unsigned HostCredits = HOST_IN_DEPTH + HOST_SLOTS;
   localparam int unsigned HostCreditW = $clog2(HostCredits + 1);
   localparam int unsigned WrCreditW = $clog2(HOST_WR_SLOTS + 1);
+  localparam int unsigned VoqCountW = $clog2(VOQ_DEPTH + 1);
 
   typedef logic [NUM_PORTS-1:0][NUM_PCS-1:0] port_pc_t;
   typedef logic [NUM_PCS-1:0][NUM_PORTS-1:0] pc_port_t;
+  typedef logic [NUM_PORTS-1:0][NUM_PCS-1:0][VoqCountW-1:0] voq_fill_t;
 
   // Request side
+  logic                                       ready_q;
   logic      [NUM_PORTS-1:0]                  in_take;
   port_pc_t                                   in_dest;
-  port_pc_t                                   in_to;
+  port_pc_t                                   in_direct;
+  port_pc_t                                   in_append;
+  port_pc_t                                   open;
+  port_pc_t                                   refill;
+  host_req_t [NUM_PORTS-1:0]                  refill_line;
   port_pc_t                                   voq_valid;
   port_pc_t                                   voq_full;
+  voq_fill_t                                  voq_count;
+  port_pc_t                                   voq_write;
   port_pc_t                                   voq_push;
   port_pc_t                                   voq_pop;
   host_req_t [NUM_PORTS-1:0][    NUM_PCS-1:0] voq_head;
@@ -99,43 +109,74 @@ module lk_xbar
   logic      [NUM_PORTS-1:0]                  rsp_valid_q;
   rd_rsp_t   [NUM_PORTS-1:0]                  rsp_q;
 
-  // Route each port's request to its VOQ, or straight through when the VOQ is empty
+  // Take a request in every cycle out of reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign req_ready_o = {NUM_PORTS{ready_q}};
+
+  // Route each request to its VOQ, or straight through when the VOQ is empty. A line whose VOQ is
+  // full, or whose PC already has lines spilled, goes to the port's spill store instead.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_in
     for (genvar c = 0; c < NUM_PCS; c++) begin : g_dest
       assign in_dest[p][c] = (req_i[p].pc == PC_W'(c));
     end
 
-    assign req_ready_o[p] = !(|(voq_full[p] & in_dest[p]));
-    assign in_take[p] = req_valid_i[p] && req_ready_o[p];
+    assign in_take[p] = req_valid_i[p] && ready_q;
 
     for (genvar c = 0; c < NUM_PCS; c++) begin : g_voq
-      assign in_to[p][c] = in_take[p] && in_dest[p][c];
-      assign cand_valid[p][c] = voq_valid[p][c] || in_to[p][c];
+      assign in_direct[p][c] = in_take[p] && in_dest[p][c] && open[p][c] && !voq_full[p][c];
+      assign in_append[p][c] = in_take[p] && in_dest[p][c] && !(open[p][c] && !voq_full[p][c]);
+      assign cand_valid[p][c] = voq_valid[p][c] || in_direct[p][c];
       assign cand[p][c] = voq_valid[p][c] ? voq_head[p][c] : req_i[p];
 
-      // Leave the ready term out of the new request's eligibility, because an empty VOQ is never full
+      // An empty VOQ is never full, so an open PC takes the new request through the bypass
       assign eligible[p][c] = host_ok_q[c] && (voq_valid[p][c]
           ? (!voq_head[p][c].write || wr_ok_q[c])
-          : (req_valid_i[p] && in_dest[p][c] && (!req_i[p].write || wr_ok_q[c])));
+          : (in_take[p] && in_dest[p][c] && open[p][c] && (!req_i[p].write || wr_ok_q[c])));
       assign voq_pop[p][c] = req_match[p][c] && voq_valid[p][c];
-      assign voq_push[p][c] = in_to[p][c] && !(req_match[p][c] && !voq_valid[p][c]);
+      assign voq_write[p][c] = in_direct[p][c] || refill[p][c];
+      assign voq_push[p][c] = refill[p][c]
+          || (in_direct[p][c] && !(req_match[p][c] && !voq_valid[p][c]));
 
       `LK_ASSERT(EligibleIsCandidate, eligible[p][c] |-> cand_valid[p][c])
+      `LK_ASSERT(RefillNotDirect, refill[p][c] |-> !in_direct[p][c])
 
       lk_xbar_voq #(
           .DEPTH(VOQ_DEPTH)
       ) u_voq (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
-          .write_i(in_to[p][c]),
+          .write_i(voq_write[p][c]),
           .push_i (voq_push[p][c]),
-          .data_i (req_i[p]),
+          .data_i (refill[p][c] ? refill_line[p] : req_i[p]),
           .pop_i  (voq_pop[p][c]),
           .valid_o(voq_valid[p][c]),
           .full_o (voq_full[p][c]),
+          .count_o(voq_count[p][c]),
           .head_o (voq_head[p][c])
       );
     end
+
+    lk_xbar_spill #(
+        .NUM_PCS  (NUM_PCS),
+        .VOQ_DEPTH(VOQ_DEPTH),
+        .LINE_ID_W(LINE_ID_W)
+    ) u_spill (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .append_i     (in_append[p]),
+        .line_i       (req_i[p]),
+        .voq_count_i  (voq_count[p]),
+        .open_o       (open[p]),
+        .refill_o     (refill[p]),
+        .refill_line_o(refill_line[p])
+    );
   end
 
   // Match ports to PCs
@@ -444,6 +485,69 @@ module lk_xbar
     `LK_ASSERT_KNOWN(RspValidKnown, rsp_valid_o[p])
     `LK_ASSERT_KNOWN(WdbReadKnown, wdb_rd_valid_o[p])
   end
+
+`ifndef SYNTHESIS
+  // Lines held per port, with their order per PC
+  localparam int unsigned NumIds = 1 << LINE_ID_W;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_shadow
+    logic [   NumIds-1:0]                held_q;
+    logic [   NumIds-1:0]                held_d;
+    logic [   NumIds-1:0][         31:0] serial_q;
+    logic [  NUM_PCS-1:0][         31:0] taken_q;
+    logic [  NUM_PCS-1:0][         31:0] granted_q;
+    logic [LINE_ID_W-1:0]                new_id;
+    logic [  NUM_PCS-1:0][LINE_ID_W-1:0] grant_id;
+
+    assign new_id = line_id(req_i[p].write, req_i[p].wdb_idx, req_i[p].tag);
+
+    always_comb begin
+      held_d = held_q;
+      if (in_take[p]) held_d[new_id] = 1'b1;
+      for (int unsigned c = 0; c < NUM_PCS; c++) begin
+        grant_id[c] = line_id(cand[p][c].write, cand[p][c].wdb_idx, cand[p][c].tag);
+        if (req_match[p][c]) held_d[grant_id[c]] = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q    <= '0;
+        taken_q   <= '0;
+        granted_q <= '0;
+      end else begin
+        held_q <= held_d;
+        for (int unsigned c = 0; c < NUM_PCS; c++) begin
+          if (in_take[p] && in_dest[p][c]) taken_q[c] <= taken_q[c] + 1;
+          if (req_match[p][c]) granted_q[c] <= granted_q[c] + 1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned c = 0; c < NUM_PCS; c++) begin
+        if (in_take[p] && in_dest[p][c]) serial_q[new_id] <= taken_q[c];
+      end
+    end
+
+    `LK_ASSERT(LineIdFree, in_take[p] |-> !held_q[new_id])
+
+    for (genvar c = 0; c < NUM_PCS; c++) begin : g_pc
+      `LK_ASSERT(QueuedLineHeld, voq_pop[p][c] |-> held_q[grant_id[c]])
+      `LK_ASSERT(GrantInOrder,
+                 (req_match[p][c] && voq_valid[p][c]) |-> (serial_q[grant_id[c]] == granted_q[c]))
+      `LK_ASSERT(BypassInOrder,
+                 (req_match[p][c] && !voq_valid[p][c]) |-> (taken_q[c] == granted_q[c]))
+      `LK_ASSERT(GrantedNotAhead, granted_q[c] <= taken_q[c])
+    end
+  end
+
+  // Name a line by the buffer entry that it holds in its port
+  function automatic logic [LINE_ID_W-1:0] line_id(
+      input logic write, input logic [WDB_W-1:0] wdb_idx, input logic [TAG_W-1:0] tag);
+    return {write, write ? (LINE_ID_W - 1)'(wdb_idx) : (LINE_ID_W - 1)'(tag)};
+  endfunction
+`endif
 
   // Keep the lowest set bit
   function automatic logic [NUM_PORTS-1:0] lowest_port(input logic [NUM_PORTS-1:0] req);

@@ -2,22 +2,23 @@
 module lk_xbar_voq
   import lk_pkg::*;
 #(
-    parameter int unsigned DEPTH = 4
+    parameter  int unsigned DEPTH  = 4,
+    localparam int unsigned CountW = $clog2(DEPTH + 1)
 ) (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  logic      write_i,
-    input  logic      push_i,
-    input  host_req_t data_i,
-    input  logic      pop_i,
-    output logic      valid_o,
-    output logic      full_o,
-    output host_req_t head_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   write_i,
+    input  logic                   push_i,
+    input  host_req_t              data_i,
+    input  logic                   pop_i,
+    output logic                   valid_o,
+    output logic                   full_o,
+    output logic      [CountW-1:0] count_o,
+    output host_req_t              head_o
 );
   `include "lk_assert.svh"
 
   localparam int unsigned PtrW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam int unsigned CountW = $clog2(DEPTH + 1);
 
   host_req_t [DEPTH-1:0] entry_q;
   logic [PtrW-1:0] wr_ptr_q;
@@ -50,6 +51,7 @@ module lk_xbar_voq
 
   assign valid_o = (count_q != '0);
   assign full_o  = (32'(count_q) == DEPTH);
+  assign count_o = count_q;
   assign head_o  = entry_q[rd_ptr_q];
 
   `LK_ASSERT(NoWriteWhenFull, write_i |-> !full_o)
