@@ -133,29 +133,58 @@ Port and switch
 ---------------
 
 ``lk_axi_port`` splits each burst into line requests at one per cycle and presents them on ``req_o`` with
-``req_o.pc`` as the destination. ``req_ready_i`` is high when the VOQ of that destination has room. A read
-line request carries the reorder-buffer slot that its beat will land in (``tag``), reserved before the
-request is presented. A write line request carries its AW-table index (``tag``) and its write-data buffer
-index (``wdb_idx``). ``full`` is set when all 64 strobes of the merged line are set.
+``req_o.pc`` as the destination. ``req_ready_i`` is low in reset and high in every cycle after it, so the
+switch takes every request when it is presented. A read line request carries the reorder-buffer slot that
+its beat will land in (``tag``), reserved before the request is presented. A write line request carries
+its AW-table index (``tag``) and its write-data buffer index (``wdb_idx``). ``full`` is set when all 64
+strobes of the merged line are set.
 
-``lk_xbar`` keeps an 8-deep descriptor queue for every port and PC. Every cycle each PC grants one port and
-each port accepts one grant, round-robin on both sides, in two iSLIP iterations within the cycle. A PC is eligible only while it has a host credit,
-and for a write also a write credit. The switch starts with ``HOST_IN_DEPTH + HOST_SLOTS`` host credits and
-``HOST_WR_SLOTS`` write credits per PC, and a PC returns one credit of each kind per ``host_credit_o`` and
-``wr_credit_o`` pulse. A granted descriptor reaches the PC on ``pc_req_valid_o`` in the next cycle. For a
-write, ``wdb_rd_valid_o`` and ``wr_accept_valid_o`` are asserted to the port in the grant cycle, the port
+``lk_xbar`` keeps an 8-deep descriptor queue (VOQ) for every port and PC, and a spill store for every
+port. A request enters the VOQ of its PC, or passes the VOQ when it is empty, while the VOQ has room and
+the port has no spilled lines for that PC. Otherwise it is written to the spill store and appended to the
+port's list for that PC. A PC that stops taking requests therefore holds back only the port's lines for
+that PC, and the port's lines for other PCs go on at once.
+
+Each line in the switch is named by the buffer entry that it holds in its port, ``{write, wdb_idx}`` for
+a write and ``{write, tag}`` for a read. The port frees a reorder-buffer slot when the beat has returned
+and a write-data buffer entry when the switch has read the line after the grant, so the 7-bit ID is unique
+among the port's lines in the switch. The spill store is addressed by this ID and has room for every
+line that a port can send.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage per port
+     - Size
+     - Held in
+   * - VOQs
+     - 8 descriptors per PC
+     - flops
+   * - Spill store
+     - 128 descriptors
+     - ``lk_ram_1r1w`` (two 64 x 64 register-file macros)
+   * - List per PC
+     - head, tail and count
+     - flops
+   * - Next pointers
+     - 128 x 7 bits
+     - flops
+
+Each cycle each port moves one descriptor from the head of one of its lists to the VOQ of that PC, round
+robin over the PCs whose VOQ has room, counting a move in flight. The store is read in the cycle of the
+pick and the VOQ written in the next, so the line can be granted two cycles after the pick. A new request
+for a PC goes to the list while the list holds lines or a move to that PC is in flight, so the lines of a
+port reach each PC in the order in which the port sent them.
+
+Every cycle each PC grants one port and each port accepts one grant, round-robin on both sides, in two
+iSLIP iterations within the cycle. A PC is eligible only while it has a host credit, and for a write also
+a write credit. The switch starts with ``HOST_IN_DEPTH + HOST_SLOTS`` host credits and ``HOST_WR_SLOTS``
+write credits per PC, and a PC returns one credit of each kind per ``host_credit_o`` and ``wr_credit_o``
+pulse. A granted descriptor reaches the PC on ``pc_req_valid_o`` in the next cycle. For a write,
+``wdb_rd_valid_o`` and ``wr_accept_valid_o`` are asserted to the port in that cycle as well, the port
 returns the line on ``wdb_rd_data_i`` one cycle later, and the switch presents it on ``pc_wdata_valid_o``
 one cycle after the descriptor. The write is then counted as accepted into the PC queue, because the credit
 guarantees it a place.
-
-A port has one request output, so its line requests reach the switch in one order: reads in AR order, write
-lines in the order their data completes, the two alternating. A PC that issues nothing for a long time, for
-example during a PHY update, uses up its host credits, and the port's descriptor queue for that PC then
-fills. The port's next request for that PC stays at the output with ``req_ready_i`` low, and every younger
-request of the port waits behind it, whatever its PC. Those requests keep their reorder-buffer slots and
-write-data buffer entries meanwhile, and the AR and AW tables fill until the port stops accepting addresses.
-The completion bound of the interface chapter makes no allowance for this coupling, so a long stall of one
-PC can hold the bursts of a port to other PCs past that bound.
 
 The response switch mirrors it. ``pc_rsp_avail_i[c][p]`` says that PC c holds a beat for port p, counting
 the pops already made. Each cycle each port takes one beat from one PC and each PC gives one beat, round

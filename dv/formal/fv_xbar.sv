@@ -4,7 +4,8 @@ module fv_xbar
 #(
     parameter int unsigned NUM_PORTS = 2,
     parameter int unsigned NUM_PCS   = 2,
-    parameter int unsigned VOQ_DEPTH = 2
+    parameter int unsigned VOQ_DEPTH = 2,
+    parameter int unsigned LINE_ID_W = 2
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
@@ -14,20 +15,33 @@ module fv_xbar
   localparam int unsigned HostCredits = HOST_IN_DEPTH + HOST_SLOTS;
   localparam int unsigned HostW = $clog2(HostCredits + 1);
   localparam int unsigned WrW = $clog2(HOST_WR_SLOTS + 1);
-  localparam int unsigned QueueDepth = VOQ_DEPTH;
+  localparam int unsigned NumIds = 1 << LINE_ID_W;
+  localparam int unsigned IndexW = LINE_ID_W - 1;
+  localparam int unsigned QueueDepth = NumIds;
   localparam int unsigned QueueW = $clog2(QueueDepth + 1);
   localparam int unsigned SerialW = 3;
+  localparam int unsigned ProgressLimit = 10;
+  localparam int unsigned ProgressW = 4;
   localparam int unsigned PoolMax = 3;
   localparam int unsigned PoolW = 2;
   localparam int unsigned StarveLimit = 6;
   localparam int unsigned StarveW = 3;
 
   typedef logic [SerialW-1:0] serial_t;
+  typedef logic [LINE_ID_W-1:0] line_id_t;
+
+  // A queued line as the harness recorded it
+  typedef struct packed {
+    line_id_t id;
+    serial_t  serial;
+  } record_t;
 
   logic      [NUM_PORTS-1:0]                                req_valid;
   host_req_t [NUM_PORTS-1:0]                                req;
   logic      [NUM_PORTS-1:0]                                req_ready;
   logic      [NUM_PORTS-1:0]                                taken;
+  line_id_t  [NUM_PORTS-1:0]                                new_id;
+  line_id_t  [  NUM_PCS-1:0]                                out_id;
   logic      [  NUM_PCS-1:0]                                pc_req_valid;
   host_req_t [  NUM_PCS-1:0]                                pc_req;
   logic      [  NUM_PCS-1:0]                                pc_wdata_valid;
@@ -43,7 +57,10 @@ module fv_xbar
   // Shadow state
   serial_t   [NUM_PORTS-1:0]                                serial_q;
   logic      [NUM_PORTS-1:0][  NUM_PCS-1:0][    QueueW-1:0] queued_q;
-  serial_t   [NUM_PORTS-1:0][  NUM_PCS-1:0][QueueDepth-1:0] order_q;
+  record_t   [NUM_PORTS-1:0][  NUM_PCS-1:0][QueueDepth-1:0] order_q;
+  logic                                                     active_q;
+  logic      [NUM_PORTS-1:0][   NumIds-1:0]                 held_q;
+  logic      [NUM_PORTS-1:0][  NUM_PCS-1:0][ ProgressW-1:0] wait_q;
   logic      [  NUM_PCS-1:0][    HostW-1:0]                 host_out_q;
   logic      [  NUM_PCS-1:0][      WrW-1:0]                 wr_out_q;
   logic      [  NUM_PCS-1:0]                                wdata_due_q;
@@ -51,16 +68,27 @@ module fv_xbar
   logic      [  NUM_PCS-1:0][NUM_PORTS-1:0][   StarveW-1:0] starve_q;
 
   // Requests name an existing PC and their own port, as the address map and the AXI port give them.
-  // The tag carries a serial number per port, so that the order per port and PC can be checked.
+  // A port sends a line only while it holds the buffer entry that the line's ID names (the reorder
+  // buffer slot of a read, the write-data buffer entry of a write), and the entry is held until the
+  // line has left the switch. The address carries a serial number per port, so that the order per
+  // port and PC and the descriptor's path through the spill store can be checked.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
-    assign req_valid[p] = stim_i[4*p];
-    assign req[p] = '{
-            pc: PC_W'(stim_i[4*p+1] % NUM_PCS),
-            port: PORT_W'(p),
-            write: stim_i[4*p+2],
-            tag: TAG_W'(serial_q[p]),
-            default: '0
-        };
+    logic [IndexW-1:0] index;
+    logic              write;
+
+    assign index = IndexW'({stim_i[8+p], stim_i[4*p+3]});
+    assign write = stim_i[4*p+2];
+    assign new_id[p] = {write, index};
+    assign req_valid[p] = stim_i[4*p] && !held_q[p][new_id[p]];
+    always_comb begin
+      req[p] = '0;
+      req[p].pc = PC_W'(stim_i[4*p+1] % NUM_PCS);
+      req[p].port = PORT_W'(p);
+      req[p].write = write;
+      req[p].tag = write ? TAG_W'(stim_i[12+2*p+:2]) : TAG_W'(index);
+      req[p].wdb_idx = write ? WDB_W'(index) : '0;
+      req[p].addr = pc_addr_t'(serial_q[p]);
+    end
     assign taken[p] = req_valid[p] && req_ready[p];
   end
 
@@ -88,7 +116,8 @@ module fv_xbar
       .NUM_PORTS(NUM_PORTS),
       .NUM_PCS  (NUM_PCS),
       .VOQ_DEPTH(VOQ_DEPTH),
-      .ITERS    (2)
+      .ITERS    (2),
+      .LINE_ID_W(LINE_ID_W)
   ) u_dut (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -142,7 +171,63 @@ module fv_xbar
           end
         end
         if (taken[p] && req[p].pc == PC_W'(c)) begin
-          order_q[p][c][queued_q[p][c]-QueueW'(delivered)] <= serial_q[p];
+          order_q[p][c][queued_q[p][c]-QueueW'(delivered)] <= '{
+              id: new_id[p],
+              serial: serial_q[p]
+          };
+        end
+      end
+    end
+  end
+
+  // The switch takes requests from the first clock edge out of reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Name each delivered line by its write flag and buffer entry
+  for (genvar c = 0; c < NUM_PCS; c++) begin : g_out_id
+    assign out_id[c] = {
+      pc_req[c].write, pc_req[c].write ? IndexW'(pc_req[c].wdb_idx) : IndexW'(pc_req[c].tag)
+    };
+  end
+
+  // Hold each line's ID from its request until it reaches its PC
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        for (int unsigned id = 0; id < NumIds; id++) begin
+          logic freed;
+          freed = 1'b0;
+          for (int unsigned c = 0; c < NUM_PCS; c++) begin
+            freed = freed || (pc_req_valid[c] && pc_req[c].port == PORT_W'(p) &&
+                              out_id[c] == line_id_t'(id));
+          end
+          if (taken[p] && new_id[p] == line_id_t'(id)) held_q[p][id] <= 1'b1;
+          else if (freed) held_q[p][id] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Count the cycles that the oldest line of each port and PC waits while the PC has both credits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        for (int unsigned c = 0; c < NUM_PCS; c++) begin
+          if (queued_q[p][c] == '0 || (pc_req_valid[c] && pc_req[c].port == PORT_W'(p))) begin
+            wait_q[p][c] <= '0;
+          end else if (u_dut.host_ok_q[c] && u_dut.wr_ok_q[c]) begin
+            wait_q[p][c] <= wait_q[p][c] + 1'b1;
+          end
         end
       end
     end
@@ -187,15 +272,17 @@ module fv_xbar
   end
 
   assign reach_o = {
-    25'h1ffffff,
+    24'hffffff,
     pop[0] && pop[1],
     |(wdata_due_q & ~pc_req_valid),
-    !req_ready[0],
+    taken[0] && req[0].pc == PC_W'(1) && 32'(queued_q[0][0]) > VOQ_DEPTH,
     queued_q[0][0] == QueueW'(QueueDepth),
+    pc_req_valid[0] && 32'(queued_q[pc_req[0].port][0]) > VOQ_DEPTH,
     host_out_q[0] == HostW'(HostCredits),
     wr_out_q[1] == WrW'(HOST_WR_SLOTS),
     pc_req_valid[0] && pc_req_valid[1]
   };
+
 
 `ifdef FORMAL
   logic started_q = 1'b0;
@@ -210,7 +297,9 @@ module fv_xbar
         port = pc_req[c].port;
         assert (!pc_req_valid[c] || port < PORT_W'(NUM_PORTS));
         assert (!pc_req_valid[c] || queued_q[port][c] != '0);
-        assert (!pc_req_valid[c] || pc_req[c].tag == TAG_W'(order_q[port][c][0]));
+        assert (!pc_req_valid[c] || pc_req[c].addr == pc_addr_t'(order_q[port][c][0].serial));
+        assert (!pc_req_valid[c] || out_id[c] == order_q[port][c][0].id);
+        assert (!pc_req_valid[c] || held_q[port][out_id[c]]);
         assert (!pc_req_valid[c] || pc_req[c].pc == PC_W'(c));
         assert (32'(host_out_q[c]) + 32'(pc_req_valid[c]) <= HostCredits);
         assert (32'(wr_out_q[c]) + 32'(pc_req_valid[c] && pc_req[c].write) <= HOST_WR_SLOTS);
@@ -230,8 +319,10 @@ module fv_xbar
         end
       end
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        assert (req_ready[p] == active_q);
         for (int unsigned c = 0; c < NUM_PCS; c++) begin
           assert (queued_q[p][c] <= QueueW'(QueueDepth));
+          assert (wait_q[p][c] < ProgressW'(ProgressLimit));
         end
       end
     end
@@ -247,7 +338,12 @@ module fv_xbar
     assert property (@(posedge clk_i) disable iff (!rst_ni) pc_req_valid[c] |-> queued_q[port][c] != '0);
     DescriptorInOrder :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        pc_req_valid[c] |-> pc_req[c].tag == TAG_W'(order_q[port][c][0]));
+        pc_req_valid[c] |-> pc_req[c].addr == pc_addr_t'(order_q[port][c][0].serial));
+    DescriptorIdInOrder :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pc_req_valid[c] |-> out_id[c] == order_q[port][c][0].id);
+    DescriptorIdHeld :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pc_req_valid[c] |-> held_q[port][out_id[c]]);
     DescriptorToOwnPc :
     assert property (@(posedge clk_i) disable iff (!rst_ni) pc_req_valid[c] |-> pc_req[c].pc == PC_W'(c));
     HostCreditsHeld :
@@ -285,7 +381,14 @@ module fv_xbar
       assert property (@(posedge clk_i) disable iff (!rst_ni) starve_q[c][p] < StarveW'(StarveLimit));
       QueueBound :
       assert property (@(posedge clk_i) disable iff (!rst_ni) queued_q[p][c] <= QueueW'(QueueDepth));
+      LineProgress :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[p][c] < ProgressW'(ProgressLimit));
     end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check_port
+    AlwaysReady :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) req_ready[p] == active_q);
   end
 `endif
 endmodule

@@ -9,6 +9,8 @@ module cosim_xbar
   localparam int unsigned RspW = $bits(rd_rsp_t);
   localparam int unsigned ReqW = $bits(host_req_t);
   localparam int unsigned WdataW = $bits(wdata_t);
+  localparam int unsigned LineIdW = 1 + TAG_W;
+  localparam int unsigned NumIds = 1 << LineIdW;
 
   logic                                           clk_i;
   logic                                           rst_ni;
@@ -50,6 +52,9 @@ module cosim_xbar
   logic        [NumPcs*WdataW-1:0]                gate_pc_wdata;
   logic        [       NumPcs-1:0]                gate_pc_rsp_pop;
   logic        [       NumPcs-1:0][   PORT_W-1:0] gate_pc_rsp_pop_port;
+
+  // Line IDs that each port has in the switch
+  logic        [     NumPorts-1:0][   NumIds-1:0] held;
 
   int unsigned                                    cycle;
   int unsigned                                    mismatches;
@@ -153,12 +158,29 @@ module cosim_xbar
     end
   endtask
 
-  // Draw every input at random, with a request to a PC that exists
+  // Name a line by the buffer entry that it holds in its port
+  function automatic logic [LineIdW-1:0] line_id(input host_req_t line);
+    return {line.write, line.write ? line.wdb_idx : line.tag};
+  endfunction
+
+  // Free the IDs of the lines that reached their PC in this cycle
+  task automatic free_delivered();
+    for (int unsigned c = 0; c < NumPcs; c++) begin
+      if (rtl_pc_req_valid[c] && 32'(rtl_pc_req[c].port) < NumPorts) begin
+        held[rtl_pc_req[c].port][line_id(rtl_pc_req[c])] = 1'b0;
+      end
+    end
+  endtask
+
+  // Draw every input at random, with a request to a PC that exists. A request names a line ID that
+  // its port does not have in the switch, as the reorder and write-data buffers of a port ensure.
   task automatic drive_inputs();
     for (int unsigned p = 0; p < NumPorts; p++) begin
       req_valid[p] = ($urandom % 3) == 0;
       req[p] = host_req_t'({$urandom, $urandom});
       req[p].pc = PC_W'($urandom % NumPcs);
+      if (held[p][line_id(req[p])]) req_valid[p] = 1'b0;
+      if (req_valid[p] && rtl_req_ready[p]) held[p][line_id(req[p])] = 1'b1;
       for (int unsigned word = 0; word < WdataW / 32; word++)
       wdb_rd_data[p][word*32+:32] = $urandom;
     end
@@ -181,6 +203,7 @@ module cosim_xbar
     pc_wr_credit = '0;
     pc_rsp_avail = '0;
     pc_rsp_valid = '0;
+    held = '0;
     $display("cosim: lk_xbar against its netlist for %0d cycles of random inputs", CYCLES);
 
     // Reset both copies
@@ -191,6 +214,7 @@ module cosim_xbar
     repeat (CYCLES) begin
       @(negedge clk_i);
       compare_outputs();
+      free_delivered();
       drive_inputs();
       cycle++;
       if (cycle % 5000 == 0) $display("cosim: cycle %0d, %0d mismatches", cycle, mismatches);

@@ -157,7 +157,7 @@ GATE_XBAR_RTL := rtl/pkg/lk_pkg.sv rtl/common/lk_ram_1r1w.sv rtl/front/lk_rr_arb
 .PHONY: gate-cosim-xbar
 gate-cosim-xbar: $(GATE_XBAR_NETLIST)
 	@$(call gate_need_tool,$(VERILATOR))
-	@dv/gate/prepare_netlist.py $< lk_xbar_netlist lk_xbar_netlist - $(GATE_VERILATOR_CELLS)
+	@dv/gate/prepare_netlist.py $< lk_xbar_netlist lk_xbar_netlist - $(GATE_VERILATOR_CELLS) $(GATE_MACRO)
 	@echo "gate: building the switch co-simulation in $(GATE_BUILD)/xbar/cosim"
 	@rm -rf $(GATE_BUILD)/xbar/cosim && mkdir -p $(GATE_BUILD)/xbar/cosim
 	@$(VERILATOR) --binary --timing -j $(TB_BUILD_JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
