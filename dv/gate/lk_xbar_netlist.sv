@@ -5,7 +5,8 @@ module lk_xbar
     parameter int unsigned NUM_PORTS = 8,
     parameter int unsigned NUM_PCS   = 8,
     parameter int unsigned VOQ_DEPTH = 8,
-    parameter int unsigned ITERS     = 2
+    parameter int unsigned ITERS     = 2,
+    parameter int unsigned LINE_ID_W = 1 + TAG_W
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -41,7 +42,8 @@ module lk_xbar
   assign pc_wdata_o = pc_wdata;
 
   // Take the netlist of the reduced build's size, and stop elaboration at any other
-  if (NUM_PORTS == 2 && NUM_PCS == 2 && VOQ_DEPTH == 8 && ITERS == 2) begin : g_reduced
+  if (NUM_PORTS == 2 && NUM_PCS == 2 && VOQ_DEPTH == 8 && ITERS == 2 && LINE_ID_W == 1 + TAG_W)
+  begin : g_reduced
     lk_xbar_netlist u_netlist (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
