@@ -47,7 +47,8 @@ Units
      - System address to PC, bank, row, column and region (combinational)
    * - ``lk_xbar``
      - 1
-     - Virtual output queues (8 deep), request switch and response switch (two iSLIP iterations)
+     - Virtual output queues (8 deep), a spill store of 128 lines per port, request switch and response
+       switch (two iSLIP iterations)
    * - ``lk_pc``
      - per PC
      - Host input, write-data store, merge buffer, return pool, column datapath, codec, region table
