@@ -1,6 +1,7 @@
 # Top-level testbench
 TB_CXX_SRC := $(addprefix dv/tb/,tb_main.cpp env.cpp tests.cpp tests_power.cpp tests_ecc.cpp tests_boot.cpp \
-  tests_migrate.cpp tests_cache.cpp timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp fcov.cpp) \
+  tests_migrate.cpp tests_cache.cpp tests_perf.cpp tests_stall.cpp timing_check.cpp stack.cpp ref_model.cpp \
+  axi_master.cpp fcov.cpp) \
   dv/model/ols_codec.cpp \
   dv/model/ols_select.cpp dv/model/defect_map.cpp
 TB_MODEL_SRC := $(addprefix dv/tb/,selftest.cpp timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp fcov.cpp) \
@@ -49,7 +50,13 @@ TB_REDUCED_TESTS += migrate_pace_write:1 migrate_second_order:1 migrate_reset_pa
 # Check-column coherence and idle writeback tests
 TB_REDUCED_TESTS += slot_move_pools_off:1 zero_fill_after_traffic:1 idle_writeback:1 reset_in_self_refresh:1 \
   size_above_64:1
+# Power-down entry after a precharge and short exit spacings
+TB_REDUCED_TESTS += pde_after_precharge:1 short_power_exits:1
+# PHY-update stall of one PC under load on every PC
+TB_REDUCED_TESTS += update_stall_other_pcs:1
 TB_FULL_TESTS := random:1 slverr_burst:1 reset_mid_traffic:1 latency:1 perf_stream:1 perf_random:1
+TB_FULL_TESTS += perf_stream_bases:1
+TB_FULL_TESTS += update_stall_other_pcs:1
 
 tb_name = $(word 1,$(subst :, ,$(1)))
 tb_seed = $(word 2,$(subst :, ,$(1)))
@@ -245,6 +252,18 @@ tb-ecc-bandwidth: $(TB_REDUCED)
 	  | tee $(BUILD)/tb_reduced/results/ecc_bandwidth-s1.log; \
 	  status=$${PIPESTATUS[0]}; test "$$status" = 0 || \
 	  { echo "FAIL: ecc_bandwidth ended with status $$status (failure, crash or time-out)"; exit 1; }
+
+# Streaming slot use over 16 draws of the base lines, one process, outside CI because of its run time
+TB_PERF_SWEEP_LIMIT := 3600
+.PHONY: tb-perf-sweep
+tb-perf-sweep: $(TB_FULL)
+	@mkdir -p $(BUILD)/tb_full/results
+	@echo "tb: full perf_stream_sweep seed 1 started"
+	@start=$$(date +%s); \
+	  timeout $(TB_PERF_SWEEP_LIMIT) $(TB_FULL) --test perf_stream_sweep --seed 1 +verilator+rand+reset+2 \
+	  +verilator+seed+1 | tee $(BUILD)/tb_full/results/perf_stream_sweep-s1.log; \
+	  status=$${PIPESTATUS[0]}; echo "wall time: $$(( $$(date +%s) - start )) s"; test "$$status" = 0 || \
+	  { echo "FAIL: perf_stream_sweep ended with status $$status (failure, crash or time-out)"; exit 1; }
 
 # Boot flow over a whole region at each of the three bit-error rates, one process per rate, then the counts
 TB_BOOT_RATES := 1e5 1e4 1e3

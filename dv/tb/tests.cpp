@@ -1135,6 +1135,8 @@ TB_TEST(defects_1e3, kReducedOnly, 500000,
   defect_traffic(env, "ber1e-3", 1e-3);
 }
 
+}  // namespace
+
 // Column-slot use
 void report_slots(Env& env, const char* what, double target) {
   const std::vector<double> use = env.slot_use();
@@ -1153,11 +1155,14 @@ void report_slots(Env& env, const char* what, double target) {
   else Report::get().pass_check();
 }
 
-void perf_run(Env& env, const std::function<uint64_t(int port, int64_t n)>& address, const char* what,
-              double target) {
+void perf_start(Env& env) {
   // Preload codewords, because a read of a random power-up line is uncorrectable and read twice
   env.set_fill(Fill::kCodeword);
   env.start();
+}
+
+PerfWindow perf_measure(Env& env, const std::function<uint64_t(int port, int64_t n)>& address, const char* what,
+                        double target, int64_t warmup, int64_t window) {
   for (int p = 0; p < kPorts; p++) {
     env.port(p).cfg = MasterCfg{};
     auto n = std::make_shared<int64_t>(0);
@@ -1168,16 +1173,29 @@ void perf_run(Env& env, const std::function<uint64_t(int port, int64_t n)>& addr
       }
     };
   }
-  env.run(3000);
+  env.run(warmup);
   progress(env, "warm-up done, measuring");
+  PerfWindow result;
+  for (int pc = 0; pc < kPcs; pc++) result.refreshes.push_back(-env.pc(pc).checker().refreshes());
   env.start_windows();
-  env.run(20000);
+  env.run(window);
+  result.use = env.slot_use();
+  for (int pc = 0; pc < kPcs; pc++) result.refreshes[pc] += env.pc(pc).checker().refreshes();
   int64_t outstanding = 0;
   for (int p = 0; p < kPorts; p++) outstanding += env.port(p).reads_outstanding();
   std::printf("perf: %lld reads outstanding over all ports at the end of the window\n", (long long)outstanding);
   report_slots(env, what, target);
   detach_all(env);
   env.drain();
+  return result;
+}
+
+namespace {
+
+void perf_run(Env& env, const std::function<uint64_t(int port, int64_t n)>& address, const char* what,
+              double target) {
+  perf_start(env);
+  perf_measure(env, address, what, target, 3000, 20000);
 }
 
 TB_TEST(perf_stream, kFullOnly, 200000,

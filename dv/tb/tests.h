@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <vector>
 
 #include "env.h"
@@ -40,5 +41,20 @@ void check(bool ok, const char* what);
 
 // Run until every port is idle, printing progress
 void run_traffic(Env& env, int64_t limit);
+
+// Column-slot use of each PC over one window, and the refresh commands that issued in it
+struct PerfWindow {
+  std::vector<double> use;
+  std::vector<int> refreshes;
+};
+
+// Print the use of every PC and judge the worst one against the target
+void report_slots(Env& env, const char* what, double target);
+// Start with every line preloaded with a codeword
+void perf_start(Env& env);
+// Read at address(port, n) for the n-th read of each port, 64 outstanding per port, measure after the
+// warm-up, then drain
+PerfWindow perf_measure(Env& env, const std::function<uint64_t(int port, int64_t n)>& address, const char* what,
+                        double target, int64_t warmup, int64_t window);
 
 }  // namespace tb

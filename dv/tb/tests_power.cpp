@@ -1422,6 +1422,278 @@ TB_TEST(power_exit_bounds, kBothBuilds, 300000,
   readback(env, lines);
 }
 
+// Row commands of every PC from the checkers: each PREA followed directly by PDE, the first command after
+// every PDX and SRX, and every refresh
+struct CommandWatch {
+  struct Exit {
+    int64_t cycle = kNever;
+    int code = kRowNop;
+    Cmd first;
+  };
+  std::array<Cmd, kPcs> previous_row;
+  std::array<std::vector<Exit>, kPcs> exits;
+  std::array<std::vector<Cmd>, kPcs> refreshes;
+  std::array<int, kPcs> prea_pde{};
+  std::array<int64_t, kPcs> closest_pde{};
+
+  void attach(Env& env) {
+    closest_pde.fill(kOpen);
+    env.monitor = [this, &env] {
+      const int64_t now = env.cycle() - 1;
+      for (int pc = 0; pc < kPcs; pc++) {
+        const TimingChecker& checker = env.pc(pc).checker();
+        const Cmd& row = checker.last_row();
+        const Cmd& column = checker.last_column();
+        Exit* open = exits[pc].empty() || exits[pc].back().first.valid() ? nullptr : &exits[pc].back();
+        if (open && row.cycle == now) open->first = row;
+        else if (open && column.cycle == now) open->first = column;
+        if (row.cycle != now) continue;
+
+        if (row.code == kPde && previous_row[pc].code == kPrea) {
+          prea_pde[pc]++;
+          closest_pde[pc] = std::min(closest_pde[pc], row.cycle - previous_row[pc].cycle);
+          if (prea_pde[pc] <= 2)
+            std::printf("progress: PC %d: %s then %s, %lld cycles apart\n", pc, previous_row[pc].text().c_str(),
+                        row.text().c_str(), (long long)(row.cycle - previous_row[pc].cycle));
+        }
+        if (row.code == kPdx || row.code == kSrx) exits[pc].push_back({row.cycle, row.code, Cmd{}});
+        if (row.code == kRefab || row.code == kRefpb) refreshes[pc].push_back(row);
+        previous_row[pc] = row;
+      }
+    };
+  }
+
+  // First exit of a PC after a cycle, or null
+  const Exit* exit_after(int pc, int64_t from) const {
+    for (const Exit& exit : exits[pc])
+      if (exit.cycle > from) return &exit;
+    return nullptr;
+  }
+};
+
+int state_of(Env& env, int pc) { return env.pc(pc).checker().power_state(); }
+
+bool wait_power_state(Env& env, int pc, int state) {
+  char what[64];
+  std::snprintf(what, sizeof(what), "PC %d entering %s", pc, kStateNames[state]);
+  return env.wait([&] { return state_of(env, pc) == state; }, kStateLimit, what);
+}
+
+// PDE after a precharge: patrol scrubs leave a row open, the PC closes it with PREA and enters power-down
+TB_TEST(pde_after_precharge, kBothBuilds, 200000,
+        "patrol scrubs every 300 cycles with no host traffic under the default set; each PC must close a scrub's "
+        "row with PREA directly before PDE at least once, and the checker holds every PDE to tRP after the PREA") {
+  env.set_fill(Fill::kCodeword);
+  env.start();
+  CommandWatch watch;
+  watch.attach(env);
+  std::array<uint32_t, kPcs> scrubs_before{};
+  for (int pc = 0; pc < kPcs; pc++) scrubs_before[pc] = env.apb_read(LK_RAS_SCRUB_COUNT(pc));
+
+  // Run the scrubber over several refresh intervals
+  progress(env, "patrol scrub every 300 cycles");
+  env.apb_write(LK_RAS_SCRUB_INTERVAL, 300);
+  env.run(6L * kRefi);
+  env.apb_write(LK_RAS_SCRUB_INTERVAL, 0);
+  env.run(2000);
+
+  // Count the sequences and the scrubs of each PC
+  for (int pc = 0; pc < kPcs; pc++) {
+    const uint32_t scrubs = env.apb_read(LK_RAS_SCRUB_COUNT(pc)) - scrubs_before[pc];
+    std::printf("pde_after_precharge: PC %d: %u scrubs, %d PREA then PDE, closest %lld cycles (tRP %d)\n", pc, scrubs,
+                watch.prea_pde[pc], watch.prea_pde[pc] ? (long long)watch.closest_pde[pc] : -1LL,
+                env.pc(pc).checker().params().rp);
+    if (scrubs == 0) TB_FAIL("pde_after_precharge: PC %d returned no patrol scrub", pc);
+    else Report::get().pass_check();
+    if (watch.prea_pde[pc] == 0) TB_FAIL("pde_after_precharge: PC %d never issued PDE right after a PREA", pc);
+    else Report::get().pass_check();
+  }
+}
+
+// Timing set from its register words, by the fields of the register chapter
+TimingParams params_of(const std::array<uint32_t, 7>& words) {
+  auto field = [&](int reg, uint32_t mask, uint32_t shift) { return int((words[size_t(reg)] & mask) >> shift); };
+  TimingParams t;
+  t.rcd = field(0, LK_CSR_TIMING0_RCD_MASK, LK_CSR_TIMING0_RCD_SHIFT);
+  t.rp = field(0, LK_CSR_TIMING0_RP_MASK, LK_CSR_TIMING0_RP_SHIFT);
+  t.ras = field(0, LK_CSR_TIMING0_RAS_MASK, LK_CSR_TIMING0_RAS_SHIFT);
+  t.rc = field(0, LK_CSR_TIMING0_RC_MASK, LK_CSR_TIMING0_RC_SHIFT);
+  t.rrd_s = field(1, LK_CSR_TIMING1_RRD_S_MASK, LK_CSR_TIMING1_RRD_S_SHIFT);
+  t.rrd_l = field(1, LK_CSR_TIMING1_RRD_L_MASK, LK_CSR_TIMING1_RRD_L_SHIFT);
+  t.faw = field(1, LK_CSR_TIMING1_FAW_MASK, LK_CSR_TIMING1_FAW_SHIFT);
+  t.ccd_s = field(2, LK_CSR_TIMING2_CCD_S_MASK, LK_CSR_TIMING2_CCD_S_SHIFT);
+  t.ccd_l = field(2, LK_CSR_TIMING2_CCD_L_MASK, LK_CSR_TIMING2_CCD_L_SHIFT);
+  t.wtr_s = field(2, LK_CSR_TIMING2_WTR_S_MASK, LK_CSR_TIMING2_WTR_S_SHIFT);
+  t.wtr_l = field(2, LK_CSR_TIMING2_WTR_L_MASK, LK_CSR_TIMING2_WTR_L_SHIFT);
+  t.rtw = field(3, LK_CSR_TIMING3_RTW_MASK, LK_CSR_TIMING3_RTW_SHIFT);
+  t.wr = field(3, LK_CSR_TIMING3_WR_MASK, LK_CSR_TIMING3_WR_SHIFT);
+  t.rtp = field(3, LK_CSR_TIMING3_RTP_MASK, LK_CSR_TIMING3_RTP_SHIFT);
+  t.rrefd = field(3, LK_CSR_TIMING3_RREFD_MASK, LK_CSR_TIMING3_RREFD_SHIFT);
+  t.refi = field(4, LK_CSR_TIMING4_REFI_MASK, LK_CSR_TIMING4_REFI_SHIFT);
+  t.rfcab = field(4, LK_CSR_TIMING4_RFCAB_MASK, LK_CSR_TIMING4_RFCAB_SHIFT);
+  t.rfcpb = field(5, LK_CSR_TIMING5_RFCPB_MASK, LK_CSR_TIMING5_RFCPB_SHIFT);
+  t.xs = field(5, LK_CSR_TIMING5_XS_MASK, LK_CSR_TIMING5_XS_SHIFT);
+  t.xp = field(6, LK_CSR_TIMING6_XP_MASK, LK_CSR_TIMING6_XP_SHIFT);
+  t.rl = field(6, LK_CSR_TIMING6_RL_MASK, LK_CSR_TIMING6_RL_SHIFT);
+  t.wl = field(6, LK_CSR_TIMING6_WL_MASK, LK_CSR_TIMING6_WL_SHIFT);
+  return t;
+}
+
+// Apply a set from its words, then read the words back
+void apply_words(Env& env, const std::array<uint32_t, 7>& words, const char* what) {
+  const uint32_t registers[7] = {LK_CSR_TIMING0, LK_CSR_TIMING1, LK_CSR_TIMING2, LK_CSR_TIMING3,
+                                 LK_CSR_TIMING4, LK_CSR_TIMING5, LK_CSR_TIMING6};
+  apply_timing(env, params_of(words), what);
+  for (int k = 0; k < 7; k++) expect_reg(env, registers[k], words[size_t(k)], "timing register");
+}
+
+// Reads that find a PC in power-down or self-refresh: the first command after the exit comes exactly when
+// its timing allows it, because the read waits in the queue through the exit
+struct ExactExit {
+  int judged = 0;
+  int skipped = 0;
+  int late = 0;
+  int64_t latest = 0;
+
+  void sample(Env& env, const CommandWatch& watch, int pc, int state, uint64_t line, const char* label) {
+    wait_power_state(env, pc, state);
+    const int64_t entered = env.cycle();
+    TxnPtr r = read_line(env, 0, 7, line);
+    wait_done(env, r);
+    const CommandWatch::Exit* exit = watch.exit_after(pc, entered);
+    const TimingParams& t = env.pc(pc).checker().params();
+    const int spacing = state == 1 ? t.xp : t.xs;
+
+    // Judge only exits that the read caused and that its ACT followed
+    const bool caused = exit && r->addr_cycle != kNever && exit->cycle >= r->addr_cycle + 2 &&
+                        exit->cycle <= r->done_cycle;
+    const bool request = exit && exit->first.valid() && !exit->first.column && exit->first.code == kAct;
+    if (!caused || !request) {
+      skipped++;
+      std::printf("%s: PC %d exit not judged (%s, first command %s)\n", label, pc,
+                  exit ? (caused ? "caused by the read" : "not caused by the read") : "no exit",
+                  exit ? exit->first.text().c_str() : "none");
+      return;
+    }
+    judged++;
+
+    // Take the later of the exit spacing and the refresh rules that reach the ACT's bank
+    const Cmd& act = exit->first;
+    int64_t expected = exit->cycle + spacing;
+    const char* rule = state == 1 ? "tXP" : "tXS";
+    for (const Cmd& refresh : watch.refreshes[pc]) {
+      if (refresh.cycle >= act.cycle) break;
+      int64_t until = kNever;
+      const char* name = "";
+      if (refresh.code == kRefab) until = refresh.cycle + t.rfcab, name = "tRFCab";
+      else if (refresh.bank == act.bank) until = refresh.cycle + t.rfcpb, name = "tRFCpb";
+      else if (refresh.bank >> 4 == act.bank >> 4) until = refresh.cycle + t.rrefd, name = "tRREFD";
+      if (until > expected) expected = until, rule = name;
+    }
+    if (act.cycle != expected) {
+      latest = std::max(latest, act.cycle - expected);
+      if (++late <= 3)
+        TB_FAIL("%s: PC %d cycle %lld: first command after %s @%lld is %s, expected at cycle %lld (%s)", label, pc,
+                (long long)act.cycle, state == 1 ? "PDX" : "SRX", (long long)exit->cycle, act.text().c_str(),
+                (long long)expected, rule);
+    } else {
+      Report::get().pass_check();
+    }
+  }
+
+  void print(const char* label, int state) const {
+    std::printf("%s: %s: %d exits judged, %d not judged, %d with a late first command (at most %lld cycles)\n",
+                label, kStateNames[state], judged, skipped, late, (long long)latest);
+    if (judged < skipped)
+      TB_FAIL("%s: %s: only %d of %d waking reads gave an exit to judge", label, kStateNames[state], judged,
+              judged + skipped);
+    else Report::get().pass_check();
+  }
+};
+
+// Power-down and self-refresh exits under a timing set with one-cycle and two-cycle exit spacings
+TB_TEST(short_power_exits, kBothBuilds, 600000,
+        "a legal timing set with tXP 2 and then tXP 1 and tXS 1 applied, traffic, idle PCs woken from power-down "
+        "and self-refresh by applying the set again, traffic checked against the model, and the first command "
+        "after a waking read's PDX or SRX exactly at tXP or tXS") {
+  env.set_fill(Fill::kCodeword);
+  env.start();
+  CommandWatch watch;
+  watch.attach(env);
+  std::vector<uint64_t> lines;
+  for (int k = 0; k < 8 * kPcs; k++) lines.push_back(line_at(env, k % kPcs, (k * 7) % 64, 300 + k, k % 16));
+
+  std::array<uint32_t, 7> words = {0x1C120A04u, 0x000C0201u, 0x02030402u, 0x06040B02u,
+                                   0x00DF08F6u, 0x00820086u, 0x00040A02u};
+  for (int pass = 0; pass < 2; pass++) {
+    // Second pass: tXP 1 and tXS 1, the least that the fields allow
+    if (pass == 1) {
+      words[5] = (words[5] & ~LK_CSR_TIMING5_XS_MASK) | 1u << LK_CSR_TIMING5_XS_SHIFT;
+      words[6] = (words[6] & ~LK_CSR_TIMING6_XP_MASK) | 1u << LK_CSR_TIMING6_XP_SHIFT;
+    }
+    const TimingParams set = params_of(words);
+    char label[64];
+    std::snprintf(label, sizeof(label), "short_power_exits: tXP %d tXS %d", set.xp, set.xs);
+    std::printf("progress: cycle %lld: %s\n", (long long)env.cycle(), label);
+    power_config(env, true, false, 64);
+    apply_words(env, words, label);
+
+    // Traffic under the new set
+    attach_mixed(env, lines, 0.4);
+    env.run(3000);
+    detach_all(env);
+    env.drain();
+
+    // Wake idle PCs by applying the same set again, from power-down and then from self-refresh
+    for (int state = 1; state <= 2; state++) {
+      power_config(env, true, state == 2, 64, 256);
+      for (int pc = 0; pc < kPcs; pc++) wait_power_state(env, pc, state);
+      env.run(20);
+      std::printf("progress: cycle %lld: %s: applying the set again with every PC in %s\n", (long long)env.cycle(),
+                  label, kStateNames[state]);
+      const int64_t from = env.cycle();
+      apply_words(env, words, kStateNames[state]);
+      for (int pc = 0; pc < kPcs; pc++) {
+        const CommandWatch::Exit* exit = watch.exit_after(pc, from);
+        if (!exit || exit->code != (state == 1 ? kPdx : kSrx)) {
+          TB_FAIL("%s: the timing apply did not take PC %d out of %s", label, pc, kStateNames[state]);
+          continue;
+        }
+        Report::get().pass_check();
+        std::printf("%s: apply woke PC %d from %s at cycle %lld, first command %s\n", label, pc, kStateNames[state],
+                    (long long)exit->cycle, exit->first.text().c_str());
+      }
+
+      // Traffic after the wake, checked by the reference model
+      attach_mixed(env, lines, 0.4);
+      env.run(2000);
+      detach_all(env);
+      env.drain();
+      readback(env, lines);
+    }
+
+    // Reads that wake each PC, at several delays after its entry
+    for (int state = 1; state <= 2; state++) {
+      ExactExit exact;
+      std::printf("progress: cycle %lld: %s: reads that wake a PC from %s\n", (long long)env.cycle(), label,
+                  kStateNames[state]);
+      power_config(env, true, state == 2, 64, 256);
+      for (int round = 0; round < 6; round++)
+        for (int pc = 0; pc < kPcs; pc++) {
+          wait_power_state(env, pc, state);
+          env.run(round * 3);
+          exact.sample(env, watch, pc, state, lines[size_t(pc + kPcs * round)], label);
+        }
+      exact.print(label, state);
+    }
+  }
+
+  // Default set for the end
+  power_config(env, false, false);
+  apply_timing(env, TimingParams{}, "default set");
+  readback(env, lines);
+}
+
 }  // namespace
 
 }  // namespace tb

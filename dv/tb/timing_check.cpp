@@ -94,6 +94,7 @@ void TimingChecker::restart(int64_t cycle) {
   last_col_ = last_wr_ = last_rd_ = last_refab_ = last_pde_ = last_pdx_ = last_sre_ = last_srx_ = last_mrs_ = Cmd{};
   last_pre_any_ = Cmd{};
   last_refpb_ = Cmd{};
+  last_row_ = Cmd{};
   wake_ = Cmd{};
   pre_any_cycle_ = kNever;
   bus_.clear();
@@ -131,8 +132,10 @@ void TimingChecker::spacing(const char* rule, const Cmd& from, const Cmd& to, in
   else Fcov::get().rule_spacing(rule, to.cycle - from.cycle - need);
 }
 
-void TimingChecker::spacing_at(const char* rule, int64_t from_cycle, const Cmd& cause, const Cmd& to, int64_t need) {
-  if (from_cycle != kNever && to.cycle - from_cycle >= need) Fcov::get().rule_spacing(rule, to.cycle - from_cycle - need);
+void TimingChecker::spacing_at(const char* rule, int64_t from_cycle, const Cmd& cause, const Cmd& to, int64_t need,
+                               bool cover) {
+  if (cover && from_cycle != kNever && to.cycle - from_cycle >= need)
+    Fcov::get().rule_spacing(rule, to.cycle - from_cycle - need);
   if (from_cycle != kNever && to.cycle - from_cycle < need) {
     violations_++;
     TB_FAIL("PC %d cycle %lld: timing rule %s: precharge at %lld by %s -> %s, spacing %lld, needs %lld", pc_,
@@ -384,6 +387,8 @@ void TimingChecker::row_command(const Cmd& cmd) {
           state_violation(cmd.cycle, "PDE needs all banks closed", cmd);
           break;
         }
+      // Check tRP outside the coverage table, which has no bin for this spacing
+      spacing_at("tRP (PRE to PDE, any bank)", pre_any_cycle_, last_pre_any_, cmd, t.rp, false);
       if (power_ == kActive) power_ = kPowerDown;
       last_pde_ = cmd;
       break;
@@ -578,6 +583,7 @@ void TimingChecker::step(int64_t cycle, const PhyCycle& in) {
   if (row_cmd) {
     init_sequence(in.row);
     row_command(in.row);
+    last_row_ = in.row;
   }
   if (col_cmd) {
     init_sequence(in.col);

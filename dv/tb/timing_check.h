@@ -85,6 +85,9 @@ class TimingChecker {
   int power_state() const { return power_; }
   int64_t last_sre_cycle() const { return last_sre_.cycle; }
   const Cmd& last_refpb() const { return last_refpb_; }
+  // Last row and column commands, of any kind
+  const Cmd& last_row() const { return last_row_; }
+  const Cmd& last_column() const { return last_col_; }
   // Last refresh that reached a bank, REFAB included
   int64_t bank_refreshed(int bank) const { return std::max(banks_[bank & 63].refpb.cycle, last_refab_.cycle); }
   // Refresh commands that reached a SID, REFAB included
@@ -112,7 +115,8 @@ class TimingChecker {
   void violation(int64_t cycle, const char* rule, const Cmd& from, const Cmd& to, int64_t need);
   void state_violation(int64_t cycle, const char* rule, const Cmd& to);
   void spacing(const char* rule, const Cmd& from, const Cmd& to, int64_t need);
-  void spacing_at(const char* rule, int64_t from_cycle, const Cmd& cause, const Cmd& to, int64_t need);
+  void spacing_at(const char* rule, int64_t from_cycle, const Cmd& cause, const Cmd& to, int64_t need,
+                  bool cover = true);
   const TimingParams& eff(int64_t cycle);
   void resolve_autoprecharge(int64_t cycle);
   int64_t earliest_pre(int bank, int64_t cycle);
@@ -140,6 +144,7 @@ class TimingChecker {
   Cmd last_col_, last_wr_, last_rd_, last_refab_, last_pde_, last_pdx_, last_sre_, last_srx_, last_mrs_;
   Cmd last_pre_any_;
   Cmd last_refpb_;
+  Cmd last_row_;
   std::array<int64_t, kSids> sid_refreshes_{};
   int64_t pre_any_cycle_ = kNever;
   // Earliest pending auto-precharge, or kOpen
