@@ -19,6 +19,7 @@ module fv_xbar
   localparam int unsigned IndexW = LINE_ID_W - 1;
   localparam int unsigned QueueDepth = NumIds;
   localparam int unsigned QueueW = $clog2(QueueDepth + 1);
+  localparam int unsigned VoqCountW = $clog2(VOQ_DEPTH + 1);
   localparam int unsigned SerialW = 3;
   localparam int unsigned ProgressLimit = 10;
   localparam int unsigned ProgressW = 4;
@@ -26,6 +27,18 @@ module fv_xbar
   localparam int unsigned PoolW = 2;
   localparam int unsigned StarveLimit = 6;
   localparam int unsigned StarveW = 3;
+
+  // The proof of queues and credits bounds the lines of a port instead of holding their IDs. This
+  // allows every sequence that the ID rule allows, and keeps the store's pointers out of its invariant.
+`ifdef FORMAL
+`ifndef FV_XBAR_SPILL
+  localparam bit IdRule = 1'b0;
+`else
+  localparam bit IdRule = 1'b1;
+`endif
+`else
+  localparam bit IdRule = 1'b1;
+`endif
 
   typedef logic [SerialW-1:0] serial_t;
   typedef logic [LINE_ID_W-1:0] line_id_t;
@@ -53,10 +66,14 @@ module fv_xbar
   logic      [  NUM_PCS-1:0]                                rsp_valid_q;
   logic      [  NUM_PCS-1:0][   PORT_W-1:0]                 pop_port_q;
   rd_rsp_t   [  NUM_PCS-1:0]                                rsp;
+  logic      [NUM_PORTS-1:0][  NUM_PCS-1:0][ VoqCountW-1:0] voq_count;
+  logic      [NUM_PORTS-1:0][  NUM_PCS-1:0]                 refill;
+  logic      [NUM_PORTS-1:0][  NUM_PCS-1:0][    QueueW-1:0] spilled;
 
   // Shadow state
   serial_t   [NUM_PORTS-1:0]                                serial_q;
   logic      [NUM_PORTS-1:0][  NUM_PCS-1:0][    QueueW-1:0] queued_q;
+  logic      [NUM_PORTS-1:0][         31:0]                 lines;
   record_t   [NUM_PORTS-1:0][  NUM_PCS-1:0][QueueDepth-1:0] order_q;
   logic                                                     active_q;
   logic      [NUM_PORTS-1:0][   NumIds-1:0]                 held_q;
@@ -79,7 +96,11 @@ module fv_xbar
     assign index = IndexW'({stim_i[8+p], stim_i[4*p+3]});
     assign write = stim_i[4*p+2];
     assign new_id[p] = {write, index};
-    assign req_valid[p] = stim_i[4*p] && !held_q[p][new_id[p]];
+    always_comb begin
+      lines[p] = '0;
+      for (int unsigned c = 0; c < NUM_PCS; c++) lines[p] += 32'(queued_q[p][c]);
+    end
+    assign req_valid[p] = stim_i[4*p] && (IdRule ? !held_q[p][new_id[p]] : lines[p] < NumIds);
     always_comb begin
       req[p] = '0;
       req[p].pc = PC_W'(stim_i[4*p+1] % NUM_PCS);
@@ -143,6 +164,13 @@ module fv_xbar
       .pc_rsp_valid_i   (rsp_valid_q),
       .pc_rsp_i         (rsp)
   );
+
+  // Read the VOQ fill, the refill in flight and the spilled lines of each port and PC
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_fill
+    assign voq_count[p] = u_dut.voq_count[p];
+    assign refill[p]    = u_dut.refill[p];
+    assign spilled[p]   = u_dut.g_port_in[p].u_spill.count_q;
+  end
 
   // Track each port's requests per PC in the order taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -291,15 +319,30 @@ module fv_xbar
 
   always_comb begin
     assume (rst_ni == started_q);
+`ifdef FV_XBAR_SPILL
+    // Order, ID and progress of each port's lines
+    if (rst_ni) begin
+      for (int unsigned c = 0; c < NUM_PCS; c++) begin
+        logic [PORT_W-1:0] port;
+        port = pc_req[c].port;
+        assert (!pc_req_valid[c] || pc_req[c].addr == pc_addr_t'(order_q[port][c][0].serial));
+        assert (!pc_req_valid[c] || out_id[c] == order_q[port][c][0].id);
+        assert (!pc_req_valid[c] || held_q[port][out_id[c]]);
+      end
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        for (int unsigned c = 0; c < NUM_PCS; c++) begin
+          assert (wait_q[p][c] < ProgressW'(ProgressLimit));
+        end
+      end
+    end
+`else
+    // Queues, credits and responses
     if (rst_ni) begin
       for (int unsigned c = 0; c < NUM_PCS; c++) begin
         logic [PORT_W-1:0] port;
         port = pc_req[c].port;
         assert (!pc_req_valid[c] || port < PORT_W'(NUM_PORTS));
         assert (!pc_req_valid[c] || queued_q[port][c] != '0);
-        assert (!pc_req_valid[c] || pc_req[c].addr == pc_addr_t'(order_q[port][c][0].serial));
-        assert (!pc_req_valid[c] || out_id[c] == order_q[port][c][0].id);
-        assert (!pc_req_valid[c] || held_q[port][out_id[c]]);
         assert (!pc_req_valid[c] || pc_req[c].pc == PC_W'(c));
         assert (32'(host_out_q[c]) + 32'(pc_req_valid[c]) <= HostCredits);
         assert (32'(wr_out_q[c]) + 32'(pc_req_valid[c] && pc_req[c].write) <= HOST_WR_SLOTS);
@@ -322,10 +365,13 @@ module fv_xbar
         assert (req_ready[p] == active_q);
         for (int unsigned c = 0; c < NUM_PCS; c++) begin
           assert (queued_q[p][c] <= QueueW'(QueueDepth));
-          assert (wait_q[p][c] < ProgressW'(ProgressLimit));
+          assert (32'(voq_count[p][c]) + 32'(refill[p][c]) <= VOQ_DEPTH);
+          assert (32'(queued_q[p][c]) == 32'(voq_count[p][c]) + 32'(spilled[p][c]) + 32'(refill[p][c])
+                  + 32'(pc_req_valid[c] && pc_req[c].port == PORT_W'(p)));
         end
       end
     end
+`endif
   end
 `else
   for (genvar c = 0; c < NUM_PCS; c++) begin : g_check_pc
@@ -381,6 +427,13 @@ module fv_xbar
       assert property (@(posedge clk_i) disable iff (!rst_ni) starve_q[c][p] < StarveW'(StarveLimit));
       QueueBound :
       assert property (@(posedge clk_i) disable iff (!rst_ni) queued_q[p][c] <= QueueW'(QueueDepth));
+      VoqBound :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          32'(voq_count[p][c]) + 32'(refill[p][c]) <= VOQ_DEPTH);
+      LinesKept :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          32'(queued_q[p][c]) == 32'(voq_count[p][c]) + 32'(spilled[p][c]) + 32'(refill[p][c])
+          + 32'(pc_req_valid[c] && pc_req[c].port == PORT_W'(p)));
       LineProgress :
       assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[p][c] < ProgressW'(ProgressLimit));
     end

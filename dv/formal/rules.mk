@@ -2,18 +2,22 @@
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_SIM_CYCLES ?= 20000
-FORMAL_PROOFS := axi-fifo axi-alloc xbar sched-enq pc-pool pc-wds cbcache
+FORMAL_PROOFS := axi-fifo axi-alloc xbar xbar-spill sched-enq pc-pool pc-wds cbcache
+
+# The spill proof reads the switch's harness with another property set, and the simulation of that harness
+# checks both sets
+FORMAL_SIMS := $(filter-out xbar-spill,$(FORMAL_PROOFS))
 
 # Take a harness's sources from the [files] section of its .sby file, without the macro black box
 formal_sources = $(patsubst %,dv/formal/%,$(filter-out fv_regfile_stub.sv,$(filter %.sv,$(shell \
   sed -n '/^\[files\]/,/^\[/p' dv/formal/$(subst -,_,$(1)).sby))))
 formal_top = fv_$(subst -,_,$(1))
 
-TEST_TARGETS += $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_PROOFS))
+TEST_TARGETS += $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_SIMS))
 
-.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_PROOFS))
+.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_SIMS))
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
-formal-sim: $(addprefix formal-sim-,$(FORMAL_PROOFS))
+formal-sim: $(addprefix formal-sim-,$(FORMAL_SIMS))
 
 # Run one proof under a time limit; a time-out, an undecided proof and a missing tool all fail
 define formal_proof
@@ -28,7 +32,9 @@ formal-$(1):
 	  elif [ $$$$status -eq 124 ]; then echo "formal: $(1) FAILED, time-out after $(FORMAL_TIMEOUT) s"; \
 	  else echo "formal: $(1) FAILED, sby status $$$$status"; fi; \
 	  exit $$$$status
+endef
 
+define formal_sim
 formal-sim-$(1):
 	@echo "formal: building the $(1) harness for simulation"
 	@mkdir -p $(FORMAL_BUILD)/sim-$(1)
@@ -42,3 +48,4 @@ formal-sim-$(1):
 endef
 
 $(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_proof,$(proof))))
+$(foreach proof,$(FORMAL_SIMS),$(eval $(call formal_sim,$(proof))))

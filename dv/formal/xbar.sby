@@ -1,9 +1,8 @@
 [options]
-mode bmc
-depth 13
+mode prove
 
 [engines]
-abc bmc3
+abc pdr
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS -I . lk_pkg.sv lk_ram_1r1w.sv lk_rr_arb.sv lk_xbar_voq.sv lk_xbar_spill.sv lk_xbar_islip.sv lk_xbar.sv fv_xbar.sv --top fv_xbar

@@ -12,12 +12,21 @@ TEST_TARGETS += test-front-xbar
 test-front-xbar: test-front-xbar-build
 	@$(FRONT_BUILD)/xbar/test_xbar $(FRONT_RUN_ARGS)
 
+# The longest wait of a descriptor from its take to its grant, under saturation, on its own
+TEST_TARGETS += test-front-xbar-wait
+
+.PHONY: test-front-xbar-wait
+test-front-xbar-wait: test-front-xbar-build
+	@$(FRONT_BUILD)/xbar/test_xbar $(FRONT_RUN_ARGS) --only wait
+
+# Build under a lock, because the two runs of the bench can start side by side. The second build finds
+# nothing changed and leaves the binary as it is.
 test-front-xbar-build:
 	@echo "front: building lk_xbar testbench"
 	@mkdir -p $(FRONT_BUILD)/xbar
-	@$(VERILATOR) $(FRONT_VFLAGS) --top-module lk_xbar -Mdir $(FRONT_BUILD)/xbar -o test_xbar \
-	  $(FRONT_XBAR_SRC) dv/front/test_xbar.cpp > $(FRONT_BUILD)/xbar/build.log 2>&1 \
-	  || { tail -30 $(FRONT_BUILD)/xbar/build.log; exit 1; }
+	@flock $(FRONT_BUILD)/xbar.lock sh -c '$(VERILATOR) $(FRONT_VFLAGS) --top-module lk_xbar \
+	  -Mdir $(FRONT_BUILD)/xbar -o test_xbar $(FRONT_XBAR_SRC) dv/front/test_xbar.cpp \
+	  > $(FRONT_BUILD)/xbar/build.log 2>&1' || { tail -30 $(FRONT_BUILD)/xbar/build.log; exit 1; }
 
 TEST_TARGETS += test-front-addr-map
 

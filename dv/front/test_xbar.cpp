@@ -1,5 +1,6 @@
 // Switch throughput and integrity test
 #include <cstdio>
+#include <cstring>
 #include <deque>
 #include <memory>
 #include <string>
@@ -26,6 +27,7 @@ constexpr int kWaitLimit = 2 * kPorts * kPcs;
 struct Req {
   uint64_t offered = 0;
   uint64_t taken = 0;
+  uint64_t head = 0;
   uint32_t serial = 0;
   int port = 0;
   int pc = 0;
@@ -65,6 +67,7 @@ class Bench {
   uint64_t delivered = 0;
   uint64_t accepted = 0;
   uint64_t max_wait = 0;
+  uint64_t max_head_wait = 0;
 
   // Lines of one port watched while one PC holds its credits
   int watch_port = -1;
@@ -169,6 +172,17 @@ class Bench {
     beat.tag = int(rng_.below(64));
     beat.data = rng_.line();
     pool_[pc][port].push_back(beat);
+  }
+
+  // Longest wait at the head of a port's order for a PC, counting the heads not yet granted
+  uint64_t longest_head_wait() const {
+    uint64_t longest = max_head_wait;
+    for (int p = 0; p < kPorts; p++) {
+      for (int c = 0; c < kPcs; c++) {
+        if (!expect_[p][c].empty()) longest = std::max(longest, cycle - expect_[p][c].front().head);
+      }
+    }
+    return longest;
   }
 
   int queued_beats(int pc) const {
@@ -416,6 +430,10 @@ class Bench {
       Req req = expect_[port][c].front();
       expect_[port][c].pop_front();
       max_wait = std::max(max_wait, cycle - req.taken);
+
+      // Granted in the previous cycle, and the next line of the order is at the head from now
+      max_head_wait = std::max(max_head_wait, cycle - 1 - req.head);
+      if (!expect_[port][c].empty()) expect_[port][c].front().head = cycle;
       if (word != encode(req))
         error("descriptor at PC " + std::to_string(c) + " from port " + std::to_string(port) +
               " is not the oldest queued one");
@@ -476,6 +494,7 @@ class Bench {
     for (int p = 0; p < kPorts; p++) {
       if (!cur_[p].valid || !get_bits(uint64_t(dut_->req_ready_o), p, 1)) continue;
       cur_[p].req.taken = cycle;
+      cur_[p].req.head = cycle;
       expect_[p][cur_[p].req.pc].push_back(cur_[p].req);
       cur_[p].valid = false;
       accepted++;
@@ -518,12 +537,22 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   keep_running_on_assertions();
   Verilated::assertOn(false);
+
+  // Select the run: every check but the descriptor wait, or the descriptor wait alone
+  bool wait_only = false;
+  for (int arg = 1; arg < argc; arg++) {
+    if (!std::strcmp(argv[arg], "--only") && arg + 1 < argc) wait_only = !std::strcmp(argv[arg + 1], "wait");
+  }
+
   int passed = 0;
   int failed = 0;
-  auto report = [&](const char* name, bool ok) {
+  auto tally = [&](const char* name, bool ok) {
     std::printf("%s: %s\n", ok ? "PASS" : "FAIL", name);
     (ok ? passed : failed)++;
     if (!ok) stop_here();
+  };
+  auto report = [&](const char* name, bool ok) {
+    if (!wait_only) tally(name, ok);
   };
 
   Bench bench(test_seed(7));
@@ -603,9 +632,18 @@ int main(int argc, char** argv) {
     worst_pop = std::min(worst_pop, pop_rate);
   }
   std::printf("  worst PC: requests %.3f, responses %.3f, target %.2f\n", worst_req, worst_pop, kTarget);
-  std::printf("  longest wait of a descriptor in the switch: %llu cycles, limit %d\n",
-              (unsigned long long)bench.max_wait, kWaitLimit);
-  report("no descriptor starves", bench.max_wait <= uint64_t(kWaitLimit));
+  if (wait_only) {
+    std::printf("  longest wait of a descriptor in the switch: %llu cycles, limit %d\n",
+                (unsigned long long)bench.max_wait, kWaitLimit);
+    tally("no descriptor starves", bench.max_wait <= uint64_t(kWaitLimit));
+    lk::write_coverage("front-xbar-wait");
+    std::printf("%d passed, %d failed\n", passed, failed);
+    return failed == 0 ? 0 : 1;
+  }
+  std::printf("  longest wait at the head of a port's order for a PC: %llu cycles, limit %d\n",
+              (unsigned long long)bench.longest_head_wait(), kWaitLimit);
+  report("no line starves at the head of its port's order for its PC",
+         bench.longest_head_wait() <= uint64_t(kWaitLimit));
   report("request switch moves at least 90% of a descriptor per cycle per PC", worst_req >= kTarget);
   report("response switch moves at least 90% of a beat per cycle per PC", worst_pop >= kTarget);
 
