@@ -89,8 +89,11 @@ Addresses
 A system address has 33 bits. Bits 5 to 0 are the byte in the line. ``lk_addr_map`` takes the PC index from
 ``log2(NUM_PCS)`` line-address bits starting at the granule bit ``6 + granule`` (granule 0 to 6, 64 B to
 4 KiB) and removes them. The remaining 24 line-address bits, low to high, are the PC-local line address L.
-With the default order (``MAP_GROUP_LOW``) L[3:0] is the group ``{sid, bg}``, L[7:4] the column, L[9:8] the
-bank and L[23:10] the row. With ``MAP_COLUMN_LOW`` L[3:0] is the column and L[7:4] the group. When
+With the default order (``MAP_COLUMN_LOW``) L[3:0] is the column, L[7:4] the group ``{sid, bg}``, L[9:8]
+the bank and L[23:10] the row. With ``MAP_GROUP_LOW`` L[3:0] is the group and L[7:4] the column. The default
+keeps 16 consecutive lines of a PC in one row, so a stream of consecutive lines needs one ACT for every 16
+reads. Under ``MAP_GROUP_LOW`` every read of such a stream opens a row of its own, because its next line in
+the same row is 16 lines further on and the row has been closed by auto-precharge before it arrives. When
 ``xor_en`` is set, the group is XORed with row[3:0], the bank with row[5:4] and the PC index with
 row[8:6] (truncated to the PC index width). Every mode is a bijection, and the row is always the top of L.
 Address bits above the used range must be zero. The region index is row[13:4]. An address whose region is

@@ -153,7 +153,7 @@ Address map
      -
      - ORDER [4]
      - RW
-     - 0
+     - 1
      - 0 places the bank group in the low line-address bits, 1 places the column there.
    * -
      -

@@ -7,7 +7,7 @@ namespace tb {
 
 struct MapCfg {
   int granule = 0;
-  bool column_low = false;
+  bool column_low = true;
   bool xor_en = false;
   int carve_k = 0;
 };

@@ -765,7 +765,7 @@ void address_map() {
   result("address map: reduced build decodes bit 31 as DECERR",
          !reduced.decode(uint64_t{1} << 31, d) && reduced.decode((uint64_t{1} << 31) - 64, d));
   reduced.decode(0x40 * 3, d);
-  result("address map: default order puts the group low", d.pc == 1 && d.bank == 4 && d.col == 0 && d.row == 0);
+  result("address map: default order puts the column low", d.pc == 1 && d.bank == 0 && d.col == 1 && d.row == 0);
   MapCfg carve;
   carve.carve_k = 4;
   AddrMap cut(8, carve);

@@ -88,7 +88,7 @@ package lk_pkg;
 
   localparam map_cfg_t MAP_CFG_DEFAULT = '{
       granule: 3'd0,
-      order: MAP_GROUP_LOW,
+      order: MAP_COLUMN_LOW,
       xor_en: 1'b0,
       carve_k: '0
   };
