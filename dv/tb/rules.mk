@@ -32,7 +32,7 @@ TB_REDUCED_TESTS := random:1 random:2 early_traffic:3 bursts:1 id_order:1 w_befo
   register_walk:1 interrupts:1 reset_scrub_partial:1 power_states:1 scrub_uncorrectable:1 scrub_corrected:1 \
   timing_profile_change:1 sre_request_race:1 refresh_credit_power:1 temperature_self_refresh:1 \
   phy_update_power:1 wake_bound_power_down:1 reset_power_states:1 refresh_owed_rates:1 power_exit_bounds:1 \
-  ecc_random:1 ecc_fill_full_queue:1 ecc_writeback_reclaim:1 ecc_poisoned_column:1 ecc_reset_degraded:1 \
+  ecc_random:1 ecc_random_spans:1 ecc_fill_full_queue:1 ecc_writeback_reclaim:1 ecc_poisoned_column:1 ecc_reset_degraded:1 \
   ecc_codec_reads:1 poison_every_class:1 order_fill_transient:1 order_reclaim_writeback:1 order_poisoned_writeback:1 \
   order_reclaim_at_writeback:1 order_evict_at_writeback:1 order_fill_spacing:1 order_enqueue_at_completion:1 \
   boot_flow:1 boot_three_erasures:1 boot_list_overflow:1 boot_shared_profile:1 boot_pool_exhausted:1 \

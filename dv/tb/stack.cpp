@@ -548,12 +548,15 @@ void StackModel::ccol_read(int64_t cycle, uint32_t key, const ols::Result& resul
               "was lost",
               pc_, (long long)cycle, a.bank, a.row, a.col, line.bank, line.row, line.col, p);
     }
+    // Keep a flagged class-3 slot inverted, so that the checks, which invert a poisoned slot, expect the column
+    // as this fill read it. No writeback can store it again before a slot write replaces it.
+    const bool flagged = !failed && region->slot_class == 3 && votes >= 2;
     state.known = true;
-    state.poisoned = failed || (region->slot_class == 3 && votes >= 2);
+    state.poisoned = failed || flagged;
     for (int w = 0; w < ols::kWords; w++) {
       state.bits[w] = ols::Slot96{};
       const int base = slot_base(region->slot_class, int(p), w);
-      for (int k = 0; k < 32 * region->slot_class; k++) state.bits[w].set(k, payload.get(base + k));
+      for (int k = 0; k < 32 * region->slot_class; k++) state.bits[w].set(k, payload.get(base + k) != flagged);
     }
   }
 }

@@ -226,12 +226,23 @@ TxnPtr window_txn(Env& env, Rng& rng, int port, const std::vector<Window>& windo
   const bool write = rng.chance(write_fraction);
   const int id = int(rng.range(0, 5));
   const int64_t kind = rng.range(0, 99);
-  const int burst = kind < 8 ? kFixed : kind < 18 ? kWrap : kIncr;
+  int burst = kind < 8 ? kFixed : kind < 18 ? kWrap : kIncr;
   const int size = rng.chance(0.2) ? int(rng.range(0, 5)) : 6;
   const uint64_t bytes = uint64_t{1} << size;
   int len = burst == kWrap ? int((1 << rng.range(1, 4)) - 1) : int(rng.range(0, 3));
   uint64_t addr = w.base + (rng.next() % (w.size / 64)) * 64;
   addr += rng.range(0, 63) & ~int64_t(bytes - 1);
+
+  // Halve a wrap until its block lies inside the window
+  auto wrap_inside = [&] {
+    const uint64_t span = bytes * uint64_t(len + 1);
+    const uint64_t start = addr & ~(span - 1);
+    return start >= w.base && start + span <= w.base + w.size;
+  };
+  if (burst == kWrap) {
+    while (len > 0 && !wrap_inside()) len /= 2;
+    if (len == 0) burst = kIncr;
+  }
   if (burst == kIncr) {
     const int room = int((4096 - (addr & 4095)) / bytes);
     const int inside = int((w.base + w.size - addr) / bytes);
@@ -239,6 +250,18 @@ TxnPtr window_txn(Env& env, Rng& rng, int port, const std::vector<Window>& windo
   }
   if (write) return make_write(env.map(), rng, port, id, addr, len, size, burst, Strobe::kMixed);
   return make_read(env.map(), port, id, addr, len, size, burst);
+}
+
+// One window per run of consecutive lines
+std::vector<Window> line_windows(std::vector<uint64_t> lines) {
+  std::sort(lines.begin(), lines.end());
+  lines.erase(std::unique(lines.begin(), lines.end()), lines.end());
+  std::vector<Window> windows;
+  for (uint64_t line : lines) {
+    if (!windows.empty() && windows.back().base + windows.back().size == line) windows.back().size += 64;
+    else windows.push_back(Window{line, 64});
+  }
+  return windows;
 }
 
 void attach_windows(Env& env, const std::vector<Window>& windows, int64_t count, double write_fraction) {
@@ -286,9 +309,9 @@ void single_stuck_bits(Env& env, const std::vector<uint64_t>& lines, double shar
 }
 
 // Random traffic over every profile
-TB_TEST(ecc_random, kReducedOnly, 2000000,
-        "random traffic with partial writes and backpressure on regions of profiles 0 to 7 and classes 0 to 3, with "
-        "single stuck bits, then every line read back") {
+// With spans, each region's window runs from its lowest line over as many lines as it wrote, which reaches lines
+// that were never written under a column-low map.
+void random_every_profile(Env& env, bool spans) {
   env.map_cfg.carve_k = kCarveK;
   env.start();
   Degraded degraded(env);
@@ -301,9 +324,10 @@ TB_TEST(ecc_random, kReducedOnly, 2000000,
     const std::vector<uint64_t> own =
         region_lines(env, r.region, {row}, all_groups(int(env.rng().range(0, 3))), 8 * int(env.rng().range(0, 1)), 8);
     lines.insert(lines.end(), own.begin(), own.end());
-    const uint64_t first = *std::min_element(own.begin(), own.end());
-    windows.push_back(Window{first, uint64_t(own.size()) * 64});
+    if (spans) windows.push_back(Window{*std::min_element(own.begin(), own.end()), uint64_t(own.size()) * 64});
   }
+  if (!spans) windows = line_windows(lines);
+  std::printf("progress: %zu lines in %zu windows\n", lines.size(), windows.size());
   prime(env, lines);
   single_stuck_bits(env, lines, 0.05);
 
@@ -314,6 +338,18 @@ TB_TEST(ecc_random, kReducedOnly, 2000000,
   detach_all(env);
   readback(env, lines);
   expect_cache_use(env);
+}
+
+TB_TEST(ecc_random, kReducedOnly, 2000000,
+        "random traffic with partial writes and backpressure on regions of profiles 0 to 7 and classes 0 to 3, with "
+        "single stuck bits, then every line read back") {
+  random_every_profile(env, false);
+}
+
+TB_TEST(ecc_random_spans, kReducedOnly, 2000000,
+        "ecc_random with one window per region from its lowest line over as many lines as it wrote, so that lines "
+        "never written, poisoned merges of them included, meet the written ones in their check columns") {
+  random_every_profile(env, true);
 }
 
 // Fill behind a full queue
