@@ -132,8 +132,11 @@ its warm-up) and each walk 838,459 and 838,396 cycles, each in its own process, 
 at exactly its walk's release step. On the full build (`make tb-reprofile-full`) PC 0 loses 3.11% (43.49
 against 44.89 bytes per cycle) for class 1 and 4.96% (42.66 against 44.89) for class 3. Its three processes
 ran side by side in 1,133 s (baseline), 969 s and 966 s, about 870 cycles per second each on an otherwise
-idle machine. The walk under a long PHY-update stall fails on the completion bound,
-with and without a migration (known issues), so it has no catch-up figure.
+idle machine. The class-3 walk under a long PHY-update stall of PC 0 (40 updates
+back to back from about cycle 200,000, `make tb-reprofile`, `migrate_reprofile_stall`) releases after
+817,152 cycles and costs 7.66% of the host bandwidth (80.37 against 87.04 bytes per cycle). The build
+loses 49.20% in the stall spell and 12.77% in the catch-up spell after it (cycles 243,200 to 308,224),
+and the longest completion is 43,281 cycles, 85.8% of its bound with the stalled PC's updates counted.
 
 Code coverage of the RTL (`make coverage`, in CI): Verilator line and branch coverage of the unit benches
 and the reduced top-level tests, merged, with the exclusions of `dv/coverage/exclusions.csv` (six files
@@ -171,7 +174,8 @@ Formal proofs (`make formal`, in CI, 600 s per proof; `dv/formal/README.rst`):
 | --- | --- | --- | --- |
 | `axi-fifo` | the port FIFOs never overflow or underflow | unbounded (ABC PDR) | pass |
 | `axi-alloc` | the port's slot allocator never gives a slot twice or loses one | unbounded (ABC PDR) | pass |
-| `xbar` | the switch's queues and credits never overflow or underflow, and every pop has a beat | unbounded (ABC PDR) | pass |
+| `xbar` | the switch's queues and credits never overflow or underflow, every pop has a beat, and each port's lines for a PC are all in its VOQ, spill list, refill or PC input | unbounded (ABC PDR) | pass |
+| `xbar-spill` | the spill store keeps each port's lines for a PC in order, never holds one line ID twice, and moves a waiting line on | bounded, depth 13 | pass |
 | `sched-enq` | the scheduler's free list and its host, check-column and maintenance reservations never give an entry twice or lose one | k-induction, depth 2 | pass |
 | `pc-pool` | every return pool slot is freed exactly once | bounded, depth 7 | pass |
 | `pc-wds` | every write-data store slot is freed exactly once | bounded, depth 10 | pass |
@@ -229,12 +233,22 @@ bounds are those of the Inline ECC chapter (Slot use on degraded regions) for a 
 stay cached, with 12 fills in flight (4 reserved entries and 8 lent host entries), as data reads and as all
 commands. No figure is stated in the requirements for degraded regions.
 
-| Profile | Class | Bound, data / all commands | Streaming | Random | Check-column reads per 1,000 cycles, streaming / random |
-| --- | --- | --- | --- | --- | --- |
-| 0 | 0 | none | 100.0% / 100.0% | 90.3% / 90.9% | 0 / 0 |
-| 1 | 1 | 80% / 100% | 99.8% / 99.9% | 89.1% / 89.6% | 0.4 / 0 |
-| 2 | 2 | 50% / 75% | 73.6% / 73.6% | 65.3% / 65.4% | 464.8 / 441.3 |
-| 3 | 3 | 29% / 59% | 55.4% / 55.6% | 57.6% / 57.6% | 555.4 / 495.5 |
+| Profile | Class | Bound, data / all commands | Streaming, worst PC | Random, worst PC |
+| --- | --- | --- | --- | --- |
+| 0 | 0 | none | 94.7% (100.0%) | 87.3% (90.3%) |
+| 1 | 1 | 80% / 100% | 93.7% (99.8%) | 85.8% (89.1%) |
+| 2 | 2 | 50% / 75% | 78.8% (73.6%) | 63.7% (65.3%) |
+| 3 | 3 | 29% / 59% | 54.8% (55.4%) | 56.7% (57.6%) |
+
+These figures are from a run with the column-low default map, on the RTL before the switch's spill store
+and the `lk_timing` repairs of this state, and the figures in brackets from the same test with the
+group-low map, which the earlier means and check-column read rates of this table were measured with.
+Two effects of the map lower them, and neither is a change of the check-column path: the test's read IDs
+(`k % 8` over the addresses) now fall on the column bits, and refresh, which the group-low map kept
+postponed by keeping every bank busy, now runs at its rate (342 against 257 refreshes per PC in the
+profile-0 streaming window). With the read IDs placed as the group-low map placed them, the same run gave
+98.6% / 89.8% for profile 0, 95.8% / 89.0% for class 1, 85.3% / 64.2% for class 2 and 64.0% / 56.5% for
+class 3.
 
 Class-1 columns stay cached in this test, which is why its figures pass the bound for columns that are not
 cached. With only the 4 reserved entries the same test measured 32.5% and 22.2% streaming, 33.3% and 27.1%
@@ -265,6 +279,8 @@ The flow's report lists three worst paths per corner at the top, all on the inva
 the worst path of each block above. The worst hold paths at the top are the AXI inputs (`s_araddr_i` to
 `g_port[0].u_port/araddr_i`, -50.0 ps at both corners).
 
+The whole `make synth` has not been run since `syn/constraint.sdc` began to time every unit's `rst_ni`, so the table has no recovery or removal figures. The unit runs since then report both (`syn/report.py`). Before placement the reset net is unbuffered, so removal fails by about the library's removal time in every unit (-42.8 ps at WC in `lk_timing` and `lk_xbar`), and the hold repair at the clock tree closes it in every laid-out unit (Layout).
+
 Since that run, `lk_pc` registers the invalidate request before the cache compares the slot's rows, so
 `ccol_inval_ready_o` depends on no input of its cycle. That takes the top path and the `lk_pc` glue path
 of the table off the list, which the next `make synth` must confirm. Unit runs of this state (default
@@ -276,6 +292,9 @@ mapping, after floorplan):
 | `lk_sched_pick` | 44,447 / 28,420 | -162.4 ps / -156.4 ps, `entry_i` to `forward_done_o`, port to port | `syn/synth.sh lk_sched_pick` |
 | `lk_pc_host_in` | 25,175 / 4,747 (registers 4,287 / 501), macros 32 / 34 | | `make synth-lk_pc_host_in` |
 | `lk_timing` | 22,746 / 23,161 | +0.1 ps / +58.0 ps | `make synth-lk_timing` |
+| `lk_timing`, status selected by the command late | area 3,147 / 3,230 um2 | +64.9 ps (`row_cmd_i` to `status_q`) / +445.7 ps (`rule_q` to `grow_q`), +1,009.8 ps at BC | `make synth-lk_timing` |
+| `lk_xbar` with the spill store (8 x 8) | 181,341 / 237,133, 0 / 16 macros | +140.7 ps / +124.4 ps, +565.8 ps at BC | `make synth-lk_xbar` |
+| `lk_xbar` with the spill store (2 x 2) | 12,363 / 23,805, 0 / 4 macros | +662.4 ps / +623.8 ps, +734.4 ps at BC | `syn/synth.sh lk_xbar NUM_PORTS=2 NUM_PCS=2` |
 | `lk_defect_assign` | 9,252, 48 macros | +217 ps | `make synth-lk_defect_assign`, earlier state |
 | `lk_ras_suspect_pc` | 9,452 | +773 ps | `make synth-lk_ras_suspect_pc`, earlier state |
 | `lk_ras_migrate` | 1,318 / 1,622 (the paced walk's lead counter) | +788 ps / +700.5 ps, `pace_i` to `lead_q` | `make synth-lk_ras_migrate` |
@@ -359,17 +378,20 @@ units of the partition table have not been laid out.
 | Item | Reason |
 | --- | --- |
 | CI needs more than 5,000 s on two cores | The last clean-clone run of `.ci/run` took 1,727 s on eight cores and 12,126 CPU seconds, and the summary's replay estimates 6,071 s on two cores, where the CPU seconds alone set a floor of about 6,060 s. This attempt took M37's proof from 763 to 8 CPU seconds, ended every bench at its first failure in mutant runs, and cut the top-level testbench's own work a few percent, while the paced walks, the whole-window baseline and five new migration tests added about 1,000 CPU seconds of top-level tests. The longest remaining costs are the Verilator conversion of each mutant copy (20 to 50 s a row, never cached), the top-level testbenches' builds (about 1,070 s), the re-profiling runs (about 1,460 s) and `test-pc-smoke` (418 s). |
-| Class-1 random slot use is below its earlier figure | `make tb-ecc-bandwidth` measures 89.6% random on a class-1 region (99.9% streaming), against 90.7% before the lookup acceptance was registered. Two attempts were made (the pipelined lookup, then the two-entry lookup window), and the miss is left at that. Profile 0 measures 90.9% random in the same run. |
+| Degraded-region slot use is below its earlier figures | With the column-low default map, `make tb-ecc-bandwidth` measures 85.8% random and 93.7% streaming on a class-1 region and 87.3% and 94.7% on profile 0 (worst PC), against 89.1% and 99.8%, and 90.3% and 100.0%, with the group-low map. Before the map change, two attempts at class-1 random (the pipelined lookup, then the two-entry lookup window) had left it at 89.6% against 90.7% before the lookup acceptance was registered. The test's read IDs and refresh account for most of the new drop (Measured results); the test was not changed. |
 | Class-2 and class-3 streams stay below the data share of an uncached stream | Lending up to 8 host entries to fills (second attempt) lifted classes 2 and 3 to 73.6% and 55.6% of the slots streaming, all commands counted, near the bounds of 75% and 59% that the fills' activates set. Their data reads take about 49% and 28% of the slots, against 67% and 50% if every fill were free. What is left is the carve-out row that each fill opens in the neighbouring bank group. |
 | Two mutant rows are not killed | M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) is not equivalent to the original, but no bench sees it. Verilator reads zero there, which leaves every profile's row count unchanged. Under the language rules the whole sum is X, and with every undefined bit free in each cycle the cut check (`EQUIV_METHOD=cut EQUIV_UNDEF=anyseq dv/mutants/prove_equiv.sh M68`) fails on the next value of `mask_rows_q` and on nothing else: a value that changes between the cycles that capture two profiles' counts can change the choice. A bench would need a simulator that models that read, and the defect bench runs only in Verilator (Icarus refuses the package's struct assignment patterns). Listed in `dv/known_failures.txt`. M36 is proved equivalent (`make equiv-M36`, a guard check), and the PHY-interface bench kills M65 by timing the end of the init sequence. |
 | M37 has no proof | M37 (a generate loop in `lk_defect_score` that runs one pass past the end, whose pass writes one element past the end of `step` from reads past the end of `bad_one_i` and `bad_two_i`) is equivalent under the language rules, which drop a write past the end of an array, but no run here proves it. slang refuses the mutated file; with its index check relaxed (`-Wno-index-oob`) the cut proof passed in one work folder and failed in another, and two elaborations of the same mutated file in two folders were shown not equivalent to each other with the same SAT check, so the elaboration of that write is not defined and the earlier proof is withdrawn. `make equiv-M37` now fails at the mutant side's elaboration; listed in `dv/known_failures.txt`. |
-| Three formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10) and `cbcache` (depth 14) are bounded model checks, because their inductions stayed undecided for 600 s with yices, bitwuzla and ABC PDR, also with added invariants (sums of queued beats against held slots, list rules per slot). Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). On a machine at a load of about 40, one `formal-cbcache` run timed out at 600 s, where it takes about 210 s otherwise. |
+| Four formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10), `cbcache` (depth 14) and `xbar-spill` (depth 13) are bounded model checks, because their inductions stayed undecided for 600 s with yices, bitwuzla and ABC PDR, also with added invariants (sums of queued beats against held slots, list rules per slot), and ABC PDR ran out at 700 s on the spill store's order, ID and progress properties. Thirteen cycles cannot fill a 128-line spill store, so a full store is covered only by the unit bench and the random-stimulus run. Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). On a machine at a load of about 40, one `formal-cbcache` run timed out at 600 s, where it takes about 210 s otherwise. |
 | Three blocks miss 480 MHz in the full synthesis | The first whole `make synth` run gives the top -754.8 ps and the `lk_pc` glue -128.3 ps, both on the check-column invalidate handshake, whose fix in `lk_pc_check` has not been synthesized yet. `lk_defect` missed by 699.6 ps on the march engine's failing-column store. The second attempt writes a new column's tag a cycle after the allocation decision, which takes the store off the block's worst paths (+129.8 ps on its worst store path inside `ABC_AREA=1 make synth-lk_defect`, +807.8 ps alone); the first attempt, writing every column's tag into the next free entry, had left -469.8 ps. The block still misses by 794.4 ps (`ABC_AREA=1 make synth-lk_defect`, after floorplan), now in the slot pools, where an unbuffered inverter drives the queue macros' read address from `head_q` (6 endpoints, and -130.5 ps at the macros' `raddr_in`), with -94.3 ps from `reg_req_i` into the list store and -48.7 ps into `u_assign.fetch_region_q`. These are high-fanout nets that placement buffering may repair, which a layout run of the block must show. `lk_sched` is at -0.03 ps from `cfg_i`: `SCHED_CFG` takes effect in the cycle after its write by the register chapter, so a register at the scheduler's input would need `lk_csr` to present the next value, which was not done. |
 | Most units are not yet laid out | `make pnr` closed nine runs (`lk_csr`, `lk_power`, `lk_refresh`, `lk_addr_map`, `lk_ras_migrate`, `lk_ras_suspect_pc`, `lk_axi_rd_split`, `lk_axi_wr_resp` and the 2 x 2 `lk_xbar`; see Layout). `lk_axi_rob` stopped at the clock tree. `lk_phy_if` stops at the clock tree, where 1,222 register inputs miss hold by up to 185 ps and the hold repair stops at the resizer's buffer limit after 658 buffers. `lk_timing` was stopped in detailed routing to free the machine, so it has no result. The other sub-units of the partition have not been laid out, and no gate-level check has been run on the netlist of `lk_pc`. |
 | The scheduler is still the largest block | Decoding each entry's bank once (second attempt) cut `lk_sched_select` from 82,875 to 66,235 cells and `lk_sched_pick` from 44,447 to 28,420, with the same command choices in every test run. The pair compares of the 64 entries (about 12,200 cells) stay, because the group pick, the SID row pick and the maintenance hold mask by age. `lk_sched` as a whole was last synthesized before this change at 227,378 cells. `lk_cbcache` was not reworked. |
 | The closed-bank latency figure is a power-down wake | `tb-reduced-latency-s1` leaves power-down enabled (PD_IDLE 64), so each closed-bank sample finds the PC in power-down. The figure moved from 27 to 26 when the wake state ended a cycle earlier, from 26 to 28 when the scheduler staged the auxiliary request and registered `hold_i`, and back to 26 when `lk_power` presented PDX a cycle earlier and released the queue two cycles before tXP ends. An idle read to a closed bank of an active PC takes 7 + tRCD + 7 = 21 cycles by the microarchitecture chapter; that has not been measured. |
 | Files past the split size | `lk_ras.sv` (617 lines) and `lk_defect_core.sv` (610) are past 600 lines, but neither has more than 453 lines of logic, the second being mostly ports and instance wiring. `lk_pc.sv` has 715 lines, about 200 of them declarations. |
 | The defect unit carries its own check-column encoder and decoder | The maintenance path has no check-column mode, so `lk_defect_xfer` encodes and decodes the erasure lists itself. A check-column mode in the PC would save that area. |
-| The completion-bound check of the testbench is stricter than the chapter | The harness measures a burst's wait from its address handshake, while the interface chapter starts it once the older bursts of the same ID have completed. |
-| A long PHY-update stall of one PC holds other PCs' bursts past the completion bound | `migrate_reprofile_walk_stall` and `migrate_reprofile_baseline_stall` (`make tb-reprofile`, outside CI, seed 1) hold 40 PHY updates of PC 0 back to back, each for 1,000 cycles after its acknowledge, from about cycle 221,296. Reads of port 0 to PC 1 handshaken between cycles 221,290 and 221,420 were still without a beat about 8,470 to 8,600 cycles later, past the 8,192 + 256 cycles that the interface chapter allows a burst on a PC without updates. The cause is head-of-line blocking at the port's one request output (microarchitecture chapter, Port and switch): PC 0 uses up its 56 host credits, each port's 8-entry queue in the switch for PC 0 fills, the port's next PC 0 request waits at its output with `req_ready_i` low, and every younger line of the port waits behind it whatever its PC. Probes in a scratch build showed the reorder buffer with 21 of 64 slots used and PC 1 idle with every credit free, so neither limits it. Two ways out were weighed and neither is made: a switch that keeps one store per port with a list per PC, deep enough for every line a port can hold, so that a port's output never waits (a multi-line read already under way on R would still couple), or a completion bound that counts the other PCs' updates and maintenance for bursts of the same port. With the second rule in a scratch copy of the testbench all three stall runs passed (longest completion 43,279 cycles, catch-up spell 11.63% of the host bandwidth against 35.81% in the stall), but the bound stays as the chapter states it, so both runs and their judge `migrate_reprofile_stall` fail. |
+| The completion-bound check of the testbench differs from the chapter | The harness measures a burst's wait from its address handshake, while the interface chapter starts it once the older bursts of the same ID have completed, and it adds no term for the other accesses to the burst's banks, which the chapter's bound has. Both make the check stricter. A write's wait is started at its last W beat instead of its address handshake, which makes the check looser for a write whose data follows its address. |
+| The completion bound rests on parts not derived | The bank term of the interface chapter (128 cycles per other access to a bank that the burst uses) was derived on paper from the pick's rules and the default parameter set, with refresh at the 4x rate, and has not been tested at its limit. The base of 8,192 cycles is not derived, and two cases may exceed it: forced write turns caused by other banks' blocking writes, which go ahead of an urgent read, and a burst behind older long bursts of other IDs on its port, which wait on the 64-beat reorder buffer. |
+| A port's buffers are shared by every PC | The switch no longer holds a port's lines for one PC behind another PC's full VOQ (`update_stall_other_pcs`). The port's 64 reorder-buffer slots and 64 write-data buffer entries are still shared, so a long stall of one PC under multi-line bursts can fill them with that PC's lines and hold the port's next bursts to other PCs, or stop the port taking addresses. No test reaches that case. |
+| The first command after a short power-down or self-refresh exit is one cycle late | `short_power_exits` (reduced build, seed 1, listed in `dv/known_failures.txt`) applies a set with tXP 1 and tXS 1, and every waking read gets its ACT one cycle after tXP or tXS allows it (for example PDX in cycle 22,248 and the ACT in 22,250 on PC 0), against the architecture chapter's Pick and Power-down sections. With tXP 2 every first command comes exactly at its bound. The cycle is a pipeline latency: `lk_power` presents the exit as soon as the request wakes it, and the read reaches a registered pick candidate only in the cycle after the exit, so its first chance to issue is two cycles after the exit whatever the set. A trial that let the status, the pick and `lk_power` take an ACT in the cycle after the exit did not move the read earlier and was not kept. Either the waking read must reach the pick one cycle sooner or the chapter must state the latency; neither was done. |
+| The switch bench's wait check from entry fails | `test-front-xbar-wait` keeps the switch bench's check that no line waits more than 2 x ports x PCs (128) cycles from the cycle the switch takes it to its grant under uniform saturation, and measures 613 cycles. The limit assumed at most 8 lines ahead of a line, the depth of a VOQ. With the spill store a port can hold up to 127 lines in the switch, so a line waits there behind its port's older lines for the same PC, where it used to wait at the port's output and hold every younger line of the port. `test-front-xbar` checks instead that a line waits at most the same 128 cycles from the cycle it becomes the oldest of its port for its PC (16 measured). Listed in `dv/known_failures.txt`. |
 | A word with three or more errors can be miscorrected at a bit-error rate of 10^-3 | This is a property of profile 0 (t = 1). The reference model treats such a line as unknown until rewritten. |
