@@ -20,8 +20,11 @@ on one 480 MHz clock, including the command-level PHY interface and the APB4 reg
 - Eight AXI4 slave ports with 8-bit IDs, 64 reads and 32 writes outstanding, every burst type and
   size, W ahead of AW, narrow-write merging, per-ID ordering, DECERR above the capacity and SLVERR per
   beat for uncorrectable or poisoned data.
-- Programmable interleave across pseudo-channels, bank groups and banks, with optional XOR swizzle.
-- A switch with 8-deep virtual output queues and two iSLIP iterations per cycle in both directions.
+- Programmable interleave across pseudo-channels, bank groups and banks, with optional XOR swizzle. By
+  default the low bits of a PC's line address select the column, so consecutive lines share a row.
+- A switch with 8-deep virtual output queues, a spill store of 128 lines per port that keeps a PC that
+  takes no requests from holding a port's requests for other PCs, and two iSLIP iterations per cycle in
+  both directions.
 - Per pseudo-channel, a 64-entry queue with same-line hazard resolution, forwarding from full-line
   writes and retry of uncorrectable reads from the same entry. The pick is a two-level FR-FCFS with
   auto-precharge, age cap, write watermarks and a bounded forced turn to writes that reads wait on.
@@ -316,8 +319,13 @@ the same as in synthesis: a 2.083 ns clock, and on every port a maximum delay of
 delay of 0 ps. A unit without a clock port (`lk_addr_map`) is timed against a virtual clock with the
 same budgets.
 
-A run closes when every net is routed, the router reports no DRC violation, and setup and hold slack
-are not negative at the slow (WC) and fast (BC) corners after detailed routing. The slack is taken
+The top's `rst_ni` reaches only the clear of its reset synchronizer and is the one false path. Every
+unit's `rst_ni` is the synchronized reset and is timed like any other input, with recovery and removal
+checks on every asynchronous clear, in synthesis and in layout. The stock hold repair at the clock tree
+buffers the reset net along with the data inputs, which closes removal in every run below.
+
+A run closes when every net is routed, the router reports no DRC violation, and setup, hold, recovery and
+removal slack are not negative at the slow (WC) and fast (BC) corners after detailed routing. The slack is taken
 from a timing run on the routed database with parasitics extracted by OpenRCX. The report script
 exits with 1 when a report or one of its entries is missing and with 2 when a run does not close.
 
@@ -331,12 +339,12 @@ sub-units have been laid out in this state (see the results below).
 | `lk_csr` | 4,184 | whole, 8 ports x 8 PCs | small enough | yes |
 | `lk_power` | 627 after layout | whole | small enough | yes |
 | `lk_refresh` | 10,697 after layout | whole | small enough | yes |
-| `lk_phy_if` | 3,185 instances after placement | whole | small enough | no, stopped at hold repair |
+| `lk_phy_if` | 3,185 instances after placement | whole | small enough | no, not with the timed reset |
 | `lk_addr_map` | 196 after layout | whole, against a virtual clock | small enough | yes |
-| `lk_timing` | 24,719 | whole | small enough | no, stopped in detailed routing |
+| `lk_timing` | 24,719 | whole | small enough | routed, misses setup by 30.7 ps at WC |
 | `lk_ras` | 111,723 | `lk_ras_migrate` (1,318), `lk_ras_suspect_pc` (9,452), `lk_ras_log`, `lk_ras_scrub` | too large | `lk_ras_migrate` and `lk_ras_suspect_pc` |
 | `lk_axi_port` | 76,991 | `lk_axi_rd_split` (3,423), `lk_axi_wr_resp` (5,934), `lk_axi_rob` (27,742), `lk_axi_wr_data` (37,588) | too large | `lk_axi_rd_split` and `lk_axi_wr_resp` |
-| `lk_xbar` | 176,018 at 8 x 8 | 2 ports x 2 PCs (`NUM_PORTS=2 NUM_PCS=2`), as in the reduced build | too large at 8 x 8, the reduced size keeps the VOQ and iSLIP logic | yes |
+| `lk_xbar` | 237,133 at 8 x 8 (`make synth-lk_xbar`) | 2 ports x 2 PCs (`NUM_PORTS=2 NUM_PCS=2`), as in the reduced build | too large at 8 x 8, the reduced size keeps the VOQ, spill and iSLIP logic | no, detailed routing ran out of memory |
 | `lk_ols_codec` | 94,727 | `lk_ols_enc`, `lk_ols_dec`, `lk_ols_route_table` | too large | no |
 | `lk_cbcache` | 120,086 | `lk_cbcache_array`, and the rest, which has no module of its own | too large | no |
 | `lk_pc` glue | 195,658 | its `lk_pc_*` units | too large | no |
@@ -349,29 +357,32 @@ synth-<unit>`), the others from the synthesis results above.
 Each routed run is listed below as `syn/pnr_report.py --table` prints it, and is made by `make
 pnr-<run>`. Cells leave out fill, decap and tap cells and include the clock tree and the hold buffers.
 Slack is taken after detailed routing, skew is the setup skew of `clk_i` at WC, and the flow time is
-the wall time of the flow's steps on three cores of a shared machine.
+the wall time of the flow's steps on three cores of a machine shared with other builds. Every run below
+was made with the reset timed as above, on RTL equal to this state's for its unit (the runs before the
+column-low default differ from it only in `MAP_CFG_DEFAULT` of `lk_pkg`, which only `lk_csr` reads).
 
-| Run | Die (um) | Util. | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | DRC | Antenna | Skew WC (ps) | Flow (min) | Closed |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| lk_csr | 42 x 42 | 50% | 7,029 | 0 | 233 / 751 | 66 / 25 | 0 | 0 | 20.2 | 43 | yes |
-| lk_power | 21 x 21 | 25% | 627 | 0 | 417 / 649 | 50 / 20 | 0 | 0 | 5.3 | 5 | yes |
-| lk_refresh | 78 x 78 | 22% | 10,697 | 0 | 17 / 490 | 78 / 19 | 0 | 0 | 13.9 | 27 | yes |
-| lk_addr_map | 13 x 13 | 25% | 196 | 0 | 514 / 688 | 42 / 21 | 0 | 0 | - | 1 | yes |
-| lk_ras_migrate | 25 x 25 | 53% | 2,287 | 0 | 577 / 1064 | 57 / 24 | 0 | 0 | 10.4 | 4 | yes |
-| lk_axi_rd_split | 51 x 51 | 44% | 4,258 | 2 | 24 / 458 | 40 / 12 | 0 | 0 | 14.4 | 11 | yes |
-| lk_axi_wr_resp | 49 x 49 | 42% | 5,969 | 0 | 476 / 687 | 80 / 34 | 0 | 0 | 15.4 | 9 | yes |
-| lk_ras_suspect_pc | 61 x 61 | 49% | 11,775 | 0 | 337 / 613 | 64 / 28 | 0 | 0 | 19.9 | 19 | yes |
-| lk_xbar_NUMPORTS2_NUMPCS2 | 119 x 119 | 21% | 20,989 | 0 | 24 / 469 | 66 / 28 | 0 | 0 | 33.5 | 34 | yes |
+| Run | Die (um) | Util. | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Recovery WNS WC / BC (ps) | Removal WNS WC / BC (ps) | DRC | Antenna | Skew WC (ps) | Flow (min) | Closed |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| lk_csr | 42 x 42 | 50% | 7,087 | 0 | 258 / 750 | 67 / 23 | 1074 / 1272 | 88 / 39 | 0 | 0 | 23.1 | 14 | yes |
+| lk_power | 21 x 21 | 25% | 633 | 0 | 417 / 649 | 48 / 19 | 1358 / 1416 | 48 / 22 | 0 | 0 | 6.7 | 3 | yes |
+| lk_refresh | 78 x 78 | 22% | 10,784 | 0 | 7 / 509 | 84 / 21 | 999 / 1244 | 125 / 46 | 0 | 0 | 17.9 | 94 | yes |
+| lk_addr_map | 13 x 13 | 25% | 196 | 0 | 514 / 688 | 42 / 21 | none / none | none / none | 0 | 0 | - | 2 | yes |
+| lk_timing | 94 x 94 | 44% | 27,446 | 0 | -31 / 724 | 84 / 37 | 651 / 1073 | 188 / 66 | 0 | 0 | 23.3 | 88 | no |
+| lk_ras_migrate | 25 x 25 | 53% | 2,297 | 0 | 612 / 1084 | 56 / 24 | 1242 / 1341 | 81 / 39 | 0 | 0 | 9.8 | 12 | yes |
+| lk_ras_suspect_pc | 61 x 61 | 49% | 11,808 | 0 | 293 / 613 | 68 / 34 | 799 / 1130 | 142 / 47 | 0 | 0 | 18.8 | 75 | yes |
+| lk_axi_rd_split | 51 x 51 | 44% | 4,262 | 2 | 22 / 455 | 40 / 11 | 1070 / 1283 | 83 / 33 | 0 | 0 | 17.2 | 14 | yes |
+| lk_axi_wr_resp | 49 x 49 | 42% | 5,992 | 0 | 467 / 688 | 80 / 33 | 1014 / 1245 | 95 / 39 | 0 | 0 | 16.9 | 17 | yes |
 
-`lk_addr_map` has no registers, so it has no clock skew. `lk_phy_if` is laid out at 8% utilization,
-because its 2,540 pins need a die perimeter of about 245 um. Its run stops at the clock tree, where
-1,222 register inputs miss hold by up to 185 ps (the worst on the registered read data `rd_data_o`),
-and the repair stops at the resizer's default buffer limit (RSZ-0060) after 658 hold buffers. A hold
-repair with a higher buffer limit, or a floorplan with a shorter clock tree, is needed before that
-unit can close. `lk_timing` (27,686 instances after placement) was stopped in its first
-detailed-routing pass, so it has no result. Before that, setup slack at WC after global routing was
-+0.1 ps with estimated parasitics, and 1,879 buffers had repaired hold at the clock tree. The other
-units of the partition table have not been laid out.
+`lk_addr_map` has no registers, so it has no clock skew and no asynchronous clear. `lk_timing` misses
+setup by 30.7 ps at WC on a path from `row_cmd_i` through the status compares to `status_q[0]`, of which
+the hold buffers that the repair at the clock tree put on the input take about 450 ps: the input's minimum
+delay of 0 ps has to cover the clock tree's latency of 184 ps at the registers, and the same input then
+starts the longest setup path. The 2 x 2 `lk_xbar` with its spill store (23,805 cells and 4 macros after
+synthesis) reached detailed routing, where its process was ended twice by the machine running out of
+memory beside other jobs (peak 10.9 GB), so it has no result in this state. `lk_phy_if` is laid out at 8% utilization,
+because its 2,540 pins need a die perimeter of about 245 um, and it, `lk_ras_log`, `lk_ras_scrub`,
+`lk_axi_rob` and `lk_axi_wr_data` were not laid out with the timed reset. The other units of the
+partition table have not been laid out.
 
 ## Known issues
 
@@ -384,7 +395,8 @@ units of the partition table have not been laid out.
 | M37 has no proof | M37 (a generate loop in `lk_defect_score` that runs one pass past the end, whose pass writes one element past the end of `step` from reads past the end of `bad_one_i` and `bad_two_i`) is equivalent under the language rules, which drop a write past the end of an array, but no run here proves it. slang refuses the mutated file; with its index check relaxed (`-Wno-index-oob`) the cut proof passed in one work folder and failed in another, and two elaborations of the same mutated file in two folders were shown not equivalent to each other with the same SAT check, so the elaboration of that write is not defined and the earlier proof is withdrawn. `make equiv-M37` now fails at the mutant side's elaboration; listed in `dv/known_failures.txt`. |
 | Four formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10), `cbcache` (depth 14) and `xbar-spill` (depth 13) are bounded model checks, because their inductions stayed undecided for 600 s with yices, bitwuzla and ABC PDR, also with added invariants (sums of queued beats against held slots, list rules per slot), and ABC PDR ran out at 700 s on the spill store's order, ID and progress properties. Thirteen cycles cannot fill a 128-line spill store, so a full store is covered only by the unit bench and the random-stimulus run. Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). On a machine at a load of about 40, one `formal-cbcache` run timed out at 600 s, where it takes about 210 s otherwise. |
 | Three blocks miss 480 MHz in the full synthesis | The first whole `make synth` run gives the top -754.8 ps and the `lk_pc` glue -128.3 ps, both on the check-column invalidate handshake, whose fix in `lk_pc_check` has not been synthesized yet. `lk_defect` missed by 699.6 ps on the march engine's failing-column store. The second attempt writes a new column's tag a cycle after the allocation decision, which takes the store off the block's worst paths (+129.8 ps on its worst store path inside `ABC_AREA=1 make synth-lk_defect`, +807.8 ps alone); the first attempt, writing every column's tag into the next free entry, had left -469.8 ps. The block still misses by 794.4 ps (`ABC_AREA=1 make synth-lk_defect`, after floorplan), now in the slot pools, where an unbuffered inverter drives the queue macros' read address from `head_q` (6 endpoints, and -130.5 ps at the macros' `raddr_in`), with -94.3 ps from `reg_req_i` into the list store and -48.7 ps into `u_assign.fetch_region_q`. These are high-fanout nets that placement buffering may repair, which a layout run of the block must show. `lk_sched` is at -0.03 ps from `cfg_i`: `SCHED_CFG` takes effect in the cycle after its write by the register chapter, so a register at the scheduler's input would need `lk_csr` to present the next value, which was not done. |
-| Most units are not yet laid out | `make pnr` closed nine runs (`lk_csr`, `lk_power`, `lk_refresh`, `lk_addr_map`, `lk_ras_migrate`, `lk_ras_suspect_pc`, `lk_axi_rd_split`, `lk_axi_wr_resp` and the 2 x 2 `lk_xbar`; see Layout). `lk_axi_rob` stopped at the clock tree. `lk_phy_if` stops at the clock tree, where 1,222 register inputs miss hold by up to 185 ps and the hold repair stops at the resizer's buffer limit after 658 buffers. `lk_timing` was stopped in detailed routing to free the machine, so it has no result. The other sub-units of the partition have not been laid out, and no gate-level check has been run on the netlist of `lk_pc`. |
+| Most units are not yet laid out | With every unit's reset timed (recovery and removal at both corners), `make pnr` closed eight runs: `lk_csr`, `lk_power`, `lk_refresh`, `lk_addr_map`, `lk_ras_migrate`, `lk_ras_suspect_pc`, `lk_axi_rd_split` and `lk_axi_wr_resp` (Layout). The 2 x 2 `lk_xbar` with the spill store has no result: its detailed routing was ended twice by the machine running out of memory beside other jobs. `lk_phy_if`, `lk_ras_log`, `lk_ras_scrub`, `lk_axi_rob` and `lk_axi_wr_data` were not laid out with the timed reset, and the other sub-units of the partition have not been laid out. No gate-level check has been run on the netlist of `lk_pc`. |
+| `lk_timing` misses setup in layout | Two attempts: the layout before this state missed by 24.3 ps at WC from `row_cmd_i` to `status_q`, and with the status selected by the command late (+445.7 ps after synthesis, `make synth-lk_timing`) the routed unit misses by 30.7 ps at WC on the same kind of path (`make pnr-lk_timing`). About 450 ps of that path are hold buffers on the input, which the 0 ps minimum input delay needs against the clock tree's 184 ps of latency. Closing it needs fewer hold buffers on those inputs (a shorter clock tree) or less logic after them, and neither was tried. |
 | The scheduler is still the largest block | Decoding each entry's bank once (second attempt) cut `lk_sched_select` from 82,875 to 66,235 cells and `lk_sched_pick` from 44,447 to 28,420, with the same command choices in every test run. The pair compares of the 64 entries (about 12,200 cells) stay, because the group pick, the SID row pick and the maintenance hold mask by age. `lk_sched` as a whole was last synthesized before this change at 227,378 cells. `lk_cbcache` was not reworked. |
 | The closed-bank latency figure is a power-down wake | `tb-reduced-latency-s1` leaves power-down enabled (PD_IDLE 64), so each closed-bank sample finds the PC in power-down. The figure moved from 27 to 26 when the wake state ended a cycle earlier, from 26 to 28 when the scheduler staged the auxiliary request and registered `hold_i`, and back to 26 when `lk_power` presented PDX a cycle earlier and released the queue two cycles before tXP ends. An idle read to a closed bank of an active PC takes 7 + tRCD + 7 = 21 cycles by the microarchitecture chapter; that has not been measured. |
 | Files past the split size | `lk_ras.sv` (617 lines) and `lk_defect_core.sv` (610) are past 600 lines, but neither has more than 453 lines of logic, the second being mostly ports and instance wiring. `lk_pc.sv` has 715 lines, about 200 of them declarations. |
