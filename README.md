@@ -106,8 +106,10 @@ the Python package `galois` and runs `make ci`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Column slots used, streaming 64-byte reads (each port reads consecutive 64-byte lines from its own base, the bases drawn at random), 8 ports, 64 reads outstanding each, refresh on | at least 85% | 87.6% (worst PC), 87.6% mean | `make test` (`tb-full-perf-stream-s1`) |
-| Column slots used, uniform random reads over all banks, same load | at least 65% | 84.7% (worst PC), 85.5% mean | `make test` (`tb-full-perf-random-s1`) |
+| Column slots used, streaming 64-byte reads (each port reads consecutive 64-byte lines from its own base, the bases drawn at random), 8 ports, 64 reads outstanding each, refresh on | at least 85% | 99.2% (worst PC), 99.3% mean | `make test` (`tb-full-perf-stream-s1`) |
+| Same, bases fixed at lines 0x22C61E7, 0x2EDF0C, 0x1623BB7, 0x32A180D, 0x9AE15A, 0x1452314, 0xD78FB2 and 0x747F49, 12,000 cycles after 1,500 of warm-up | at least 85% | 99.0% (worst PC), 99.1% mean (84.7% with the group-low map) | `make test` (`tb-full-perf-stream-bases-s1`) |
+| Same, 16 draws of the bases, measured in turn | at least 85% on every draw | every draw met, worst 94.0%, on the RTL before the switch and `lk_timing` changes of this state | `make tb-perf-sweep` |
+| Column slots used, uniform random reads over all banks, same load | at least 65% | 84.7% (worst PC), 85.6% mean | `make test` (`tb-full-perf-random-s1`) |
 | Idle read to a closed bank, AR to first R beat, PHY latency excluded | at most 30 cycles | 26 (both builds; a power-down wake, see the known issues) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
 | Idle row-conflict read, same measure | at most 30 cycles | 29 (both builds) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
 | Switch throughput per PC, uniform random saturation, 8 x 8 | at least 90% | 90.8% requests, 94.4% responses (worst PC) | `make test` (`test-front-xbar`) |
@@ -120,8 +122,8 @@ the Python package `galois` and runs `make ci`.
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
 | March C- and erasure scan of one 1 MiB region, port always ready | none stated | 229,435 cycles (478 us) | `make test` (`test-march`) |
-| CI wall time, clean clone, eight cores | at most 30 minutes | met: 1,727 s, 12,126 CPU seconds (tests 7,012, mutants 4,546, lint 238, formal 219, elaboration 108), with all 106 mutant rows, the split re-profiling runs and the coverage merges; the summary's replay of that run estimates 1,715 s on eight cores, now that it holds every target behind the two testbench builds as the graph does (the run itself printed 1,611 s and 6,070 s) | `.ci/run` |
-| CI, the summary's estimate on two cores | under 5,000 s | not met: 6,071 s | `.ci/run` |
+| CI wall time, clean clone, eight cores | at most 30 minutes | not measured alone: 2,357 s with six jobs (`JOBS=6`) beside two layout runs, 11,726 CPU seconds (tests 7,325, mutants 3,820, formal 258, lint 224, elaboration 96), 987 passed, 0 failed and 4 known failures; the summary's replay of that run estimates 1,709 s on eight cores | `.ci/run` |
+| CI, the summary's estimate on two cores | under 5,000 s | not met: 5,867 s | `.ci/run` |
 
 The latency figures leave out samples whose SID was refreshing, which the test prints separately.
 
@@ -154,18 +156,18 @@ built.
 | common | 3 / 3, 100.0% | 6 / 6, 100.0% |
 | csr | 262 / 262, 100.0% | 97 / 97, 100.0% |
 | defect | 722 / 732, 98.6% | 614 / 627, 97.9% |
-| front | 352 / 352, 100.0% | 316 / 318, 99.4% |
+| front | 376 / 376, 100.0% | 346 / 348, 99.4% |
 | march | 126 / 126, 100.0% | 111 / 112, 99.1% |
 | pc | 383 / 383, 100.0% | 488 / 492, 99.2% |
 | ras | 374 / 376, 99.5% | 302 / 310, 97.4% |
-| sched | 531 / 531, 100.0% | 238 / 241, 98.8% |
-| all RTL | 3,007 / 3,019, 99.6% | 2,312 / 2,343, 98.7% |
+| sched | 581 / 581, 100.0% | 276 / 278, 99.3% |
+| all RTL | 3,081 / 3,093, 99.6% | 2,380 / 2,410, 98.8% |
 
-These figures are from the last clean-clone CI run. The register port reached every line once its
+These figures are from the last clean-clone CI run, which merged 148 files. The register port reached every line once its
 reset-value and write-mask functions assigned one result instead of returning from each case arm, which
 Verilator counts no coverage on.
 
-Functional coverage (`make fcov`, in CI): the merge of the 96 top-level results of the last run hits 219 of
+Functional coverage (`make fcov`, in CI): the merge of the 102 top-level results of the last run hits 219 of
 229 bins, and the 10 missed bins are listed with their reasons in `dv/coverage/fcov_unhit.csv`: seven
 timing rules that the refresh and power units can only approach one or two cycles past their bound,
 because they present their commands from flops, the check-column reclaim, which leaves no trace at the
@@ -192,9 +194,9 @@ Mutants (`make mutants`; deliberate test bugs, one RTL line each, applied to a c
 killed, proved equivalent, waived and surviving. Nine rows that had left the table because their lines
 were rewritten (M18, M19, M20, M30, M37, M47, M82, M83 and M87) came back with their original faults on
 the lines that now do their jobs (`dv/mutants/README.rst`). In the last clean-clone CI run 94 rows were
-killed, 9 proved equivalent by `make equiv-<row>` (M02, M03, M24, M29, M36, M37, M39, M40 and M73, the
-longest M29 in about 80 s), 2 waived (M49 and M75) and one survived (M68, listed in
-`dv/known_failures.txt` and the known issues). A mutant run sets `LK_STOP_ON_FAIL=1`, so each bench ends
+killed, 8 proved equivalent by `make equiv-<row>` (M02, M03, M24, M29, M36, M39, M40 and M73), 2 waived
+(M49 and M75), one survived (M68) and M37 has no proof, both listed in `dv/known_failures.txt` and the
+known issues. A mutant run sets `LK_STOP_ON_FAIL=1`, so each bench ends
 at the check that kills its row.
 Rows M91 to M106 were drawn to give the error log, scrub engine, migrator, pools, fill and boot flow at
 least three rows each. The PHY-interface bench kills M65 by timing the end of the init sequence, and
@@ -388,7 +390,7 @@ partition table have not been laid out.
 
 | Item | Reason |
 | --- | --- |
-| CI needs more than 5,000 s on two cores | The last clean-clone run of `.ci/run` took 1,727 s on eight cores and 12,126 CPU seconds, and the summary's replay estimates 6,071 s on two cores, where the CPU seconds alone set a floor of about 6,060 s. This attempt took M37's proof from 763 to 8 CPU seconds, ended every bench at its first failure in mutant runs, and cut the top-level testbench's own work a few percent, while the paced walks, the whole-window baseline and five new migration tests added about 1,000 CPU seconds of top-level tests. The longest remaining costs are the Verilator conversion of each mutant copy (20 to 50 s a row, never cached), the top-level testbenches' builds (about 1,070 s), the re-profiling runs (about 1,460 s) and `test-pc-smoke` (418 s). |
+| CI needs more than 5,000 s on two cores | The last clean-clone run of `.ci/run` ran with six jobs beside two layout runs and took 2,357 s and 11,726 CPU seconds; the summary's replay estimates 1,709 s on eight cores and 5,867 s on two, where the CPU seconds alone set a floor of about 5,860 s. Earlier attempts took M37's proof from 763 to 8 CPU seconds, ended every bench at its first failure in mutant runs, and cut the top-level testbench's own work a few percent. The longest remaining costs are the Verilator conversion of each mutant copy (20 to 50 s a row, never cached), the top-level testbenches' builds (about 1,320 CPU seconds), the re-profiling runs (about 1,540) and `test-pc-smoke` (586, with the new `lk_timing` bench). |
 | Degraded-region slot use is below its earlier figures | With the column-low default map, `make tb-ecc-bandwidth` measures 85.8% random and 93.7% streaming on a class-1 region and 87.3% and 94.7% on profile 0 (worst PC), against 89.1% and 99.8%, and 90.3% and 100.0%, with the group-low map. Before the map change, two attempts at class-1 random (the pipelined lookup, then the two-entry lookup window) had left it at 89.6% against 90.7% before the lookup acceptance was registered. The test's read IDs and refresh account for most of the new drop (Measured results); the test was not changed. |
 | Class-2 and class-3 streams stay below the data share of an uncached stream | Lending up to 8 host entries to fills (second attempt) lifted classes 2 and 3 to 73.6% and 55.6% of the slots streaming, all commands counted, near the bounds of 75% and 59% that the fills' activates set. Their data reads take about 49% and 28% of the slots, against 67% and 50% if every fill were free. What is left is the carve-out row that each fill opens in the neighbouring bank group. |
 | Two mutant rows are not killed | M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) is not equivalent to the original, but no bench sees it. Verilator reads zero there, which leaves every profile's row count unchanged. Under the language rules the whole sum is X, and with every undefined bit free in each cycle the cut check (`EQUIV_METHOD=cut EQUIV_UNDEF=anyseq dv/mutants/prove_equiv.sh M68`) fails on the next value of `mask_rows_q` and on nothing else: a value that changes between the cycles that capture two profiles' counts can change the choice. A bench would need a simulator that models that read, and the defect bench runs only in Verilator (Icarus refuses the package's struct assignment patterns). Listed in `dv/known_failures.txt`. M36 is proved equivalent (`make equiv-M36`, a guard check), and the PHY-interface bench kills M65 by timing the end of the init sequence. |
