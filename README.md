@@ -96,8 +96,8 @@ block, so the eight copies are converted and compiled once.
 
 Outside CI: `make mutants MUTANT_UNITS=<file>` runs the rows of the units listed in the file,
 `make tb-migrate`,
-`make tb-reprofile`, `make tb-reprofile-full`, `make tb-million-parts`, `make tb-ecc-bandwidth` and
-`make tb-boot-rates` run the long measurements, and `make model` runs the Murphi ordering models
+`make tb-reprofile`, `make tb-reprofile-full`, `make tb-million-parts`, `make tb-ecc-bandwidth`,
+`make tb-perf-sweep` and `make tb-boot-rates` run the long measurements, and `make model` runs the Murphi ordering models
 (installing the Debian package `rumur` if it is missing). `make synth-<unit>` and `make synth` run the
 OpenROAD flow on ASAP7 (see `syn/`). CI runs `.ci/run`, which installs the Debian package `ccache` and
 the Python package `galois` and runs `make ci`.
