@@ -261,54 +261,47 @@ random for classes 2 and 3. The activates that the fills add (a fill opens a car
 neighbouring bank group, and 4 activates fit in tFAW) set the bound that classes 2 and 3 now meet.
 
 Synthesis on ASAP7 at 480 MHz (`make synth`, full build, nested blocks with the ABC area script, after
-floorplan). The run covered the whole build, on the RTL before the lent fill entries, the intake queue's
-register file, the scheduler's bank decode and the `lk_timing` and invalidate changes of this state,
-whose unit figures follow the table. Cells are counted per instance, and a block used eight times counts
-eight times in the whole. Hold slack is taken before clock-tree synthesis with ideal clocks and unbuffered
-inputs, and is repaired at placement.
+floorplan), run on the RTL of this state. Cells are counted per instance, and a block used eight times
+counts eight times in the whole. Hold slack is taken before clock-tree synthesis with ideal clocks and
+unbuffered inputs, and is repaired at placement. Recovery and removal are timed on every asynchronous
+clear.
 
-| Block | Cells | Register-file macros | Setup WNS, WC / BC | Hold WNS, WC / BC | Worst setup path at WC |
-| --- | --- | --- | --- | --- | --- |
-| Top glue (`lk_hbmc`) | 3,883 | 0 | -754.8 ps / -395.8 ps | -50.0 ps / -50.0 ps | `u_defect/ccol_inval_slot_o` through `lk_pc` to `u_defect/ccol_inval_ready_i` |
-| `lk_pc` glue (x 8) | 195,658 | 65 | -128.3 ps / +377.1 ps | -50.0 ps / -50.0 ps | `ccol_inval_slot_i` to `u_check.u_cbcache.pin_q` |
-| `lk_sched` (x 8) | 227,378 | 0 | -0.03 ps / +754.6 ps | -18.9 ps / -10.0 ps | `cfg_i` to `u_dir.host_writes_q` |
-| `lk_ols_codec` (x 8) | 94,727 | 0 | +65.4 ps / +790.2 ps | -18.9 ps / -10.0 ps | `dec_profile_i` to `u_dec.corrected_q` |
-| `lk_timing` (x 8) | 24,719 | 0 | +283.3 ps / +905.6 ps | -18.9 ps / -10.0 ps | `timing_i` to `status_o` |
-| `lk_xbar` | 176,018 | 0 | +221.3 ps / +604.7 ps | -18.9 ps / -10.0 ps | `req_i` to `wr_credit_q` |
-| `lk_axi_port` (x 8) | 76,991 | 19 | +180.8 ps / +770.8 ps | -50.0 ps / -50.0 ps | `arsize_i` to `u_rob.extra_q` |
-| `lk_ras` | 111,723 | 0 | +349.6 ps / +594.8 ps | -18.9 ps / -10.0 ps | `defect_req_pc_i` to `maint_req_o` |
-| `lk_defect` | 287,954 | 205 | -699.6 ps / +662.7 ps | -7.5 ps / -4.3 ps | `u_store.s1_match_q` to `u_store.tag_q` in the march engine's failing-column store |
-| Whole build | 5,535,362 | 877 | | | |
+| Block | Cells | Register-file macros | Setup WNS, WC / BC | Hold WNS, WC / BC | Recovery / removal WNS at WC | Worst data path at WC |
+| --- | --- | --- | --- | --- | --- | --- |
+| Top glue (`lk_hbmc`) | 4,012 | 0 | -54,645.7 ps / -26,512.0 ps | -50.0 ps / -50.0 ps | -54,645.7 ps / +33,224.2 ps | reset net, see below; without it -330.8 ps / +368.3 ps, `u_ras/maint_req_o` to `g_pc[5].u_pc/maint_req_i` |
+| `lk_pc` glue (x 8) | 173,879 | 67 | -51.5 ps / +648.8 ps | -50.0 ps / -50.0 ps | +1,470.5 ps / -42.8 ps | `sched_cfg_i` to `u_sched/cfg_i`, and `u_timing/status_o` to `u_sched/block_bank_i` (-51.2 ps) |
+| `lk_sched` (x 8) | 199,872 | 0 | -56.2 ps / +719.9 ps | -42.8 ps / -25.8 ps | +1,470.5 ps / -42.8 ps | `block_bank_i` to `u_enq.grant_q`, and `cfg_i` to `u_dir.host_writes_q` (-51.5 ps) |
+| `lk_ols_codec` (x 8) | 94,727 | 0 | +65.4 ps / +790.2 ps | -28.2 ps / -16.9 ps | +1,473.8 ps / -28.2 ps | `dec_profile_i` to `u_dec.corrected_q` |
+| `lk_timing` (x 8) | 26,242 | 0 | +267.4 ps / +1,067.8 ps | -42.8 ps / -25.8 ps | +1,470.5 ps / -42.8 ps | `prior_q` to `grow_q` |
+| `lk_xbar` | 231,089 | 16 | +173.7 ps / +601.8 ps | -50.0 ps / -50.0 ps | +1,470.5 ps / -42.8 ps | `req_i` to `wr_credit_q` |
+| `lk_axi_port` (x 8) | 76,991 | 19 | +180.8 ps / +770.8 ps | -50.0 ps / -50.0 ps | +1,470.5 ps / -42.8 ps | `arsize_i` to `u_rob.extra_q` |
+| `lk_ras` | 111,353 | 0 | +376.3 ps / +613.8 ps | -42.8 ps / -25.8 ps | +1,470.5 ps / -42.8 ps | `defect_req_pc_i` to `maint_req_o` |
+| `lk_defect` | 284,891 | 205 | -794.4 ps / +701.2 ps | -42.8 ps / -25.8 ps | +1,470.5 ps / -42.8 ps | `u_core.g_pool[0].u_pool.head_q` to itself, through the slot pool's queue macros |
+| Whole build | 5,205,033 | 909 | | | | |
 
-The flow's report lists three worst paths per corner at the top, all on the invalidate handshake, and
-the worst path of each block above. The worst hold paths at the top are the AXI inputs (`s_araddr_i` to
-`g_port[0].u_port/araddr_i`, -50.0 ps at both corners).
+Inside each block the reset meets recovery with the 625 ps input budget, and removal fails by the
+library's removal time because the reset net is not yet buffered (the unit layouts close it, see Layout).
+At the top, the synchronizer's output drives the reset pins of the 27 block instances directly, and each
+block's timing model gives its `rst_ni` pin the whole unbuffered load of its clears (11,214.7 fF for
+`lk_pc` at WC), so the top's recovery and setup figures to those pins measure an unbuffered net of
+about 100 pF, not a reset tree. The top is not laid out, and neither a buffered nor a pipelined reset
+tree across the blocks has been built or timed. With the paths from the synchronizer set aside, the
+top misses by 330.8 ps at WC between blocks: `lk_ras` presents `maint_req_o` 1,067.1 ps after the clock
+and `lk_pc` needs 1,346.7 ps after its `maint_req_i`, so the two blocks use more of the cycle than
+their port budgets of 625 ps give the path between them. The top's worst hold paths are the AXI inputs
+(`s_araddr_i` to `g_port[0].u_port/araddr_i`, -50.0 ps at both corners), which placement repairs.
 
-The whole `make synth` has not been run since `syn/constraint.sdc` began to time every unit's `rst_ni`, so the table has no recovery or removal figures. The unit runs since then report both (`syn/report.py`). Before placement the reset net is unbuffered, so removal fails by about the library's removal time in every unit (-42.8 ps at WC in `lk_timing` and `lk_xbar`), and the hold repair at the clock tree closes it in every laid-out unit (Layout).
-
-Since that run, `lk_pc` registers the invalidate request before the cache compares the slot's rows, so
-`ccol_inval_ready_o` depends on no input of its cycle. That takes the top path and the `lk_pc` glue path
-of the table off the list, which the next `make synth` must confirm. Unit runs of this state (default
-mapping, after floorplan):
+Unit runs (default mapping, after floorplan) that the whole run does not show separately:
 
 | Unit | Cells before / after | Setup WNS at WC, before / after | Source |
 | --- | --- | --- | --- |
 | `lk_sched_select` | 82,875 / 66,235 | +642.0 ps / +479.9 ps | `make synth-lk_sched_select` |
 | `lk_sched_pick` | 44,447 / 28,420 | -162.4 ps / -156.4 ps, `entry_i` to `forward_done_o`, port to port | `syn/synth.sh lk_sched_pick` |
 | `lk_pc_host_in` | 25,175 / 4,747 (registers 4,287 / 501), macros 32 / 34 | | `make synth-lk_pc_host_in` |
-| `lk_timing` | 22,746 / 23,161 | +0.1 ps / +58.0 ps | `make synth-lk_timing` |
-| `lk_timing`, status selected by the command late | area 3,147 / 3,230 um2 | +64.9 ps (`row_cmd_i` to `status_q`) / +445.7 ps (`rule_q` to `grow_q`), +1,009.8 ps at BC | `make synth-lk_timing` |
-| `lk_xbar` with the spill store (8 x 8) | 181,341 / 237,133, 0 / 16 macros | +140.7 ps / +124.4 ps, +565.8 ps at BC | `make synth-lk_xbar` |
 | `lk_xbar` with the spill store (2 x 2) | 12,363 / 23,805, 0 / 4 macros | +662.4 ps / +623.8 ps, +734.4 ps at BC | `syn/synth.sh lk_xbar NUM_PORTS=2 NUM_PCS=2` |
-| `lk_defect_assign` | 9,252, 48 macros | +217 ps | `make synth-lk_defect_assign`, earlier state |
-| `lk_ras_suspect_pc` | 9,452 | +773 ps | `make synth-lk_ras_suspect_pc`, earlier state |
 | `lk_ras_migrate` | 1,318 / 1,622 (the paced walk's lead counter) | +788 ps / +700.5 ps, `pace_i` to `lead_q` | `make synth-lk_ras_migrate` |
 | `lk_defect_march_store` | 29,125 / 26,196 | +102.5 ps / +807.8 ps | `make synth-lk_defect_march_store` |
 | `lk_defect_march` | 74,226 / 71,775 | +366.6 ps / +19.1 ps, `u_store.s1_match_q` to `u_store.s2_idx_q` | `make synth-lk_defect_march` |
-| `lk_defect` (area mapping) | 287,954 / 284,891, 205 macros | -699.6 ps / -794.4 ps, now `u_core.g_pool[0].u_pool.head_q` | `ABC_AREA=1 make synth-lk_defect` (before: the whole `make synth`) |
-| `lk_csr` (8 x 8) | 4,184 | +574 ps | `make synth-lk_csr`, earlier state |
-| `lk_cbcache` | 120,086 | +52 ps | `make synth-lk_cbcache`, earlier state |
-| `lk_defect_select` | 86,332 | +970 ps | `make synth-lk_defect_select`, earlier state |
 
 ## Layout
 
@@ -343,15 +336,15 @@ sub-units have been laid out in this state (see the results below).
 | `lk_refresh` | 10,697 after layout | whole | small enough | yes |
 | `lk_phy_if` | 3,185 instances after placement | whole | small enough | no, not with the timed reset |
 | `lk_addr_map` | 196 after layout | whole, against a virtual clock | small enough | yes |
-| `lk_timing` | 24,719 | whole | small enough | routed, misses setup by 30.7 ps at WC |
-| `lk_ras` | 111,723 | `lk_ras_migrate` (1,318), `lk_ras_suspect_pc` (9,452), `lk_ras_log`, `lk_ras_scrub` | too large | `lk_ras_migrate` and `lk_ras_suspect_pc` |
+| `lk_timing` | 26,242 | whole | small enough | routed, misses setup by 30.7 ps at WC |
+| `lk_ras` | 111,353 | `lk_ras_migrate` (1,318), `lk_ras_suspect_pc` (9,452), `lk_ras_log`, `lk_ras_scrub` | too large | `lk_ras_migrate` and `lk_ras_suspect_pc` |
 | `lk_axi_port` | 76,991 | `lk_axi_rd_split` (3,423), `lk_axi_wr_resp` (5,934), `lk_axi_rob` (27,742), `lk_axi_wr_data` (37,588) | too large | `lk_axi_rd_split` and `lk_axi_wr_resp` |
-| `lk_xbar` | 237,133 at 8 x 8 (`make synth-lk_xbar`) | 2 ports x 2 PCs (`NUM_PORTS=2 NUM_PCS=2`), as in the reduced build | too large at 8 x 8, the reduced size keeps the VOQ, spill and iSLIP logic | no, detailed routing ran out of memory |
+| `lk_xbar` | 231,089 at 8 x 8 | 2 ports x 2 PCs (`NUM_PORTS=2 NUM_PCS=2`), as in the reduced build | too large at 8 x 8, the reduced size keeps the VOQ, spill and iSLIP logic | no, detailed routing ran out of memory |
 | `lk_ols_codec` | 94,727 | `lk_ols_enc`, `lk_ols_dec`, `lk_ols_route_table` | too large | no |
 | `lk_cbcache` | 120,086 | `lk_cbcache_array`, and the rest, which has no module of its own | too large | no |
-| `lk_pc` glue | 195,658 | its `lk_pc_*` units | too large | no |
-| `lk_sched` | 227,378 | its `lk_sched_*` units | too large | no |
-| `lk_defect` | 287,954 | `lk_defect_regs` and the units of `lk_defect_core` | too large | no |
+| `lk_pc` glue | 173,879 | its `lk_pc_*` units | too large | no |
+| `lk_sched` | 199,872 | its `lk_sched_*` units | too large | no |
+| `lk_defect` | 284,891 | `lk_defect_regs` and the units of `lk_defect_core` | too large | no |
 
 The sub-unit counts of `lk_axi_port` are from synthesis with the flow's default mapping (`make
 synth-<unit>`), the others from the synthesis results above.
@@ -396,10 +389,10 @@ partition table have not been laid out.
 | Two mutant rows are not killed | M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) is not equivalent to the original, but no bench sees it. Verilator reads zero there, which leaves every profile's row count unchanged. Under the language rules the whole sum is X, and with every undefined bit free in each cycle the cut check (`EQUIV_METHOD=cut EQUIV_UNDEF=anyseq dv/mutants/prove_equiv.sh M68`) fails on the next value of `mask_rows_q` and on nothing else: a value that changes between the cycles that capture two profiles' counts can change the choice. A bench would need a simulator that models that read, and the defect bench runs only in Verilator (Icarus refuses the package's struct assignment patterns). Listed in `dv/known_failures.txt`. M36 is proved equivalent (`make equiv-M36`, a guard check), and the PHY-interface bench kills M65 by timing the end of the init sequence. |
 | M37 has no proof | M37 (a generate loop in `lk_defect_score` that runs one pass past the end, whose pass writes one element past the end of `step` from reads past the end of `bad_one_i` and `bad_two_i`) is equivalent under the language rules, which drop a write past the end of an array, but no run here proves it. slang refuses the mutated file; with its index check relaxed (`-Wno-index-oob`) the cut proof passed in one work folder and failed in another, and two elaborations of the same mutated file in two folders were shown not equivalent to each other with the same SAT check, so the elaboration of that write is not defined and the earlier proof is withdrawn. `make equiv-M37` now fails at the mutant side's elaboration; listed in `dv/known_failures.txt`. |
 | Four formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10), `cbcache` (depth 14) and `xbar-spill` (depth 13) are bounded model checks, because their inductions stayed undecided for 600 s with yices, bitwuzla and ABC PDR, also with added invariants (sums of queued beats against held slots, list rules per slot), and ABC PDR ran out at 700 s on the spill store's order, ID and progress properties. Thirteen cycles cannot fill a 128-line spill store, so a full store is covered only by the unit bench and the random-stimulus run. Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). On a machine at a load of about 40, one `formal-cbcache` run timed out at 600 s, where it takes about 210 s otherwise. |
-| Three blocks miss 480 MHz in the full synthesis | The first whole `make synth` run gives the top -754.8 ps and the `lk_pc` glue -128.3 ps, both on the check-column invalidate handshake, whose fix in `lk_pc_check` has not been synthesized yet. `lk_defect` missed by 699.6 ps on the march engine's failing-column store. The second attempt writes a new column's tag a cycle after the allocation decision, which takes the store off the block's worst paths (+129.8 ps on its worst store path inside `ABC_AREA=1 make synth-lk_defect`, +807.8 ps alone); the first attempt, writing every column's tag into the next free entry, had left -469.8 ps. The block still misses by 794.4 ps (`ABC_AREA=1 make synth-lk_defect`, after floorplan), now in the slot pools, where an unbuffered inverter drives the queue macros' read address from `head_q` (6 endpoints, and -130.5 ps at the macros' `raddr_in`), with -94.3 ps from `reg_req_i` into the list store and -48.7 ps into `u_assign.fetch_region_q`. These are high-fanout nets that placement buffering may repair, which a layout run of the block must show. `lk_sched` is at -0.03 ps from `cfg_i`: `SCHED_CFG` takes effect in the cycle after its write by the register chapter, so a register at the scheduler's input would need `lk_csr` to present the next value, which was not done. |
+| Four blocks miss 480 MHz in the full synthesis | In the whole `make synth` of this state (Measured results), the invalidate handshake that had left the top at -754.8 ps and the `lk_pc` glue at -128.3 ps no longer appears. The top misses by 54,645.7 ps on the paths from its reset synchronizer to the blocks' reset pins, which the timing models give the whole unbuffered load of each block's clears; no reset tree across the blocks has been built or timed, and the top is not laid out. Without those paths the top misses by 330.8 ps from `lk_ras` (`maint_req_o`, 1,067.1 ps after the clock) to `lk_pc` (1,346.7 ps after `maint_req_i`), because the port budgets of 625 ps do not add up to a cycle between two blocks that each use more than that; no block was changed for it. `lk_sched` misses by 56.2 ps from `block_bank_i` (the status of `lk_timing`) to `u_enq.grant_q` and by 51.5 ps from `cfg_i`, where `SCHED_CFG` takes effect in the cycle after its write by the register chapter, so a register at the scheduler's input would need `lk_csr` to present the next value, which was not done; the `lk_pc` glue misses by 51.5 ps on the same two inputs. `lk_defect` missed by 699.6 ps on the march engine's failing-column store. The second attempt writes a new column's tag a cycle after the allocation decision, which takes the store off the block's worst paths (+807.8 ps in `make synth-lk_defect_march_store`); the first attempt, writing every column's tag into the next free entry, had left -469.8 ps. The block still misses by 794.4 ps in the slot pools, where an unbuffered inverter drives the queue macros' read address from `head_q`. These are high-fanout nets that placement buffering may repair, which a layout run of the block must show. |
 | Most units are not yet laid out | With every unit's reset timed (recovery and removal at both corners), `make pnr` closed eight runs: `lk_csr`, `lk_power`, `lk_refresh`, `lk_addr_map`, `lk_ras_migrate`, `lk_ras_suspect_pc`, `lk_axi_rd_split` and `lk_axi_wr_resp` (Layout). The 2 x 2 `lk_xbar` with the spill store has no result: its detailed routing was ended twice by the machine running out of memory beside other jobs. `lk_phy_if`, `lk_ras_log`, `lk_ras_scrub`, `lk_axi_rob` and `lk_axi_wr_data` were not laid out with the timed reset, and the other sub-units of the partition have not been laid out. No gate-level check has been run on the netlist of `lk_pc`. |
 | `lk_timing` misses setup in layout | Two attempts: the layout before this state missed by 24.3 ps at WC from `row_cmd_i` to `status_q`, and with the status selected by the command late (+445.7 ps after synthesis, `make synth-lk_timing`) the routed unit misses by 30.7 ps at WC on the same kind of path (`make pnr-lk_timing`). About 450 ps of that path are hold buffers on the input, which the 0 ps minimum input delay needs against the clock tree's 184 ps of latency. Closing it needs fewer hold buffers on those inputs (a shorter clock tree) or less logic after them, and neither was tried. |
-| The scheduler is still the largest block | Decoding each entry's bank once (second attempt) cut `lk_sched_select` from 82,875 to 66,235 cells and `lk_sched_pick` from 44,447 to 28,420, with the same command choices in every test run. The pair compares of the 64 entries (about 12,200 cells) stay, because the group pick, the SID row pick and the maintenance hold mask by age. `lk_sched` as a whole was last synthesized before this change at 227,378 cells. `lk_cbcache` was not reworked. |
+| The scheduler is still the largest block | Decoding each entry's bank once (second attempt) cut `lk_sched_select` from 82,875 to 66,235 cells and `lk_sched_pick` from 44,447 to 28,420, with the same command choices in every test run. The pair compares of the 64 entries (about 12,200 cells) stay, because the group pick, the SID row pick and the maintenance hold mask by age. `lk_sched` as a whole fell from 227,378 to 199,872 cells in the whole `make synth`. `lk_cbcache` was not reworked. |
 | The closed-bank latency figure is a power-down wake | `tb-reduced-latency-s1` leaves power-down enabled (PD_IDLE 64), so each closed-bank sample finds the PC in power-down. The figure moved from 27 to 26 when the wake state ended a cycle earlier, from 26 to 28 when the scheduler staged the auxiliary request and registered `hold_i`, and back to 26 when `lk_power` presented PDX a cycle earlier and released the queue two cycles before tXP ends. An idle read to a closed bank of an active PC takes 7 + tRCD + 7 = 21 cycles by the microarchitecture chapter; that has not been measured. |
 | Files past the split size | `lk_ras.sv` (617 lines) and `lk_defect_core.sv` (610) are past 600 lines, but neither has more than 453 lines of logic, the second being mostly ports and instance wiring. `lk_pc.sv` has 715 lines, about 200 of them declarations. |
 | The defect unit carries its own check-column encoder and decoder | The maintenance path has no check-column mode, so `lk_defect_xfer` encodes and decodes the erasure lists itself. A check-column mode in the PC would save that area. |
