@@ -26,7 +26,7 @@ test-pc-smoke-build: $(PC_SMOKE_BINS)
 
 # Build one bench; a failed build stops the target, so a mutant that does not build is never a kill
 define pc_smoke_bench
-$(PC_SMOKE_BUILD)/$(1)/tb_$(1): $(PC_SMOKE_SRC_$(1)) dv/pc_smoke/tb_dram.svh rtl/common/lk_assert.svh
+$(PC_SMOKE_BUILD)/$(1)/tb_$(1): $(PC_SMOKE_SRC_$(1)) dv/pc_smoke/tb_dram.svh dv/pc_smoke/tb_util.svh rtl/common/lk_assert.svh
 	@mkdir -p $$(@D)
 	@echo "pc_smoke: building tb_$(1) in $$(@D)"
 	@$$(VERILATOR) $(PC_SMOKE_VFLAGS) --top-module tb_$(1) -Mdir $$(@D) -o tb_$(1) $(PC_SMOKE_SRC_$(1)) \

@@ -162,6 +162,7 @@ module tb_pc;
   int                             failed;
 
   `include "tb_dram.svh"
+  `include "tb_util.svh"
 
 lk_pc u_dut (
       .clk_i             (clk),
@@ -225,13 +226,6 @@ lk_pc u_dut (
 
   initial clk = 0;
   always #1 clk = ~clk;
-
-  function automatic int unsigned rand_next();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
 
   function automatic logic [AXI_DATA_W-1:0] rand_line();
     logic [AXI_DATA_W-1:0] line;
@@ -700,17 +694,6 @@ lk_pc u_dut (
     end
   end
 
-  task automatic check(string name, bit ok, string detail);
-    if (ok) begin
-      passed++;
-      $display("PASS %s (%s)", name, detail);
-    end else begin
-      failed++;
-      $display("FAIL %s (%s)", name, detail);
-      stop_here();
-    end
-  endtask
-
   task automatic wait_idle(int limit);
     int n;
     n = 0;
@@ -879,7 +862,13 @@ lk_pc u_dut (
     apply_req = 0;
     sched_cfg = SCHED_CFG_DEFAULT;
     refresh_cfg = REFRESH_CFG_DEFAULT;
-    power_cfg = '{pd_enable: 1'b0, sr_enable: 1'b0, pd_idle: 16'd100, sr_idle: 20'd3000, ccol_idle: 16'd256};
+    power_cfg = '{
+        pd_enable: 1'b0,
+        sr_enable: 1'b0,
+        pd_idle: 16'd100,
+        sr_idle: 20'd3000,
+        ccol_idle: 16'd256
+    };
     map_cfg = MAP_CFG_DEFAULT;
     ecc_cfg = '0;
     for (int p = 0; p < NUM_PROFILES; p++) ecc_cfg.masks[p] = PROFILE0_MASK;
@@ -1372,7 +1361,13 @@ lk_pc u_dut (
           "errors %0d, violations %0d, apply took %0d cycles", errors, model_errors, ack_wait));
 
     $display("pc: power-down and self-refresh between bursts");
-    power_cfg = '{pd_enable: 1'b1, sr_enable: 1'b1, pd_idle: 16'd100, sr_idle: 20'd3000, ccol_idle: 16'd256};
+    power_cfg = '{
+        pd_enable: 1'b1,
+        sr_enable: 1'b1,
+        pd_idle: 16'd100,
+        sr_idle: 20'd3000,
+        ccol_idle: 16'd256
+    };
     for (int k = 0; k < 6; k++) begin
       traffic = 1;
       run(500 + int'(rand_next() % 1000));

@@ -99,12 +99,7 @@ module tb_phy_if;
     $fatal(1, "tb_phy_if: watchdog");
   end
 
-  function automatic int unsigned rand_next();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
+  `include "tb_util.svh"
 
   function automatic logic [AXI_DATA_W-1:0] rand_line();
     logic [AXI_DATA_W-1:0] line;
@@ -219,17 +214,6 @@ module tb_phy_if;
       wsb   <= SIDEBAND_W'(rand_next());
     end
   end
-
-  task automatic check(string name, bit ok, string detail);
-    if (ok) begin
-      passed++;
-      $display("PASS %s (%s)", name, detail);
-    end else begin
-      failed++;
-      $display("FAIL %s (%s)", name, detail);
-      stop_here();
-    end
-  endtask
 
   // Run one hold handshake through the PHY-update or the quiesce port
   task automatic hold_round(bit use_upd, output int ack_after);

@@ -63,6 +63,7 @@ module tb_power;
   int                 failed;
 
   `include "tb_dram.svh"
+  `include "tb_util.svh"
 
 lk_power u_dut (
       .clk_i        (clk),
@@ -89,13 +90,6 @@ lk_power u_dut (
   assign req_ready = ack_q;
   assign wake = arrive || race_q;
   assign queue_empty = (work == 0);
-
-  function automatic int unsigned rand_next();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
 
   // Stand in for the scheduler: stage each request and answer it a cycle later, and serve queued
   // work with ACT and RD, leaving rows open
@@ -151,7 +145,7 @@ lk_power u_dut (
       col_n = '{cmd: COL_NOP, bank: '0, col: '0};
 
       // Fire the staged command, then take a new request into an empty stage
-      fire = stage_valid && !hold_q && !aux_clash(stage, row_q, col_q) && aux_ok(stage, tim_q);
+      fire  = stage_valid && !hold_q && !aux_clash(stage, row_q, col_q) && aux_ok(stage, tim_q);
       if (fire) row_n = '{cmd: stage.cmd, bank: stage.bank, row: stage.row};
       take = req_valid && !stage_valid && !aux_clash(req, row_q, col_q);
       ack_q <= take;
@@ -240,17 +234,6 @@ lk_power u_dut (
     arrive = 0;
   endtask
 
-  task automatic check(string name, bit ok, string detail);
-    if (ok) begin
-      passed++;
-      $display("PASS %s (%s)", name, detail);
-    end else begin
-      failed++;
-      $display("FAIL %s (%s)", name, detail);
-      stop_here();
-    end
-  endtask
-
   initial begin
     int gap;
     $assertoff;
@@ -259,7 +242,13 @@ lk_power u_dut (
     rng = SEED;
     tp = TIMING_DEFAULT;
     temp = 2'd0;
-    cfg = '{pd_enable: 1'b1, sr_enable: 1'b1, pd_idle: 16'(PD_IDLE), sr_idle: 20'(SR_IDLE), ccol_idle: 16'd256};
+    cfg = '{
+        pd_enable: 1'b1,
+        sr_enable: 1'b1,
+        pd_idle: 16'(PD_IDLE),
+        sr_idle: 20'(SR_IDLE),
+        ccol_idle: 16'd256
+    };
     rst_n = 0;
     $asserton;
 
@@ -321,12 +310,12 @@ lk_power u_dut (
     clean = 0;
     arrive_once();
     repeat (int'(SR_IDLE) + 2000) @(negedge clk);
-    check("no_self_refresh_while_dirty", model_errors == 0 && sre_count == 0 && pde_count >= 1, $sformatf(
-          "violations %0d, SRE %0d, PDE %0d", model_errors, sre_count, pde_count));
+    check("no_self_refresh_while_dirty", model_errors == 0 && sre_count == 0 && pde_count >= 1,
+          $sformatf("violations %0d, SRE %0d, PDE %0d", model_errors, sre_count, pde_count));
     clean = 1;
     repeat (200) @(negedge clk);
-    check("self_refresh_once_clean", model_errors == 0 && sre_count == 1 && state == PWR_SREF, $sformatf(
-          "violations %0d, SRE %0d, state %0d", model_errors, sre_count, state));
+    check("self_refresh_once_clean", model_errors == 0 && sre_count == 1 && state == PWR_SREF,
+          $sformatf("violations %0d, SRE %0d, state %0d", model_errors, sre_count, state));
 
     $display("power: enable dropped while powered down");
     restart();

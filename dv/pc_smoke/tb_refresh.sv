@@ -57,6 +57,7 @@ module tb_refresh;
   int                           failed;
 
   `include "tb_dram.svh"
+  `include "tb_util.svh"
 
 lk_refresh u_dut (
       .clk_i         (clk),
@@ -83,13 +84,6 @@ lk_refresh u_dut (
   always #1 clk = ~clk;
 
   assign req_ready = ack_q;
-
-  function automatic int unsigned rand_next();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
 
   function automatic int pick_pending();
     int b;
@@ -269,17 +263,6 @@ lk_refresh u_dut (
     block_all = 0;
     pending = kept;
     pending[bank] = 1'b1;
-  endtask
-
-  task automatic check(string name, bit ok, string detail);
-    if (ok) begin
-      passed++;
-      $display("PASS %s (%s)", name, detail);
-    end else begin
-      failed++;
-      $display("FAIL %s (%s)", name, detail);
-      stop_here();
-    end
   endtask
 
   function automatic string summary();
@@ -484,12 +467,17 @@ lk_refresh u_dut (
       run(3000 - lat);
       check($sformatf("switch_at_urgency_%0d", offset),
             model_errors == 0 && owed_peak <= 8 && refab_count > refabs_before, $sformatf(
-            "%s, bank 5 owed %0d at the switch, first REFAB after %0d cycles", summary(), owed_at_switch, lat));
+            "%s, bank 5 owed %0d at the switch, first REFAB after %0d cycles",
+            summary(),
+            owed_at_switch,
+            lat
+            ));
     end
     check("switch_at_urgency_reached", switched_urgent > 0, $sformatf(
           "%0d of 12 switches found bank 5 urgent", switched_urgent));
 
-    $display("refresh: busy banks after a power-down wake and a timing apply, then an all-bank switch");
+    $display(
+        "refresh: busy banks after a power-down wake and a timing apply, then an all-bank switch");
     switched_urgent = 0;
     for (int offset = 0; offset < 24; offset += 2) begin
       restart('{enable: 1'b1, mode: REF_PER_BANK}, 2'd3);

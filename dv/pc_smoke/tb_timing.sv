@@ -44,6 +44,7 @@ module tb_timing;
   longint                          exit_at;
 
   `include "tb_dram.svh"
+  `include "tb_util.svh"
 
 lk_timing u_dut (
       .clk_i    (clk),
@@ -57,13 +58,6 @@ lk_timing u_dut (
 
   initial clk = 0;
   always #1 clk = ~clk;
-
-  function automatic int unsigned rand_next();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
 
   function automatic int rand_range(int low, int high);
     return low + int'(rand_next() % (high - low + 1));
@@ -258,17 +252,6 @@ lk_timing u_dut (
       col_q <= col_n;
     end
   end
-
-  task automatic check(string name, bit ok, string detail);
-    if (ok) begin
-      passed++;
-      $display("PASS %s (%s)", name, detail);
-    end else begin
-      failed++;
-      $display("FAIL %s (%s)", name, detail);
-      stop_here();
-    end
-  endtask
 
   // Run one set from reset
   task automatic run_set(string name, timing_t values);

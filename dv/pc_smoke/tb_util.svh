@@ -1,0 +1,23 @@
+// Random source and checks for the PC benches
+
+// The including bench declares rng, passed and failed, and provides stop_here.
+
+// Step the 32-bit xorshift generator
+function automatic int unsigned rand_next();
+  rng ^= rng << 13;
+  rng ^= rng >> 17;
+  rng ^= rng << 5;
+  return rng;
+endfunction
+
+// Count and print one named check
+task automatic check(string name, bit ok, string detail);
+  if (ok) begin
+    passed++;
+    $display("PASS %s (%s)", name, detail);
+  end else begin
+    failed++;
+    $display("FAIL %s (%s)", name, detail);
+    stop_here();
+  end
+endtask
