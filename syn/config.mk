@@ -80,9 +80,9 @@ export CTS_CLUSTER_DIAMETER = 20
 endif
 
 # Let the hold repair at the clock tree add buffers past the resizer's limit of 20% of the instances
-# in the units where most registers take an input directly, because each of those needs at least one
-# hold buffer and the stock repair stops with RSZ-0060 before it is done
-ifneq ($(filter lk_phy_if lk_ras_suspect_pc lk_xbar,$(DESIGN_NAME)),)
+# in the units where most registers or register-file write ports take an input directly, because each
+# of those needs at least one hold buffer and the stock repair stops with RSZ-0060 before it is done
+ifneq ($(filter lk_axi_rob lk_axi_wr_data lk_phy_if lk_ras_suspect_pc lk_xbar,$(DESIGN_NAME)),)
 export PRE_CTS_TCL = $(syn_dir)/lk_cts_hold.tcl
 endif
 
@@ -90,7 +90,7 @@ endif
 # directly, which the platform's ban of every xp cell also removes. Against the 0 ps minimum input
 # delay, each such register needs the clock tree's latency in added delay. One HB4xp67 gives about
 # three times the delay of BUFx2, so the hold repair stays within its buffer limit in lk_ras_log.
-ifneq ($(filter lk_phy_if lk_ras_log lk_ras_suspect_pc lk_xbar,$(DESIGN_NAME)),)
+ifneq ($(filter lk_axi_rob lk_axi_wr_data lk_phy_if lk_ras_log lk_ras_suspect_pc lk_xbar,$(DESIGN_NAME)),)
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp2*_ASAP7* *xp33*_ASAP7* *xp5*_ASAP7* *xp75*_ASAP7* \
   INVxp67* NAND2xp67* NOR2xp67* AOI31xp67* OAI31xp67* SDF* ICG*
 endif
