@@ -77,6 +77,7 @@ void AxiMaster::reset() {
   wdata_.clear();
   read_ids_.clear();
   write_ids_.clear();
+  write_id_done_.clear();
   ar_txn_ = aw_txn_ = w_txn_ = r_txn_ = nullptr;
   wvalid_ = false;
   ar_gap_ = aw_gap_ = 0;
@@ -186,38 +187,62 @@ int64_t AxiMaster::allowed(const Txn& t, int64_t cycle) const {
          stall;
 }
 
+// Take the counters of the bound's terms at its start
+void AxiMaster::start_bound(Txn& t) {
+  t.stall_cycles = t.write ? b_stall_ : r_stall_;
+  for (int pc = 0; pc < 8; pc++) {
+    if (acks_of) t.acks_at_start[pc] = acks_of(pc);
+    if (maint_of) t.maint_at_start[pc] = maint_of(pc);
+  }
+}
+
+// Start a read's bound at its AR handshake, which is never later than the chapter's start. Start a write's
+// at the later of its AW handshake and the completion of the older write of its ID, as the chapter gives,
+// but never later than its last W beat.
+int64_t AxiMaster::bound_start(const Txn& t) const {
+  if (!t.write) return t.addr_cycle;
+  auto it = write_id_done_.find(t.id);
+  const int64_t chapter = it == write_id_done_.end() ? t.addr_cycle : std::max(t.addr_cycle, it->second);
+  if (t.last_w_cycle == kNever) return chapter;
+  return std::min(chapter, std::max(t.addr_cycle, t.last_w_cycle));
+}
+
 void AxiMaster::complete(const TxnPtr& t, int64_t cycle) {
   t->done_cycle = cycle;
-  const int64_t start = t->write ? std::max(t->addr_cycle, t->last_w_cycle) : t->addr_cycle;
+  const int64_t start = bound_start(*t);
   const int64_t elapsed = cycle - start;
   const int64_t bound = allowed(*t, cycle);
   worst_elapsed_ = std::max(worst_elapsed_, elapsed);
   worst_bound_use_ = std::max(worst_bound_use_, double(elapsed) / double(bound));
   if (elapsed > bound)
-    TB_FAIL("port %d id %d %s %llu addr %09llx len %d: completed after %lld cycles, bound %lld", port_, t->id,
-            t->write ? "write" : "read", (unsigned long long)t->uid, (unsigned long long)t->addr, t->len + 1,
-            (long long)elapsed, (long long)bound);
+    TB_FAIL("port %d id %d %s %llu addr %09llx len %d: completed after %lld cycles from cycle %lld, bound %lld",
+            port_, t->id, t->write ? "write" : "read", (unsigned long long)t->uid, (unsigned long long)t->addr,
+            t->len + 1, (long long)elapsed, (long long)start, (long long)bound);
   else
     Report::get().pass_check();
   if (t->write) writes_done_++;
   else reads_done_++;
+
+  if (t->write) write_id_done_[t->id] = cycle;
 }
 
 void AxiMaster::check_bound(int64_t cycle) {
   auto check = [&](const std::map<int, std::deque<TxnPtr>>& ids) {
-    for (const auto& [id, list] : ids)
+    for (const auto& [id, list] : ids) {
       for (const TxnPtr& t : list) {
-        const int64_t start = t->write ? std::max(t->addr_cycle, t->last_w_cycle) : t->addr_cycle;
-        if (start == kNever) continue;
-        if (!t->bound_reported && cycle - start > allowed(*t, cycle)) {
-          t->bound_reported = true;
-          TB_FAIL("port %d id %d %s %llu addr %09llx len %d: not complete %lld cycles after its %s handshake at "
-                  "cycle %lld (%d beats returned), past the completion bound",
-                  port_, id, t->write ? "write" : "read", (unsigned long long)t->uid, (unsigned long long)t->addr,
-                  t->len + 1, (long long)(cycle - start), t->write ? "last W" : "AR", (long long)start,
-                  t->r_received);
-        }
+      if (t->addr_cycle == kNever) continue;
+      const int64_t start = bound_start(*t);
+      if (t->bound_reported || cycle - start <= allowed(*t, cycle)) continue;
+      t->bound_reported = true;
+      const char* from = start > t->addr_cycle ? "the completion of the older write of its ID or its last W beat"
+                         : t->write             ? "its AW handshake"
+                                                : "its AR handshake";
+      TB_FAIL("port %d id %d %s %llu addr %09llx len %d: not complete %lld cycles after %s at cycle %lld "
+              "(%d W beats sent, %d R beats returned), past the completion bound",
+              port_, id, t->write ? "write" : "read", (unsigned long long)t->uid, (unsigned long long)t->addr,
+              t->len + 1, (long long)(cycle - start), from, (long long)start, t->w_sent, t->r_received);
       }
+    }
   };
   check(read_ids_);
   check(write_ids_);
@@ -263,11 +288,7 @@ void AxiMaster::sample(int64_t cycle, const AxiIn& in, const AxiOut& out) {
   if (in.arvalid && out.arready) {
     const TxnPtr t = ar_txn_;
     t->addr_cycle = cycle;
-    t->stall_cycles = r_stall_;
-    for (int pc = 0; pc < 8; pc++) {
-      if (acks_of) t->acks_at_start[pc] = acks_of(pc);
-      if (maint_of) t->maint_at_start[pc] = maint_of(pc);
-    }
+    start_bound(*t);
     fcov.axi_burst(false, t->burst, t->size, t->len);
     fcov.axi_id(false, read_ids_.count(t->id) != 0);
     if (on_addr) on_addr(*t);
@@ -284,11 +305,7 @@ void AxiMaster::sample(int64_t cycle, const AxiIn& in, const AxiOut& out) {
     t->addr_cycle = cycle;
     t->w_before_aw = t->w_sent;
     t->seq = aw_seq_++;
-    t->stall_cycles = b_stall_;
-    for (int pc = 0; pc < 8; pc++) {
-      if (acks_of) t->acks_at_start[pc] = acks_of(pc);
-      if (maint_of) t->maint_at_start[pc] = maint_of(pc);
-    }
+    start_bound(*t);
     fcov.axi_burst(true, t->burst, t->size, t->len);
     fcov.axi_id(true, write_ids_.count(t->id) != 0);
     if (on_addr) on_addr(*t);

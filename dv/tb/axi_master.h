@@ -96,6 +96,8 @@ class AxiMaster {
   TxnPtr next_w_txn();
   void complete(const TxnPtr& t, int64_t cycle);
   int64_t allowed(const Txn& t, int64_t cycle) const;
+  void start_bound(Txn& t);
+  int64_t bound_start(const Txn& t) const;
 
   int port_;
   RefModel& ref_;
@@ -106,6 +108,8 @@ class AxiMaster {
   std::deque<TxnPtr> wdata_;   // waiting for W beats, AW order
   std::map<int, std::deque<TxnPtr>> read_ids_;
   std::map<int, std::deque<TxnPtr>> write_ids_;
+  // Completion cycle of the last burst of each ID, where the bound of the next one can start
+  std::map<int, int64_t> write_id_done_;
   TxnPtr ar_txn_, aw_txn_, w_txn_, r_txn_;
   bool bready_ = false;
   bool rready_ = false;

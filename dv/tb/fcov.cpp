@@ -29,6 +29,7 @@ const RuleBin kRuleBins[] = {
     {"tRP (PRE to REFPB, same bank)", "tRP.PRE_to_REFPB"},
     {"tRP (PRE to REFAB, any bank)", "tRP.PRE_to_REFAB"},
     {"tRP (PRE to SRE, any bank)", "tRP.PRE_to_SRE"},
+    {"tRP (PRE to PDE, any bank)", "tRP.PRE_to_PDE"},
     {"tRTP (RD to PRE, same bank)", "tRTP"},
     {"WL+1+tWR (WR to PRE, same bank)", "tWR"},
     {"tCCD_L (column to column, same group)", "tCCD_L"},
@@ -213,6 +214,13 @@ void Fcov::rule_spacing(const char* rule, int64_t slack) {
   auto& [least, spacings] = closest_[index];
   least = spacings == 0 ? slack : std::min(least, slack);
   spacings++;
+}
+
+bool Fcov::closest(const std::string& name, int64_t& slack) const {
+  auto it = index_.find(name);
+  if (it == index_.end() || closest_[it->second].second == 0) return false;
+  slack = closest_[it->second].first;
+  return true;
 }
 
 void Fcov::print_closest() const {

@@ -22,6 +22,8 @@ class Fcov {
   // Record a legal spacing of a timing rule of the checker, keyed by the rule's string literal, by its cycles
   // past the bound; a spacing at the bound hits the rule's bin
   void rule_spacing(const char* rule, int64_t slack);
+  // Smallest slack seen of a rule bin; false when the rule never saw a legal spacing
+  bool closest(const std::string& name, int64_t& slack) const;
   // Print the closest spacing of every rule that was seen but never at its bound
   void print_closest() const;
 

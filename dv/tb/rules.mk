@@ -52,8 +52,11 @@ TB_REDUCED_TESTS += slot_move_pools_off:1 zero_fill_after_traffic:1 idle_writeba
   size_above_64:1
 # Power-down entry after a precharge and short exit spacings
 TB_REDUCED_TESTS += pde_after_precharge:1 short_power_exits:1
+# Degraded regions through a reset, span windows over lines never written
+TB_REDUCED_TESTS += ecc_reset_degraded_spans:1
 # PHY-update stall of one PC under load on every PC
 TB_REDUCED_TESTS += update_stall_other_pcs:1
+TB_REDUCED_TESTS += update_stall_long_bursts:1
 TB_FULL_TESTS := random:1 slverr_burst:1 reset_mid_traffic:1 latency:1 perf_stream:1 perf_random:1
 TB_FULL_TESTS += perf_stream_bases:1
 TB_FULL_TESTS += update_stall_other_pcs:1

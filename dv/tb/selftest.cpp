@@ -11,6 +11,7 @@
 
 #include "addr_map.h"
 #include "axi_master.h"
+#include "fcov.h"
 #include "ref_model.h"
 #include "stack.h"
 #include "timing_check.h"
@@ -162,6 +163,33 @@ void timing_rules() {
          "tRP (PRE to REFPB");
   expect("tRTP",
          run_checker(Script().row(T, kAct, 0, 1).col(T + 14, kRd, 0).row(T + 16, kPre, 0), T + 40), "tRTP");
+
+  // Place a PDE one cycle inside tRP and exactly at tRP after each kind of precharge
+  {
+    struct Precharge {
+      const char* name;
+      Script script;
+      int64_t closes;
+    };
+    const Precharge precharges[] = {
+        {"PRE", Script().row(T, kAct, 0, 1).row(T + 16, kPre, 0), T + 16},
+        {"PREA", Script().row(T, kAct, 0, 1).row(T + 4, kAct, 20, 1).row(T + 20, kPrea), T + 20},
+        {"RDA", Script().row(T, kAct, 0, 1).col(T + 7, kRda, 0), std::max(T + p.ras, T + 7 + p.rtp)},
+        {"WRA", Script().row(T, kAct, 0, 1).col(T + 7, kWra, 0), std::max(T + p.ras, T + 7 + p.wl + 1 + p.wr)},
+    };
+    for (const Precharge& pre : precharges) {
+      const std::string name = std::string("tRP ") + pre.name + " to PDE";
+      Script early = pre.script;
+      expect(name + " one cycle short", run_checker(early.row(pre.closes + p.rp - 1, kPde), T + 60),
+             "tRP (PRE to PDE");
+      const int64_t hits = Fcov::get().count("timing_at_bound.tRP.PRE_to_PDE");
+      Script exact = pre.script;
+      expect(name + " at the bound", run_checker(exact.row(pre.closes + p.rp, kPde), T + 60), "");
+      const int64_t counted = Fcov::get().count("timing_at_bound.tRP.PRE_to_PDE") - hits;
+      result(name + " at the bound hits its coverage bin", counted == 1, std::to_string(counted) + " hits");
+    }
+  }
+
   expect("WL+1+tWR", run_checker(Script().row(T, kAct, 0, 1).col(T + 7, kWr, 0).row(T + 19, kPre, 0), T + 40),
          "WL+1+tWR");
   expect("tCCD_L",
@@ -775,6 +803,91 @@ void address_map() {
 }
 
 
+// One manager against a slave that holds WREADY low until a set cycle and answers each burst at a set cycle
+struct BoundSlave {
+  int64_t wready_from = 0;
+  std::map<int64_t, int> b_at;
+  std::map<int64_t, int> r_at;
+};
+
+std::vector<std::string> run_bound(const std::vector<TxnPtr>& bursts, const BoundSlave& slave, int64_t end) {
+  AddrMap map(2, MapCfg{});
+  StackModel s0(0, 1), s1(1, 1);
+  RefModel ref(map, {&s0, &s1});
+  AxiMaster master(0, ref, 1);
+  for (const TxnPtr& t : bursts) master.submit(t);
+  Report::get().capture(true);
+  for (int64_t cycle = 0; cycle <= end; cycle++) {
+    AxiIn in;
+    AxiOut out;
+    master.drive(cycle, in);
+    out.awready = out.arready = true;
+    out.wready = cycle >= slave.wready_from;
+    if (auto b = slave.b_at.find(cycle); b != slave.b_at.end()) {
+      out.bvalid = true;
+      out.bid = b->second;
+    }
+    if (auto r = slave.r_at.find(cycle); r != slave.r_at.end()) {
+      out.rvalid = out.rlast = true;
+      out.rid = r->second;
+    }
+    master.sample(cycle, in, out);
+    master.check_bound(cycle);
+    ref.collect(cycle);
+  }
+  auto messages = Report::get().captured();
+  Report::get().capture(false);
+  if (!master.idle()) messages.push_back("bursts still outstanding at the end");
+  return messages;
+}
+
+void completion_bound() {
+  AddrMap map(2, MapCfg{});
+  Rng rng(9);
+  const int64_t bound = 8192 + 256;
+
+  // Hold W back so that the B comes within the bound of the last W beat but not of the AW handshake
+  const int64_t w_late = 8000;
+  for (const int64_t b : {bound, bound + 1}) {
+    BoundSlave slave;
+    slave.wready_from = w_late;
+    slave.b_at[b] = 2;
+    const TxnPtr w = make_write(map, rng, 0, 2, 0x4000, 0, 6, kIncr, Strobe::kFull);
+    expect("bound: write with W held back, B " + std::to_string(b) + " cycles after AW",
+           run_bound({w}, slave, bound + 100), b > bound ? "completed after 8449 cycles from cycle 0" : "");
+  }
+
+  // Count a same-ID read from its own AR handshake, which is stricter than the chapter's start
+  const int64_t first_done = 5000;
+  for (const int64_t r : {bound, bound + 8}) {
+    BoundSlave slave;
+    slave.r_at[first_done] = 1;
+    slave.r_at[r] = 1;
+    const TxnPtr older = make_read(map, 0, 1, 0x8000, 0, 6, kIncr);
+    const TxnPtr younger = make_read(map, 0, 1, 0x8040, 0, 6, kIncr);
+    expect("bound: same-ID read returned at cycle " + std::to_string(r) + ", the older one at " +
+               std::to_string(first_done),
+           run_bound({older, younger}, slave, r + 100), r > bound ? "completed after" : "");
+  }
+
+  // Count a same-ID write from its last W beat when that comes before the older write's B
+  for (const int64_t b : {bound, bound + 8}) {
+    BoundSlave slave;
+    slave.b_at[first_done] = 2;
+    slave.b_at[b] = 2;
+    const TxnPtr older = make_write(map, rng, 0, 2, 0x10000, 0, 6, kIncr, Strobe::kFull);
+    const TxnPtr younger = make_write(map, rng, 0, 2, 0x10040, 0, 6, kIncr, Strobe::kFull);
+    expect("bound: same-ID write answered at cycle " + std::to_string(b) + ", the older one at " +
+               std::to_string(first_done),
+           run_bound({older, younger}, slave, b + 100), b > bound ? "completed after" : "");
+  }
+
+  // Report a write whose B never comes once its bound has passed
+  BoundSlave slave;
+  const TxnPtr lost = make_write(map, rng, 0, 3, 0xC000, 0, 6, kIncr, Strobe::kFull);
+  expect("bound: write without B", run_bound({lost}, slave, bound + 10), "not complete 8449 cycles after its AW");
+}
+
 // Behavioural slave: a legal controller with reordering across IDs, or one with a planted fault
 enum class Fault { kNone, kEarlyB, kSameIdReorder, kIgnoreStrobe };
 
@@ -1017,6 +1130,8 @@ int main() {
   std::printf("self-test: reference model\n");
   reference_model();
   reference_slverr();
+  std::printf("self-test: completion bound\n");
+  completion_bound();
   std::printf("self-test: harness loop\n");
   harness_loop();
   std::printf("%d passed, %d failed\n", passed, failed);

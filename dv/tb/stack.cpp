@@ -530,23 +530,29 @@ void StackModel::ccol_read(int64_t cycle, uint32_t key, const ols::Result& resul
   const RegionProfile* region = region_of(lines[0]);
   const ols::Word256 payload = result.data.slice<ols::kWordBits>(0);
   int votes = int(payload.get(192)) + int(payload.get(216)) + int(payload.get(240));
-  const int c = ols::inline_count(region->mask);
+  const int width = ols::slot_class_bits(region->slot_class);
   for (size_t p = 0; p < lines.size(); p++) {
     SlotState& state = slots_[lines[p]];
 
     // A clean fill returns what the line last wrote, as its writeback stored it
-    bool lost = false;
-    for (int w = 0; w < ols::kWords && state.known && !failed; w++) {
+    int lost_word = -1, lost_bit = -1;
+    for (int w = 0; w < ols::kWords && state.known && !failed && lost_word < 0; w++) {
       const int base = slot_base(region->slot_class, int(p), w);
-      for (int k = 0; k < c; k++) lost |= payload.get(base + k) != (state.bits[w].get(k) ^ state.poisoned);
+      for (int k = 0; k < width && lost_word < 0; k++)
+        if (payload.get(base + k) != (state.bits[w].get(k) ^ state.poisoned)) {
+          lost_word = w;
+          lost_bit = k;
+        }
     }
-    if (lost) {
+    if (lost_word >= 0) {
       const DramAddr a = DramAddr::from_key(pc_, key);
       const DramAddr line = DramAddr::from_key(pc_, lines[p]);
       TB_FAIL("PC %d cycle %lld: fill of check column bank %d row %d column %d returns a slot for bank %d row %d "
               "column %d (position %zu) other than the one the line last wrote, so a slot write or a writeback "
-              "was lost",
-              pc_, (long long)cycle, a.bank, a.row, a.col, line.bank, line.row, line.col, p);
+              "was lost (first differing bit: word %d slot bit %d of %d, %d rows, read %d)",
+              pc_, (long long)cycle, a.bank, a.row, a.col, line.bank, line.row, line.col, p, lost_word, lost_bit, width,
+              ols::inline_count(region->mask),
+              int(payload.get(slot_base(region->slot_class, int(p), lost_word) + lost_bit)));
     }
     // Keep a flagged class-3 slot inverted, so that the checks, which invert a poisoned slot, expect the column
     // as this fill read it. No writeback can store it again before a slot write replaces it.
@@ -582,16 +588,18 @@ void StackModel::ccol_write(int64_t cycle, uint32_t key, const Column& column) {
     return;
   }
 
-  // Every slot the model knows holds the cache's bits, inverted where the slot is poisoned
+  // Check every bit of each known slot word, inverted where the slot is poisoned
+  // A slot write stores zeros from the row count up to the class width, so a poisoned slot is written back with
+  // ones there. A filled slot keeps those bits as the fill read them.
   const std::vector<uint32_t> lines = ccol_lines(key);
   if (lines.empty() || migrating(lines[0])) return;
   const RegionProfile* region = region_of(lines[0]);
-  const int c = ols::inline_count(region->mask);
+  const int width = ols::slot_class_bits(region->slot_class);
   for (size_t p = 0; p < lines.size(); p++) {
     auto holds = [&](const SlotState& state) {
       for (int w = 0; w < ols::kWords; w++) {
         const int base = slot_base(region->slot_class, int(p), w);
-        for (int k = 0; k < c; k++)
+        for (int k = 0; k < width; k++)
           if (payload.get(base + k) != (state.bits[w].get(k) ^ state.poisoned)) return false;
       }
       if (region->slot_class == 3)
@@ -609,10 +617,20 @@ void StackModel::ccol_write(int64_t cycle, uint32_t key, const Column& column) {
         earlier |= cycle - replaced <= kPhyRl + 8 && state.known && holds(state);
     if (earlier) continue;
     const DramAddr line = DramAddr::from_key(pc_, lines[p]);
+    int word = -1, bit = -1;
+    for (int w = 0; w < ols::kWords && word < 0; w++)
+      for (int k = 0; k < width && word < 0; k++)
+        if (payload.get(slot_base(region->slot_class, int(p), w) + k) !=
+            (now->second.bits[w].get(k) ^ now->second.poisoned)) {
+          word = w;
+          bit = k;
+        }
     TB_FAIL("PC %d cycle %lld: writeback of check column bank %d row %d column %d stores a slot for bank %d row %d "
-            "column %d (position %zu) that is not the one the line last wrote or filled%s",
+            "column %d (position %zu) that is not the one the line last wrote or filled%s (first differing bit: word "
+            "%d slot bit %d of %d, %d rows, stored %d)",
             pc_, (long long)cycle, a.bank, a.row, a.col, line.bank, line.row, line.col, p,
-            now->second.poisoned ? ", inverted for its poison" : "");
+            now->second.poisoned ? ", inverted for its poison" : "", word, bit, width, ols::inline_count(region->mask),
+            word < 0 ? -1 : int(payload.get(slot_base(region->slot_class, int(p), word) + bit)));
   }
 }
 
@@ -629,7 +647,12 @@ void StackModel::degraded_write(int64_t cycle, uint32_t key, const RegionProfile
 
   // The encoder writes the slot with the data, inverted in a poisoned word
   const std::array<bool, ols::kWords> poison = {poisoned_word(column, 0), poisoned_word(column, 1)};
-  const ols::Stored encoded = ols::encode_line(to_stored(column).data, region.mask, poison);
+  ols::Stored encoded = ols::encode_line(to_stored(column).data, region.mask, poison);
+
+  // Clear the slot bits above the row count
+  const int rows = ols::inline_count(region.mask);
+  for (int w = 0; w < ols::kWords; w++)
+    for (int k = rows; k < ols::kInlineBits; k++) encoded.slot[w].set(k, false);
   if (region.slot_class > 0) dirty_[ccol] = cycle + kCmdDelay + checker_.params().rl;
   SlotState& state = slots_[key];
   auto& before = slots_before_[key];

@@ -527,9 +527,9 @@ TB_TEST(ecc_poisoned_column, kReducedOnly, 1000000,
 }
 
 // Reset on degraded regions
-TB_TEST(ecc_reset_degraded, kReducedOnly, 2000000,
-        "two resets in mid-traffic on regions of every profile; the region table is written again after each, and "
-        "every line's contents and response are checked against the stack and the codec") {
+// With spans, each region's window runs from its lowest line over as many lines as it wrote, as in
+// ecc_random_spans.
+void reset_every_profile(Env& env, bool spans) {
   env.map_cfg.carve_k = kCarveK;
   env.start();
   Degraded degraded(env);
@@ -539,8 +539,10 @@ TB_TEST(ecc_reset_degraded, kReducedOnly, 2000000,
   for (const Region& r : degraded.regions()) {
     const std::vector<uint64_t> own = region_lines(env, r.region, {3}, all_groups(0), 0, 8);
     lines.insert(lines.end(), own.begin(), own.end());
-    windows.push_back(Window{*std::min_element(own.begin(), own.end()), uint64_t(own.size()) * 64});
+    if (spans) windows.push_back(Window{*std::min_element(own.begin(), own.end()), uint64_t(own.size()) * 64});
   }
+  if (!spans) windows = line_windows(lines);
+  std::printf("progress: %zu lines in %zu windows\n", lines.size(), windows.size());
   prime(env, lines);
   for (int round = 0; round < 2; round++) {
     std::printf("progress: cycle %lld: traffic, then reset %d\n", (long long)env.cycle(), round + 1);
@@ -560,6 +562,18 @@ TB_TEST(ecc_reset_degraded, kReducedOnly, 2000000,
     readback(env, lines);
   }
   expect_cache_use(env);
+}
+
+TB_TEST(ecc_reset_degraded, kReducedOnly, 2000000,
+        "two resets in mid-traffic on regions of every profile; the region table is written again after each, and "
+        "every line's contents and response are checked against the stack and the codec") {
+  reset_every_profile(env, false);
+}
+
+TB_TEST(ecc_reset_degraded_spans, kReducedOnly, 2000000,
+        "ecc_reset_degraded with one window per region from its lowest line over as many lines as it wrote, so that "
+        "the traffic before each reset also reaches lines never written") {
+  reset_every_profile(env, true);
 }
 
 // Draw erasures that a mask passes

@@ -8,6 +8,7 @@
 #include <memory>
 #include <vector>
 
+#include "fcov.h"
 #include "lk_hbmc_regs.h"
 #include "tests.h"
 
@@ -1435,9 +1436,13 @@ struct CommandWatch {
   std::array<std::vector<Cmd>, kPcs> refreshes;
   std::array<int, kPcs> prea_pde{};
   std::array<int64_t, kPcs> closest_pde{};
+  // Every PDE, and the closest one to the precharge before it, in cycles past tRP
+  std::array<int, kPcs> pdes{};
+  std::array<int64_t, kPcs> pde_slack{};
 
   void attach(Env& env) {
     closest_pde.fill(kOpen);
+    pde_slack.fill(kOpen);
     env.monitor = [this, &env] {
       const int64_t now = env.cycle() - 1;
       for (int pc = 0; pc < kPcs; pc++) {
@@ -1449,6 +1454,10 @@ struct CommandWatch {
         else if (open && column.cycle == now) open->first = column;
         if (row.cycle != now) continue;
 
+        if (row.code == kPde && checker.last_precharge_cycle() != kNever) {
+          pdes[pc]++;
+          pde_slack[pc] = std::min(pde_slack[pc], row.cycle - checker.last_precharge_cycle() - checker.params().rp);
+        }
         if (row.code == kPde && previous_row[pc].code == kPrea) {
           prea_pde[pc]++;
           closest_pde[pc] = std::min(closest_pde[pc], row.cycle - previous_row[pc].cycle);
@@ -1479,10 +1488,13 @@ bool wait_power_state(Env& env, int pc, int state) {
   return env.wait([&] { return state_of(env, pc) == state; }, kStateLimit, what);
 }
 
-// PDE after a precharge: patrol scrubs leave a row open, the PC closes it with PREA and enters power-down
+// PDE after a precharge: patrol scrubs leave a row open, the PC closes it with PREA and enters power-down.
+// Lone reads and writes then end in an auto-precharge followed by PDE on short idle timers.
 TB_TEST(pde_after_precharge, kBothBuilds, 200000,
         "patrol scrubs every 300 cycles with no host traffic under the default set; each PC must close a scrub's "
-        "row with PREA directly before PDE at least once, and the checker holds every PDE to tRP after the PREA") {
+        "row with PREA directly before PDE at least once, and the checker holds every PDE to tRP after the PREA; "
+        "then a lone read or full write per PC with PD_IDLE swept from 1 to 16, under the default set and with "
+        "tRP 24, each followed by power-down") {
   env.set_fill(Fill::kCodeword);
   env.start();
   CommandWatch watch;
@@ -1508,6 +1520,57 @@ TB_TEST(pde_after_precharge, kBothBuilds, 200000,
     if (watch.prea_pde[pc] == 0) TB_FAIL("pde_after_precharge: PC %d never issued PDE right after a PREA", pc);
     else Report::get().pass_check();
   }
+
+  // Sweep PD_IDLE after the auto-precharge of a lone read or write, under the default set and with tRP
+  // stretched past the latency of the entry, so that some PDEs wait for tRP and others for the idle timer
+  TimingParams stretched;
+  stretched.rp = 24;
+  stretched.rc = stretched.ras + stretched.rp;
+  std::vector<uint64_t> lines;
+  for (int pass = 0; pass < 2; pass++) {
+    if (pass == 1) apply_timing(env, stretched, "tRP 24");
+    for (int write = 0; write < 2; write++) {
+      const int rp = pass ? stretched.rp : TimingParams{}.rp;
+      char label[96];
+      std::snprintf(label, sizeof(label), "tRP %d, %s then PDE on PD_IDLE 1 to 16", rp, write ? "WRA" : "RDA");
+      progress(env, label);
+      watch.pdes.fill(0);
+      watch.pde_slack.fill(kOpen);
+      for (int idle = 1; idle <= 16; idle++) {
+        power_config(env, true, false, idle);
+        std::vector<TxnPtr> bursts;
+        for (int pc = 0; pc < kPcs; pc++) {
+          const uint64_t line = line_at(env, pc, 5 + pc, 40 + 2 * idle + write, idle % 16);
+          lines.push_back(line);
+          bursts.push_back(write ? write_line(env, pc % kPorts, 6, line, Strobe::kFull)
+                                 : read_line(env, pc % kPorts, 6, line));
+        }
+        // Wait for the WR itself, because B returns once the write is queued, which can be before the PC wakes
+        for (const TxnPtr& t : bursts) {
+          wait_done(env, t);
+          if (write) wait_written(env, t);
+        }
+        for (int pc = 0; pc < kPcs; pc++) wait_power_state(env, pc, 1);
+      }
+
+      // Expect a PDE after every burst
+      for (int pc = 0; pc < kPcs; pc++) {
+        std::printf("pde_after_precharge: %s: PC %d: %d PDEs, closest %lld cycles past tRP after a precharge\n",
+                    label, pc, watch.pdes[pc], watch.pdes[pc] ? (long long)watch.pde_slack[pc] : -1LL);
+        if (watch.pdes[pc] < 16)
+          TB_FAIL("pde_after_precharge: %s: PC %d entered power-down %d times after 16 bursts", label, pc,
+                  watch.pdes[pc]);
+        else Report::get().pass_check();
+      }
+    }
+  }
+  std::printf("pde_after_precharge: PDE at exactly tRP after a precharge %lld times\n",
+              (long long)Fcov::get().count("timing_at_bound.tRP.PRE_to_PDE"));
+
+  // Default set, then read back what the sweep wrote
+  power_config(env, false, false);
+  apply_timing(env, TimingParams{}, "default set");
+  readback(env, lines);
 }
 
 // Timing set from its register words, by the fields of the register chapter

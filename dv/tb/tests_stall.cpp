@@ -3,7 +3,11 @@
 #include <array>
 #include <cstdint>
 #include <cstdio>
+#include <map>
 #include <memory>
+#include <set>
+#include <tuple>
+#include <unordered_map>
 #include <vector>
 
 #include "lk_hbmc_regs.h"
@@ -22,6 +26,19 @@ constexpr int64_t kStallReport = 2000;
 constexpr int64_t kStallDrain = 100000;
 constexpr int64_t kBoundOneBeat = 8192 + 256;
 constexpr int64_t kBoundPerBankAccess = 128;
+
+// Long-burst load: every port at the manager's limits, half of each kind at most on PC 0
+constexpr int kLongReads = 64;
+constexpr int kLongWrites = 32;
+constexpr int kLongStalledReads = 32;
+constexpr int kLongStalledWrites = 16;
+constexpr int kLongBlocks = 64;
+constexpr int kBlockLines = 64;
+constexpr int64_t kLongMinDone = 8;
+constexpr int64_t kLongDrain = 200000;
+constexpr int64_t kLongCheckEvery = 256;
+constexpr int64_t kBoundBase = 8192;
+constexpr int64_t kBoundPerBeat = 256;
 
 // PC 0 takes IDs 0 to 127 and the other PCs 128 to 255. A burst to another PC then never follows a stalled
 // burst of the same ID, which would move the start of its bound.
@@ -59,6 +76,20 @@ struct StallState {
   std::array<std::array<std::vector<int64_t>, kBanks>, kPcs> columns;
   std::array<int64_t, kPcs> last_column{};
 };
+
+// Ask PC 0 for the next update as soon as the last one ends, until all have been asked
+void step_stall(Env& env, StallState& stall) {
+  if (!stall.on) return;
+  StackModel& stack = env.pc(0);
+  if (stall.first_ack == kNever && stack.checker().upd_acks() > stall.acks_before) stall.first_ack = env.cycle();
+  if (!stack.update_idle()) return;
+  if (stall.asked < kStallUpdates) {
+    stack.request_update(env.cycle() + 1, kStallHold);
+    stall.asked++;
+  } else if (stall.end == kNever) {
+    stall.end = env.cycle();
+  }
+}
 
 // Column commands to a bank in a window
 int64_t columns_in(const std::vector<int64_t>& cycles, int64_t from, int64_t to) {
@@ -115,6 +146,106 @@ void attach_stall_load(Env& env, const std::shared_ptr<StallLoad>& load) {
   }
 }
 
+
+// A 4 KiB block of one PC, with the writes sent to each of its lines
+struct LongBlock {
+  int pc = 0;
+  uint64_t base = 0;
+  std::array<uint32_t, kBlockLines> keys{};
+  std::array<int64_t, kBlockLines> writes{};
+};
+
+// Long-burst load of every port
+struct LongLoad {
+  std::array<std::vector<LongBlock>, kPcs> blocks;
+  std::vector<TxnPtr> open;
+  std::array<int, kPorts> stalled_reads{};
+  std::array<int, kPorts> stalled_writes{};
+  bool running = true;
+};
+
+// Shape of one long burst inside its block
+struct LongShape {
+  int first = 0;
+  int lines = 0;
+  int size = 6;
+  int len = 0;
+};
+
+LongShape long_shape(Rng& rng) {
+  LongShape shape;
+
+  // Draw a 256-beat narrow burst over the whole block now and then, as the largest burst AXI allows
+  if (rng.range(0, 7) == 0) {
+    shape.lines = kBlockLines;
+    shape.size = 4;
+    shape.len = 255;
+    return shape;
+  }
+
+  shape.lines = rng.chance(0.5) ? kBlockLines : int(rng.range(2, kBlockLines));
+  shape.first = int(rng.range(0, kBlockLines - shape.lines));
+  shape.len = shape.lines - 1;
+  return shape;
+}
+
+void attach_long_load(Env& env, const std::shared_ptr<LongLoad>& load) {
+  for (int p = 0; p < kPorts; p++) {
+    auto rng = std::make_shared<Rng>(env.rng().next() + uint64_t(p));
+    env.port(p).generator = [&env, load, rng](AxiMaster& m) {
+      if (!load->running) return;
+      const size_t port = size_t(m.port());
+
+      // Top up the reads
+      while (m.reads_outstanding() + int(m.queued_reads()) < kLongReads) {
+        const bool stalled = load->stalled_reads[port] < kLongStalledReads && rng->range(0, kPcs - 1) == 0;
+        const int pc = stalled ? 0 : int(rng->range(1, kPcs - 1));
+        const LongBlock& block = load->blocks[size_t(pc)][size_t(rng->range(0, kLongBlocks - 1))];
+        const LongShape shape = long_shape(*rng);
+        const int id = stalled ? int(rng->range(0, kStalledIds - 1)) : int(rng->range(kStalledIds, 255));
+        TxnPtr t = make_read(env.map(), m.port(), id, block.base + uint64_t(shape.first) * 64, shape.len, shape.size,
+                             kIncr);
+        m.submit(t);
+        load->open.push_back(t);
+        if (stalled) load->stalled_reads[port]++;
+      }
+
+      // Top up the writes. A line takes a new write only once its last write has reached the stack, because
+      // the harness pairs each WR with one host write and would count a second queued WR as maintenance.
+      int tries = 0;
+      while (m.writes_outstanding() + int(m.queued_writes()) < kLongWrites && tries++ < 8) {
+        const bool stalled = load->stalled_writes[port] < kLongStalledWrites && rng->range(0, kPcs - 1) == 0;
+        const int pc = stalled ? 0 : int(rng->range(1, kPcs - 1));
+        LongBlock& block = load->blocks[size_t(pc)][size_t(rng->range(0, kLongBlocks - 1))];
+        const LongShape shape = long_shape(*rng);
+        bool landed = true;
+        for (int n = shape.first; n < shape.first + shape.lines; n++)
+          landed = landed && env.pc(pc).writes_to(block.keys[size_t(n)]) == block.writes[size_t(n)];
+        if (!landed) continue;
+
+        for (int n = shape.first; n < shape.first + shape.lines; n++) block.writes[size_t(n)]++;
+        const int id = stalled ? int(rng->range(0, kStalledIds - 1)) : int(rng->range(kStalledIds, 255));
+        TxnPtr t = make_write(env.map(), *rng, m.port(), id, block.base + uint64_t(shape.first) * 64, shape.len,
+                              shape.size, kIncr, Strobe::kFull);
+        m.submit(t);
+        load->open.push_back(t);
+        if (stalled) load->stalled_writes[port]++;
+      }
+    };
+  }
+}
+
+// Completion of one long burst as the interface chapter times it
+struct LongJudged {
+  TxnPtr txn;
+  int64_t start = 0;
+  int64_t elapsed = 0;
+  int64_t bound = 0;
+  int64_t bank_accesses = 0;
+  int64_t updates = 0;
+  int64_t first_beat = kNever;
+};
+
 }  // namespace
 
 // Other PCs during a long PHY-update stall of PC 0
@@ -150,16 +281,7 @@ TB_TEST(update_stall_other_pcs, kBothBuilds, 200000,
       if (column.code >= kRd && column.code <= kWra)
         stall->columns[size_t(pc)][size_t(column.bank % kBanks)].push_back(column.cycle);
     }
-    if (!stall->on) return;
-    StackModel& stack = env.pc(0);
-    if (stall->first_ack == kNever && stack.checker().upd_acks() > stall->acks_before) stall->first_ack = env.cycle();
-    if (!stack.update_idle()) return;
-    if (stall->asked < kStallUpdates) {
-      stack.request_update(env.cycle() + 1, kStallHold);
-      stall->asked++;
-    } else if (stall->end == kNever) {
-      stall->end = env.cycle();
-    }
+    step_stall(env, *stall);
   };
 
   attach_stall_load(env, load);
@@ -278,6 +400,290 @@ TB_TEST(update_stall_other_pcs, kBothBuilds, 200000,
     std::printf("stall: PC %d: %lld and %lld bursts completed in the two halves of the stall, at least %lld and %lld "
                 "from each port\n",
                 pc, (long long)total[0], (long long)total[1], (long long)fewest[0], (long long)fewest[1]);
+  }
+}
+
+
+// Shared port buffers during a long PHY-update stall of PC 0
+TB_TEST(update_stall_long_bursts, kBothBuilds, 400000,
+        "bursts of up to 64 lines from every port, 64 reads and 32 writes outstanding per port, up to half of "
+        "them to PC 0, while PC 0 takes 32 PHY updates back to back; every burst meets the completion bound with "
+        "its bank term and an update allowance only on PC 0, and the other PCs keep completing bursts") {
+  env.set_fill(Fill::kCodeword);
+
+  // Keep every 4 KiB block in one PC, so a burst uses PC 0 or only other PCs
+  env.map_cfg.granule = int(LK_MAP_GRANULE_MAX);
+  env.start();
+  check(env.apb_read(LK_RAS_SCRUB_INTERVAL) == 0, "SCRUB_INTERVAL is not 0 after reset");
+
+  // Draw the blocks of each PC, one per region
+  auto load = std::make_shared<LongLoad>();
+  Rng& rng = env.rng();
+  for (int pc = 0; pc < kPcs; pc++)
+    for (int k = 0; k < kLongBlocks; k++) {
+      LongBlock block;
+      block.pc = pc;
+      const int bank = int(rng.range(0, 3)) * 16 + int(rng.range(0, 3));
+      block.base = line_at(env, pc, bank, k * 16 + int(rng.range(0, 15)), 0);
+      for (int n = 0; n < kBlockLines; n++) {
+        const DramAddr at = dram_of(env, block.base + uint64_t(n) * 64);
+        check(at.pc == pc, "a block line maps to another PC");
+        block.keys[size_t(n)] = at.key();
+      }
+      load->blocks[size_t(pc)].push_back(block);
+    }
+
+  auto stall = std::make_shared<StallState>();
+  stall->last_column.fill(kNever);
+  std::array<std::vector<int64_t>, kPcs> ack_cycles;
+  std::array<int, kPcs> acks_seen{};
+  std::map<std::tuple<int, bool, int>, int64_t> last_done;
+  std::unordered_map<uint64_t, int64_t> first_beat;
+  std::vector<LongJudged> judged;
+  std::set<uint64_t> late;
+
+  // Bound of a burst from its start to a cycle. A read's own RDs all fall in the window, and a write's own
+  // WRs are those that have landed by then.
+  auto measure = [&](LongJudged& j, int64_t to) {
+    const Txn& t = *j.txn;
+    std::map<std::pair<int, int>, int64_t> own;
+    std::set<uint64_t> lines;
+    for (const Beat& beat : t.beats) {
+      const DramAddr at = DramAddr::from_key(beat.pc, beat.key);
+      own[{beat.pc, at.bank}];
+      if (!lines.insert(beat.line).second) continue;
+      const int64_t landed = env.pc(beat.pc).last_write_cycle(beat.key);
+      if (!t.write || (landed != kNever && landed >= j.start + kPhyWl)) own[{beat.pc, at.bank}]++;
+    }
+    j.bank_accesses = 0;
+    for (const auto& [bank, mine] : own) {
+      const int64_t all = columns_in(stall->columns[size_t(bank.first)][size_t(bank.second)], j.start, to);
+      j.bank_accesses += std::max<int64_t>(all - mine, 0);
+    }
+    j.updates = 0;
+    for (int pc = 0; pc < kPcs; pc++)
+      if ((t.pcs >> pc) & 1) j.updates += columns_in(ack_cycles[size_t(pc)], j.start, to);
+    j.elapsed = to - j.start;
+    j.bound = kBoundBase + kBoundPerBeat * t.beat_count() + kBoundPerBankAccess * j.bank_accesses +
+              kPhyUpdMax * j.updates;
+  };
+
+  // Show where each port's bursts wait: R beats owed by accepted reads and the write whose W is next
+  bool shown = false;
+  auto show_waits = [&] {
+    for (int p = 0; p < kPorts; p++) {
+      std::array<int64_t, 2> owed{};
+      const Txn* next_w = nullptr;
+      for (const TxnPtr& t : load->open) {
+        if (t->port != p || t->addr_cycle == kNever) continue;
+        if (!t->write) owed[t->beats[0].pc == 0 ? 0 : 1] += t->beat_count() - t->r_received;
+        else if (t->w_sent < t->beat_count() && (!next_w || t->seq < next_w->seq)) next_w = t.get();
+      }
+      std::printf("stall: cycle %lld: port %d owes %lld R beats of accepted reads to PC 0 and %lld to other PCs",
+                  (long long)env.cycle(), p, (long long)owed[0], (long long)owed[1]);
+      if (next_w)
+        std::printf(", next W is beat %d of %d of write id %d on PC %d, accepted at cycle %lld", next_w->w_sent,
+                    next_w->beat_count(), next_w->id, next_w->beats[0].pc, (long long)next_w->addr_cycle);
+      std::printf("\n");
+    }
+  };
+
+  auto report_late = [&](const LongJudged& j, const char* what) {
+    const Txn& t = *j.txn;
+    if (!shown) show_waits();
+    shown = true;
+    TB_FAIL("cycle %lld: port %d id %d %s addr %09llx, %d beats on PC %d: %s %lld cycles after its start at cycle "
+            "%lld (handshake %lld, %d W beats sent, %d R beats returned), bound %lld with %lld bank accesses and "
+            "%lld updates",
+            (long long)env.cycle(), t.port, t.id, t.write ? "write" : "read", (unsigned long long)t.addr,
+            t.beat_count(), t.beats[0].pc, what, (long long)j.elapsed, (long long)j.start, (long long)t.addr_cycle,
+            t.w_sent, t.r_received, (long long)j.bound, (long long)j.bank_accesses, (long long)j.updates);
+  };
+
+  // Time a completed burst from the later of its address handshake and its same-ID predecessor's completion
+  auto judge = [&](const TxnPtr& t) {
+    LongJudged j;
+    j.txn = t;
+    int64_t& previous = last_done[std::make_tuple(t->port, t->write, t->id)];
+    j.start = std::max(t->addr_cycle, previous);
+    previous = t->done_cycle;
+    auto beat_seen = first_beat.find(t->uid);
+    if (beat_seen != first_beat.end()) {
+      j.first_beat = beat_seen->second;
+      first_beat.erase(beat_seen);
+    }
+    measure(j, t->done_cycle);
+    if (late.count(t->uid)) {
+      late.erase(t->uid);
+    } else if (j.elapsed > j.bound) {
+      report_late(j, "completed");
+    } else {
+      Report::get().pass_check();
+    }
+    judged.push_back(j);
+  };
+
+  // Check the open bursts whose bound has started, the oldest of each ID
+  auto check_open = [&] {
+    std::set<std::tuple<int, bool, int>> older;
+    for (const TxnPtr& t : load->open) {
+      if (t->addr_cycle == kNever || t->done_cycle != kNever) continue;
+      const auto key = std::make_tuple(t->port, t->write, t->id);
+      if (!older.insert(key).second || late.count(t->uid)) continue;
+      LongJudged j;
+      j.txn = t;
+      auto previous = last_done.find(key);
+      j.start = previous == last_done.end() ? t->addr_cycle : std::max(t->addr_cycle, previous->second);
+      measure(j, env.cycle());
+      if (j.elapsed <= j.bound) continue;
+      late.insert(t->uid);
+      report_late(j, "open");
+    }
+  };
+
+  // Log columns and acknowledges, judge completed bursts, and ask for each update after the previous one
+  env.monitor = [&] {
+    for (int pc = 0; pc < kPcs; pc++) {
+      const Cmd& column = env.pc(pc).checker().last_column();
+      if (column.cycle != stall->last_column[size_t(pc)]) {
+        stall->last_column[size_t(pc)] = column.cycle;
+        if (column.code >= kRd && column.code <= kWra)
+          stall->columns[size_t(pc)][size_t(column.bank % kBanks)].push_back(column.cycle);
+      }
+      const int acks = env.pc(pc).checker().upd_acks();
+      for (; acks_seen[size_t(pc)] < acks; acks_seen[size_t(pc)]++) ack_cycles[size_t(pc)].push_back(env.cycle());
+    }
+
+    size_t kept = 0;
+    for (const TxnPtr& t : load->open) {
+      if (!t->write && t->r_received > 0 && !first_beat.count(t->uid)) first_beat[t->uid] = env.cycle();
+      if (t->done_cycle == kNever) {
+        load->open[kept++] = t;
+        continue;
+      }
+      if (t->beats[0].pc == 0) {
+        if (t->write) load->stalled_writes[size_t(t->port)]--;
+        else load->stalled_reads[size_t(t->port)]--;
+      }
+      judge(t);
+    }
+    load->open.resize(kept);
+    if (env.cycle() % kLongCheckEvery == 0) check_open();
+
+    step_stall(env, *stall);
+  };
+
+  attach_long_load(env, load);
+  progress(env, "long bursts on every PC");
+  env.run(kStallWarmUp);
+  stall->acks_before = env.pc(0).checker().upd_acks();
+  stall->on = true;
+  progress(env, "PHY updates on PC 0");
+
+  // Report the updates, the open bursts and the other PCs' completions as the stall runs
+  int64_t next_report = env.cycle() + kStallReport;
+  env.wait(
+      [&] {
+        if (env.cycle() >= next_report) {
+          int64_t others = 0;
+          for (const LongJudged& j : judged)
+            if (j.txn->beats[0].pc != 0 && stall->first_ack != kNever && j.txn->done_cycle >= stall->first_ack)
+              others++;
+          int stalled = 0;
+          for (int p = 0; p < kPorts; p++) stalled += load->stalled_reads[size_t(p)] + load->stalled_writes[size_t(p)];
+          std::array<int64_t, 2> longest{};
+          for (const LongJudged& j : judged) {
+            int64_t& group = longest[j.txn->beats[0].pc == 0 ? 0 : 1];
+            group = std::max(group, j.elapsed);
+          }
+          int64_t oldest = 0;
+          for (const TxnPtr& t : load->open)
+            if (t->beats[0].pc != 0 && t->addr_cycle != kNever) oldest = std::max(oldest, env.cycle() - t->addr_cycle);
+          std::printf("progress: cycle %lld: %d PC 0 updates acknowledged, %zu bursts open (%d to PC 0), %lld bursts "
+                      "to other PCs done since the first acknowledge, longest completion %lld on PC 0 and %lld on "
+                      "other PCs, oldest open burst to other PCs %lld cycles since its handshake\n",
+                      (long long)env.cycle(), env.pc(0).checker().upd_acks() - stall->acks_before, load->open.size(),
+                      stalled, (long long)others, (long long)longest[0], (long long)longest[1], (long long)oldest);
+          std::fflush(stdout);
+          next_report += kStallReport;
+        }
+        return stall->end != kNever;
+      },
+      int64_t(kStallUpdates) * (kPhyUpdAckLimit + kStallHold + 16), "end of the PC 0 updates");
+
+  // Stop the load and drain
+  load->running = false;
+  detach_all(env);
+  progress(env, "updates over, load stopped");
+  env.drain(kLongDrain);
+  progress(env, "drained");
+  env.monitor = nullptr;
+  for (const TxnPtr& t : load->open)
+    TB_FAIL("port %d id %d %s addr %09llx, %d beats on PC %d: not complete after the drain", t->port, t->id,
+            t->write ? "write" : "read", (unsigned long long)t->addr, t->beat_count(), t->beats[0].pc);
+
+  // Check the updates and that no maintenance ran
+  const int acks = env.pc(0).checker().upd_acks() - stall->acks_before;
+  std::printf("stall: %d updates on PC 0 from cycle %lld to %lld\n", acks, (long long)stall->first_ack,
+              (long long)stall->end);
+  if (acks != kStallUpdates) TB_FAIL("PC 0 acknowledged %d updates, the test asked for %d", acks, kStallUpdates);
+  else Report::get().pass_check();
+  for (int pc = 0; pc < kPcs; pc++) {
+    const int64_t maintenance = env.port(0).maint_of(pc);
+    const int pc_acks = env.pc(pc).checker().upd_acks();
+    if (maintenance != 0) TB_FAIL("PC %d: %lld maintenance requests counted", pc, (long long)maintenance);
+    if (pc > 0 && pc_acks != 0) TB_FAIL("PC %d acknowledged %d PHY updates", pc, pc_acks);
+    if (maintenance == 0 && (pc == 0 || pc_acks == 0)) Report::get().pass_check();
+  }
+  if (stall->first_ack == kNever) {
+    TB_FAIL("PC 0 acknowledged no update, so no burst to another PC met the stall");
+    return;
+  }
+
+  // Print the longest completions, and count those past the bound without the bank term
+  const int64_t middle = (stall->first_ack + stall->end) / 2;
+  std::array<std::array<std::array<int64_t, 2>, kPcs>, kPorts> inside{};
+  const LongJudged* worst[2] = {nullptr, nullptr};
+  int64_t past_plain = 0;
+  for (const LongJudged& j : judged) {
+    const Txn& t = *j.txn;
+    const int pc = t.beats[0].pc;
+    const int group = pc == 0 ? 0 : 1;
+    if (!worst[group] || j.elapsed > worst[group]->elapsed) worst[group] = &j;
+    if (pc != 0 && t.done_cycle - t.addr_cycle > kBoundBase + kBoundPerBeat * t.beat_count()) past_plain++;
+    if (t.done_cycle >= stall->first_ack && t.done_cycle <= stall->end)
+      inside[size_t(t.port)][size_t(pc)][t.done_cycle < middle ? 0 : 1]++;
+  }
+  const char* const names[2] = {"PC 0", "other PCs"};
+  for (int group = 0; group < 2; group++) {
+    if (!worst[group]) continue;
+    const LongJudged& j = *worst[group];
+    const Txn& t = *j.txn;
+    const int64_t data = t.write ? t.last_w_cycle : j.first_beat;
+    std::printf("stall: longest completion, %s: %lld cycles, bound %lld (port %d id %d %s of %d beats on PC %d, "
+                "handshake at cycle %lld, start %lld, %s at %lld, done at %lld)\n",
+                names[group], (long long)j.elapsed, (long long)j.bound, t.port, t.id, t.write ? "write" : "read",
+                t.beat_count(), t.beats[0].pc, (long long)t.addr_cycle, (long long)j.start,
+                t.write ? "last W" : "first R", (long long)data, (long long)t.done_cycle);
+  }
+  std::printf("stall: %zu bursts completed in all, %lld to other PCs past 8,192 + 256 per beat from the handshake\n",
+              judged.size(), (long long)past_plain);
+
+  // Check that every port kept completing bursts to every other PC
+  for (int pc = 1; pc < kPcs; pc++) {
+    std::array<int64_t, 2> total{};
+    for (int p = 0; p < kPorts; p++)
+      for (int half = 0; half < 2; half++) {
+        const int64_t done = inside[size_t(p)][size_t(pc)][size_t(half)];
+        total[size_t(half)] += done;
+        if (done < kLongMinDone)
+          TB_FAIL("port %d completed only %lld bursts to PC %d in the %s half of the stall, at least %lld needed", p,
+                  (long long)done, pc, half == 0 ? "first" : "second", (long long)kLongMinDone);
+        else
+          Report::get().pass_check();
+      }
+    std::printf("stall: PC %d: %lld and %lld bursts completed in the two halves of the stall\n", pc,
+                (long long)total[0], (long long)total[1]);
   }
 }
 

@@ -132,9 +132,8 @@ void TimingChecker::spacing(const char* rule, const Cmd& from, const Cmd& to, in
   else Fcov::get().rule_spacing(rule, to.cycle - from.cycle - need);
 }
 
-void TimingChecker::spacing_at(const char* rule, int64_t from_cycle, const Cmd& cause, const Cmd& to, int64_t need,
-                               bool cover) {
-  if (cover && from_cycle != kNever && to.cycle - from_cycle >= need)
+void TimingChecker::spacing_at(const char* rule, int64_t from_cycle, const Cmd& cause, const Cmd& to, int64_t need) {
+  if (from_cycle != kNever && to.cycle - from_cycle >= need)
     Fcov::get().rule_spacing(rule, to.cycle - from_cycle - need);
   if (from_cycle != kNever && to.cycle - from_cycle < need) {
     violations_++;
@@ -387,8 +386,7 @@ void TimingChecker::row_command(const Cmd& cmd) {
           state_violation(cmd.cycle, "PDE needs all banks closed", cmd);
           break;
         }
-      // Check tRP outside the coverage table, which has no bin for this spacing
-      spacing_at("tRP (PRE to PDE, any bank)", pre_any_cycle_, last_pre_any_, cmd, t.rp, false);
+      spacing_at("tRP (PRE to PDE, any bank)", pre_any_cycle_, last_pre_any_, cmd, t.rp);
       if (power_ == kActive) power_ = kPowerDown;
       last_pde_ = cmd;
       break;

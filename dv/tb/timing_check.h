@@ -84,6 +84,8 @@ class TimingChecker {
   int bank_row(int bank) const { return banks_[bank].row; }
   int power_state() const { return power_; }
   int64_t last_sre_cycle() const { return last_sre_.cycle; }
+  // Cycle in which the last precharge of any bank took effect, auto-precharge included
+  int64_t last_precharge_cycle() const { return pre_any_cycle_; }
   const Cmd& last_refpb() const { return last_refpb_; }
   // Last row and column commands, of any kind
   const Cmd& last_row() const { return last_row_; }
@@ -115,8 +117,7 @@ class TimingChecker {
   void violation(int64_t cycle, const char* rule, const Cmd& from, const Cmd& to, int64_t need);
   void state_violation(int64_t cycle, const char* rule, const Cmd& to);
   void spacing(const char* rule, const Cmd& from, const Cmd& to, int64_t need);
-  void spacing_at(const char* rule, int64_t from_cycle, const Cmd& cause, const Cmd& to, int64_t need,
-                  bool cover = true);
+  void spacing_at(const char* rule, int64_t from_cycle, const Cmd& cause, const Cmd& to, int64_t need);
   const TimingParams& eff(int64_t cycle);
   void resolve_autoprecharge(int64_t cycle);
   int64_t earliest_pre(int bank, int64_t cycle);

@@ -396,9 +396,9 @@ partition table have not been laid out.
 | The closed-bank latency figure is a power-down wake | `tb-reduced-latency-s1` leaves power-down enabled (PD_IDLE 64), so each closed-bank sample finds the PC in power-down. The figure moved from 27 to 26 when the wake state ended a cycle earlier, from 26 to 28 when the scheduler staged the auxiliary request and registered `hold_i`, and back to 26 when `lk_power` presented PDX a cycle earlier and released the queue two cycles before tXP ends. An idle read to a closed bank of an active PC takes 7 + tRCD + 7 = 21 cycles by the microarchitecture chapter; that has not been measured. |
 | Files past the split size | `lk_ras.sv` (617 lines) and `lk_defect_core.sv` (610) are past 600 lines, but neither has more than 453 lines of logic, the second being mostly ports and instance wiring. `lk_pc.sv` has 715 lines, about 200 of them declarations. |
 | The defect unit carries its own check-column encoder and decoder | The maintenance path has no check-column mode, so `lk_defect_xfer` encodes and decodes the erasure lists itself. A check-column mode in the PC would save that area. |
-| The completion-bound check of the testbench differs from the chapter | The harness measures a burst's wait from its address handshake, while the interface chapter starts it once the older bursts of the same ID have completed, and it adds no term for the other accesses to the burst's banks, which the chapter's bound has. Both make the check stricter. A write's wait is started at its last W beat instead of its address handshake, which makes the check looser for a write whose data follows its address. |
+| The completion-bound check of the testbench differs from the chapter | The harness starts a read's wait at its AR handshake and a write's at the earliest of the chapter's start (the later of its AW handshake and the completion of the older write of its ID) and its last W beat, and adds no term for the other accesses to the burst's banks. Each of these makes the check stricter than the chapter's bound. `update_stall_long_bursts` checks its bursts against the chapter's bound with the bank term. |
 | The completion bound rests on parts not derived | The bank term of the interface chapter (128 cycles per other access to a bank that the burst uses) was derived on paper from the pick's rules and the default parameter set, with refresh at the 4x rate, and has not been tested at its limit. The base of 8,192 cycles is not derived, and two cases may exceed it: forced write turns caused by other banks' blocking writes, which go ahead of an urgent read, and a burst behind older long bursts of other IDs on its port, which wait on the 64-beat reorder buffer. |
-| A port's buffers are shared by every PC | The switch no longer holds a port's lines for one PC behind another PC's full VOQ (`update_stall_other_pcs`). The port's 64 reorder-buffer slots and 64 write-data buffer entries are still shared, so a long stall of one PC under multi-line bursts can fill them with that PC's lines and hold the port's next bursts to other PCs, or stop the port taking addresses. No test reaches that case. |
-| The first command after a short power-down or self-refresh exit is one cycle late | `short_power_exits` (reduced build, seed 1, listed in `dv/known_failures.txt`) applies a set with tXP 1 and tXS 1, and every waking read gets its ACT one cycle after tXP or tXS allows it (for example PDX in cycle 22,248 and the ACT in 22,250 on PC 0), against the architecture chapter's Pick and Power-down sections. With tXP 2 every first command comes exactly at its bound. The cycle is a pipeline latency: `lk_power` presents the exit as soon as the request wakes it, and the read reaches a registered pick candidate only in the cycle after the exit, so its first chance to issue is two cycles after the exit whatever the set. A trial that let the status, the pick and `lk_power` take an ACT in the cycle after the exit did not move the read earlier and was not kept. Either the waking read must reach the pick one cycle sooner or the chapter must state the latency; neither was done. |
+| Accepted bursts to other PCs wait on a stalled PC's lines in the port's buffers | The switch no longer holds a port's lines for one PC behind another PC's full VOQ (`update_stall_other_pcs`), but the port's 64 reorder-buffer slots and 64 write-data entries are shared by every PC. `update_stall_long_bursts` (reduced build, seed 1, listed in `dv/known_failures.txt`) keeps 64 reads and 32 writes of 2 to 64 lines outstanding per port while PC 0 takes 32 PHY updates back to back, and fails: a 7-beat read to PC 1 accepted at cycle 140 on port 1 gets no R beat within its bound of 11,648 cycles, and a 10-beat write to PC 1 accepted at cycle 1,443 on port 0 gets none of its W beats taken within 10,752, because the reorder buffer's slots are held by reads to PC 0 and W beats must follow AW order behind a PC 0 write that the full write-data buffer cannot take. The chapter lets a port hold back ARREADY and AWREADY, but not a burst it has accepted. The port has not been changed. |
+| The first command after a short power-down or self-refresh exit is one cycle late | `short_power_exits` (reduced build, seed 1, listed in `dv/known_failures.txt`) applies a set with tXP 1 and tXS 1, and every waking read gets its ACT one cycle after tXP or tXS allows it (for example PDX in cycle 22,248 and the ACT in 22,250 on PC 0), against the architecture chapter's Pick and Power-down sections. With tXP 2 every first command comes exactly at its bound. Two attempts failed. The first let the status, the pick and `lk_power` take an ACT in the cycle after the exit. The second released the queue in the exit's own cycle and let the pick follow the exit with an ACT at once; a trace showed the path clear in the exit's cycle but the waking read's entry not yet in the registered first pick level (`row_sel_q`), which it reaches a cycle later. `lk_power` wakes on the host request before its descriptor has passed the PC's input and queue stages, so with tXP 1 the exit comes before the read can. Neither change was kept. Either the read must reach the pick a cycle sooner, a new path from the intake to the first pick level, or the chapter must state the latency; neither was done. |
 | The switch bench's wait check from entry fails | `test-front-xbar-wait` keeps the switch bench's check that no line waits more than 2 x ports x PCs (128) cycles from the cycle the switch takes it to its grant under uniform saturation, and measures 613 cycles. The limit assumed at most 8 lines ahead of a line, the depth of a VOQ. With the spill store a port can hold up to 127 lines in the switch, so a line waits there behind its port's older lines for the same PC, where it used to wait at the port's output and hold every younger line of the port. `test-front-xbar` checks instead that a line waits at most the same 128 cycles from the cycle it becomes the oldest of its port for its PC (16 measured). Listed in `dv/known_failures.txt`. |
 | A word with three or more errors can be miscorrected at a bit-error rate of 10^-3 | This is a property of profile 0 (t = 1). The reference model treats such a line as unknown until rewritten. |
