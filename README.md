@@ -398,7 +398,7 @@ partition table have not been laid out.
 | The defect unit carries its own check-column encoder and decoder | The maintenance path has no check-column mode, so `lk_defect_xfer` encodes and decodes the erasure lists itself. A check-column mode in the PC would save that area. |
 | The completion-bound check of the testbench differs from the chapter | The harness starts a read's wait at its AR handshake and a write's at the earliest of the chapter's start (the later of its AW handshake and the completion of the older write of its ID) and its last W beat, and adds no term for the other accesses to the burst's banks. Each of these makes the check stricter than the chapter's bound. `update_stall_long_bursts` checks its bursts against the chapter's bound with the bank term. |
 | The completion bound rests on parts not derived | The bank term of the interface chapter (128 cycles per other access to a bank that the burst uses) was derived on paper from the pick's rules and the default parameter set, with refresh at the 4x rate, and has not been tested at its limit. The base of 8,192 cycles is not derived, and two cases may exceed it: forced write turns caused by other banks' blocking writes, which go ahead of an urgent read, and a burst behind older long bursts of other IDs on its port, which wait on the 64-beat reorder buffer. |
-| Accepted bursts to other PCs wait on a stalled PC's lines in the port's buffers | The switch no longer holds a port's lines for one PC behind another PC's full VOQ (`update_stall_other_pcs`), but the port's 64 reorder-buffer slots and 64 write-data entries are shared by every PC. `update_stall_long_bursts` (reduced build, seed 1, listed in `dv/known_failures.txt`) keeps 64 reads and 32 writes of 2 to 64 lines outstanding per port while PC 0 takes 32 PHY updates back to back, and fails: a 7-beat read to PC 1 accepted at cycle 140 on port 1 gets no R beat within its bound of 11,648 cycles, and a 10-beat write to PC 1 accepted at cycle 1,443 on port 0 gets none of its W beats taken within 10,752, because the reorder buffer's slots are held by reads to PC 0 and W beats must follow AW order behind a PC 0 write that the full write-data buffer cannot take. The chapter lets a port hold back ARREADY and AWREADY, but not a burst it has accepted. The port has not been changed. |
+| Accepted bursts to other PCs wait on a stalled PC's lines in the port's buffers | The switch no longer holds a port's lines for one PC behind another PC's full VOQ (`update_stall_other_pcs`), but the port's 64 reorder-buffer slots and 64 write-data entries are shared by every PC. `update_stall_long_bursts` (reduced build, seed 1, listed in `dv/known_failures.txt`) keeps 64 reads and 32 writes of 2 to 64 lines outstanding per port while PC 0 takes 32 PHY updates back to back, and fails: a 7-beat read to PC 1 accepted at cycle 140 on port 1 gets no R beat within its bound of 11,648 cycles, and a 10-beat write to PC 1 accepted at cycle 1,443 on port 0 gets none of its W beats taken within 10,752, because the reorder buffer's slots are held by reads to PC 0 and W beats must follow AW order behind a PC 0 write that the full write-data buffer cannot take. The chapter lets a port hold back ARREADY and AWREADY, but not a burst it has accepted. One attempt, not kept, gave ARREADY only when reorder slots for every line of the burst could be promised, AWREADY only when every W beat still owed had a write-data entry, and started R on a multi-line burst only once all its lines were in. No burst then passed its bound (longest to PC 1 1,020 cycles), but a 64-line burst cannot be accepted while a stalled PC holds any entry of the 64-entry buffers, so the bursts to PC 1 waited before their handshake and the test's own progress check (8 completions per port to other PCs in each half of the stall) still failed. It also put the AR and AW fields on a combinational path to ARREADY and AWREADY, which was not synthesized. Meeting both needs larger port buffers, read interleaving, which the interface chapter's Ordering section rules out, or a statement in the chapter that a port may hold AR and AW through another PC's stall. |
 | The first command after a short power-down or self-refresh exit is one cycle late | `short_power_exits` (reduced build, seed 1, listed in `dv/known_failures.txt`) applies a set with tXP 1 and tXS 1, and every waking read gets its ACT one cycle after tXP or tXS allows it (for example PDX in cycle 22,248 and the ACT in 22,250 on PC 0), against the architecture chapter's Pick and Power-down sections. With tXP 2 every first command comes exactly at its bound. Two attempts failed. The first let the status, the pick and `lk_power` take an ACT in the cycle after the exit. The second released the queue in the exit's own cycle and let the pick follow the exit with an ACT at once; a trace showed the path clear in the exit's cycle but the waking read's entry not yet in the registered first pick level (`row_sel_q`), which it reaches a cycle later. `lk_power` wakes on the host request before its descriptor has passed the PC's input and queue stages, so with tXP 1 the exit comes before the read can. Neither change was kept. Either the read must reach the pick a cycle sooner, a new path from the intake to the first pick level, or the chapter must state the latency; neither was done. |
 | Two tests fail with seeds outside CI, by faults of the tests | A sweep of the reduced tests with seeds 2 to 5 (321 runs, 7 failures) found no fault of the design beyond `short_power_exits`, which fails with every seed. `refresh_credit_power` fails with seeds 2 and 3 (cycle 53,448 with seed 2): its entry check allows a debt below 2.0 at every entry, also at an SRE that follows a PDX from power-down, where the interface chapter (Power-down and self-refresh) carries the owed refreshes into self-refresh. `order_reclaim_at_writeback` fails with seed 5 because its delay sweep steps by 5 cycles and misses the window of 3 cycles around the writeback that it aims for, with every read correct. Neither test was changed. |
 | The switch bench's wait check from entry fails | `test-front-xbar-wait` keeps the switch bench's check that no line waits more than 2 x ports x PCs (128) cycles from the cycle the switch takes it to its grant under uniform saturation, and measures 613 cycles. The limit assumed at most 8 lines ahead of a line, the depth of a VOQ. With the spill store a port can hold up to 127 lines in the switch, so a line waits there behind its port's older lines for the same PC, where it used to wait at the port's output and hold every younger line of the port. `test-front-xbar` checks instead that a line waits at most the same 128 cycles from the cycle it becomes the oldest of its port for its PC (16 measured). Listed in `dv/known_failures.txt`. |
