@@ -616,8 +616,9 @@ arriving, no refresh owed or needed, no pull-in for a PHY update. The PC issues 
 then PDE. When the count reaches ``SR_IDLE``, a PC in power-down issues PDX, waits tXP and enters
 self-refresh the same way with SRE, carrying what it owes. ``block_o`` holds the queue from the start of an
 entry until two cycles before the PC is active again. The scheduler registers ``hold_i``, so its first
-command after the wake can then issue as soon as tXP or tXS allows it, and ``lk_timing`` still holds every
-command until then. A request that arrives before PDE or SRE is presented cancels the entry. ``lk_power``
+command after the wake can then issue as soon as tXP or tXS allows it, or one cycle later when tXP or tXS
+is 1, and ``lk_timing`` still holds every command until then. A request that arrives before PDE or SRE is
+presented cancels the entry. ``lk_power``
 registers the cancel, so a request that arrives in the cycle in which PREA, PDE or SRE is presented does not
 withdraw it. The unit leaves the entry only in a cycle in which it presents nothing, after the answer to its
 last request, so a command that the scheduler took is always followed through.

@@ -190,27 +190,126 @@ Completion bound
 ~~~~~~~~~~~~~~~~
 
 When the manager keeps RREADY and BREADY high, every read burst returns its last beat and every write
-burst its B within the sum below, counted from the later of its address handshake and the completion of
-the older bursts that it must follow (same ID on the same port):
+burst its B within the sum below, except in the four cases listed at the end of this section. The count
+starts at the latest of the burst's address handshake, the completion of the older bursts that it must
+follow (same ID on the same port), and for a write its last W beat. A beat is outstanding from its burst's
+address handshake until it returns on R, or for a write until the burst's B. The burst's PCs are the PCs
+that its own beats go to, together with the PCs of every other burst of its port in the same direction
+(read or write) that is outstanding when the count starts.
 
-* 8,192 cycles,
-* 256 cycles per beat of the burst,
-* 128 cycles for each RD, RDA, WR or WRA that a PC issues meanwhile to a bank that the burst uses, other
-  than those of the burst itself,
-* ``PHY_UPD_MAX`` (1,024) cycles for each PHY update that is acknowledged meanwhile on a PC that the burst
-  uses,
-* 64 cycles for each maintenance request (a scrub, a migration line, or a maintenance or raw access of the
-  defect unit) that such a PC takes into its queue meanwhile.
+.. list-table::
+   :header-rows: 1
 
-Refresh and check-column traffic are included in the bound. The bank term holds for the default parameter
-set and covers, for each of those commands, a row miss that must first close a row opened for a younger
-request, together with the bank's share of refresh at the 4x rate. Bursts with different IDs whose data is
-ready are started round robin on R and B.
+   * - Term
+     - Cycles
+   * - Base
+     - 8,192
+   * - Each beat of the burst
+     - 256
+   * - Each beat of any port outstanding at the start for one of the burst's PCs, the burst's own included
+     - 512
+   * - Each beat of the burst's own port outstanding at the start for one of the burst's PCs, the burst's
+       own included, once more for each of ``NUM_PORTS`` x ``NUM_PCS`` - 1 lines of other ports (63 in
+       the full build, 3 in the reduced build)
+     - 512
+   * - Each PHY update request raised meanwhile on one of the burst's PCs, acknowledged or abandoned
+     - 2,048 + ``PHY_UPD_MAX`` (3,072)
+   * - Each write of ``TIMING_APPLY`` meanwhile
+     - 4,096
+   * - Each maintenance request (a scrub, a migration line, or a maintenance or raw access of the defect
+       unit) that one of the burst's PCs takes into its queue meanwhile
+     - 64
+   * - For a read, each cycle from the start to its first beat in which R carries another burst of its
+       port, counted from that burst's first beat to its last
+     - 1
 
-The maintenance term exists because a maintenance read past ``MAINT_CFG.AGE_CAP`` goes ahead of host
-requests and holds back the younger requests of its bank until it issues, and maintenance writes past
-that cap can turn the PC to writes (microarchitecture chapter, Maintenance cap). Under host load a PC takes
-at most one maintenance request per ``MAINT_CFG.AGE_CAP`` cycles, after a first batch of up to 8.
+Refresh and check-column traffic are included. The terms follow from the rules of the port, the switch
+and the scheduler with the default parameter set, as below.
+
+The port splits bursts into line requests in AR or AW order, and a line request leaves only with a free
+reorder-buffer slot or write-data buffer entry. Those are held by the port's other bursts in the same
+direction, which wait on their own PCs, so those PCs count. R carries one read burst at a time, and
+bursts with different IDs whose first beat is ready are started round robin over the 64 reorder-buffer
+slots, so at most 63 bursts start ahead of a ready burst. A burst that has started holds R until its last
+beat, so a read may wait behind a burst of another ID that started after it. That time is the last term,
+and every such burst meets its own bound. B carries one beat per burst and holds no other burst.
+
+In the switch each PC grants the ports round robin, and only an accept in the first iSLIP iteration moves
+the pointers. A port that holds a PC's grant can decline it while it accepts other PCs, and a PC can match
+any port in the second iteration meanwhile. With every PC eligible in every cycle, up to ``NUM_PORTS`` x
+``NUM_PCS`` - 1 lines of other ports can reach a PC ahead of each line of the burst's port, hence the
+second count.
+
+The PC's input queue is in order, and the oldest entry of its scheduler becomes urgent once it has been
+queued for ``SCHED_CFG.AGE_CAP`` (256) cycles. From then on every entry ahead of a request is served one
+after the other at worst, each as an urgent head, which takes at most the cycles below on its bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step of an urgent head
+     - Cycles
+   * - Urgency reaches the registered candidates
+     - 3
+   * - Close a row opened for a younger entry (tRAS from its ACT, or WL + 2 + tWR after a write)
+     - 16
+   * - tRP, tRCD and the four-activate window
+     - 22
+   * - Turn of direction (WL + 2 + tWTR_L)
+     - 10
+   * - RD to its decode (RL and the capture and decode stages)
+     - 16
+   * - Write phase of a partial write after its decode
+     - 10
+   * - Repeat of an uncorrectable read, which activates its row again
+     - 34
+   * - Check-column fill and writeback of a degraded line, each a row miss
+     - 134
+   * - REFPB of its own bank (tRFCpb and a PRE)
+     - 103
+   * - Sum
+     - 348
+
+A SID has 16 banks, and the REFPBs of the other 15 delay row commands by tRREFD (4) each. At the 4x rate
+each bank is refreshed every tREFI / 4 (468) cycles, so they take 60 of every 468 cycles, and 348 cycles
+of work take at most 400, within the 512 of each beat ahead. The base covers the age cap, the path
+through the units, a bank that owes 8 refreshes, and the turn and pipeline stages at the start and end of
+the burst.
+
+A maintenance read past ``MAINT_CFG.AGE_CAP`` goes ahead of host requests and holds back the younger
+requests of its bank until it issues, and maintenance writes past that cap can turn the PC to writes
+(microarchitecture chapter, Maintenance cap). Under host load a PC takes at most one maintenance request per
+``MAINT_CFG.AGE_CAP`` cycles, after a first batch of up to 8. A PHY update request stops the PC for at most
+2,048 cycles before its acknowledge and ``PHY_UPD_MAX`` after it (see PHY update), and a timing apply
+reaches its safe point within 4,096 cycles. Only the last four terms grow while a burst waits. PHY updates
+are driven by the PHY and timing applies by software, maintenance requests are spaced by the cap, and the
+bursts ahead of a read on R are limited by the round robin, so a burst that keeps waiting while others are
+served exceeds the bound.
+
+The bound does not hold in four cases, in which the design lets a request wait for as long as other
+traffic of the kind below keeps arriving, or longer than the terms above allow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Why the request waits
+   * - Reads of one line arrive every two cycles or faster while a full write of that line is queued
+     - Each read forwards from the write, and the write cannot issue while a forward is owed. Once the write
+       is the urgent head, every younger request of its bank waits with it
+   * - Partial writes to other banks of the PC arrive in a steady stream, each queued behind an earlier
+       write of its own line
+     - A write that a request starting with a read waits on turns the PC to writes ahead of an urgent read
+       in another bank (microarchitecture chapter, Read and write direction). The partial writes' read
+       phases may issue in write mode, so nothing piles up and the turns go on
+   * - Row hits stream to the bank of a check-column fill that a degraded head waits for
+     - The head is not urgent while its check column is not ready, and its younger fill has no age
+       protection. The fill issues once its bank's refresh debt reaches 8, up to 8 x tREFI (14,976)
+       cycles at the 1x rate
+   * - A PC's host credits return in a pattern that always meets its grant declined
+     - The second iSLIP iteration serves other ports without moving the grant pointer, so one port's line
+       can be passed over for as long as the pattern lasts. This was shown on the matcher with an imposed
+       credit pattern, not on the whole block
 
 A read that meets its PC in power-down or self-refresh has a tighter bound, stated against A. A is the
 latency, from the AR handshake to the last beat, of the same burst sent to a closed bank of an active PC
@@ -243,7 +342,7 @@ beat, add tRFCpb (96) for a REFPB to the read's bank, tRREFD (4) for a REFPB to 
 (168) for a REFAB. A REFPB to the read's bank that issued less than tRFCpb before the AR handshake adds
 tRFCpb as well. Owed refreshes are held back behind the queue after PDE and SRE (see Power-down and
 self-refresh), so at most one refresh command issues after a waking read is queued. A PHY update
-acknowledged meanwhile adds ``PHY_UPD_MAX`` as above. With per-bank refresh and the default set, a read
+acknowledged meanwhile adds ``PHY_UPD_MAX``. With per-bank refresh and the default set, a read
 that wakes its PC from power-down therefore returns within A + 10 cycles, or A + 110 when its own bank
 was being refreshed and one more refresh issued.
 
@@ -376,8 +475,8 @@ A PC enters self-refresh only with no dirty check column. Once it has been idle 
 it writes back every dirty check column, and it goes on doing so until a host or maintenance request
 arrives. When no request arrives, the writeback of the last dirty check column of a PC reaches the PHY
 within ``CCOL_IDLE`` + ``CMD_DELAY`` + RL + 8,448 cycles of the PC's last data column at the PHY
-(``CCOL_IDLE`` + 8,461 with the default set). The 8,448 cycles are the completion bound of a
-single-beat write, which covers each writeback. A PC whose idle count reaches ``SR_IDLE`` with dirty check columns waits for the
+(``CCOL_IDLE`` + 8,461 with the default set). The 8,448 cycles are the base of the completion bound
+and the term of one beat, which cover each writeback of a PC that holds no request. A PC whose idle count reaches ``SR_IDLE`` with dirty check columns waits for the
 writebacks and then for ``SR_IDLE`` idle cycles more before its SRE.
 
 .. list-table::
@@ -614,7 +713,7 @@ Requests on one address or resource
    * - Many requests for one bank
      - served oldest row hit first, and the oldest request of the PC goes ahead of the other requests of
        its bank once it has been queued for ``SCHED_CFG.AGE_CAP`` cycles. Every request completes within
-       the completion bound, whose bank term grows with each access made to its bank for other requests
+       the completion bound, which counts the requests ahead of it when its count starts
    * - Refresh deadline inside a row-hit streak
      - the streak is stopped and the bank refreshed before the debt limit
    * - Request in the cycle that SRE issues

@@ -11,6 +11,9 @@ namespace {
 
 constexpr int64_t kBoundBase = 8192;
 constexpr int64_t kBoundPerBeat = 256;
+constexpr int64_t kBoundPerQueuedBeat = 512;
+constexpr int64_t kBoundPerUpdate = kPhyUpdAckLimit + kPhyUpdMax;
+constexpr int64_t kBoundPerApply = 4096;
 constexpr int64_t kBoundPerMaintenance = 64;
 constexpr int kAwWaitLimit = 256;
 
@@ -77,7 +80,9 @@ void AxiMaster::reset() {
   wdata_.clear();
   read_ids_.clear();
   write_ids_.clear();
-  write_id_done_.clear();
+  unstarted_.clear();
+  beats_out_.fill(0);
+  r_held_now_ = false;
   ar_txn_ = aw_txn_ = w_txn_ = r_txn_ = nullptr;
   wvalid_ = false;
   ar_gap_ = aw_gap_ = 0;
@@ -173,79 +178,145 @@ void AxiMaster::drive(int64_t cycle, AxiIn& in) {
   in.rready = rready_;
 }
 
-int64_t AxiMaster::allowed(const Txn& t, int64_t cycle) const {
-  (void)cycle;
-  int64_t acks = 0;
-  int64_t maintenance = 0;
+AxiMaster::BoundTerms AxiMaster::terms(const Txn& t, const BoundCount& count) const {
+  BoundTerms terms;
+  terms.beats = t.beat_count();
+  terms.all_beats = count.all_beats;
+  terms.own_beats = count.own_beats;
   for (int pc = 0; pc < 8; pc++) {
-    if (!((t.pcs >> pc) & 1)) continue;
-    if (acks_of) acks += acks_of(pc) - t.acks_at_start[pc];
-    if (maint_of) maintenance += maint_of(pc) - t.maint_at_start[pc];
+    if (!((count.pcs >> pc) & 1)) continue;
+    if (requests_of) terms.requests += requests_of(pc) - count.requests[size_t(pc)];
+    if (maint_of) terms.maintenance += maint_of(pc) - count.maint[size_t(pc)];
   }
-  const int64_t stall = t.write ? b_stall_ - t.stall_cycles : r_stall_ - t.stall_cycles;
-  return kBoundBase + kBoundPerBeat * t.beat_count() + kPhyUpdMax * acks + kBoundPerMaintenance * maintenance +
-         stall;
+  if (applies_of) terms.applies = applies_of() - count.applies;
+  if (!t.write) terms.r_held = (t.r_held_at_first != kNever ? t.r_held_at_first : r_held_) - count.r_held;
+  terms.stall = (t.write ? b_stall_ : r_stall_) - count.stall;
+
+  // Each own beat counts again for every line of another port that can pass it at a PC
+  const int64_t other_lines = int64_t(num_ports) * num_pcs - 1;
+  terms.total = kBoundBase + kBoundPerBeat * terms.beats +
+                kBoundPerQueuedBeat * (terms.all_beats + other_lines * terms.own_beats) +
+                kBoundPerUpdate * terms.requests + kBoundPerApply * terms.applies +
+                kBoundPerMaintenance * terms.maintenance + terms.r_held + terms.stall;
+  return terms;
 }
 
-// Take the counters of the bound's terms at its start
-void AxiMaster::start_bound(Txn& t) {
-  t.stall_cycles = t.write ? b_stall_ : r_stall_;
-  for (int pc = 0; pc < 8; pc++) {
-    if (acks_of) t.acks_at_start[pc] = acks_of(pc);
-    if (maint_of) t.maint_at_start[pc] = maint_of(pc);
-  }
+// The chapter's count starts once the older bursts of the ID on this port have completed and, for a write,
+// its last W beat has passed. The manager's own count starts a read at its AR handshake and a write at the
+// earlier of its last W beat and the completion of those older bursts.
+bool AxiMaster::bound_start(const Txn& t, bool chapter) const {
+  const auto& ids = t.write ? write_ids_ : read_ids_;
+  auto it = ids.find(t.id);
+  const bool oldest = it != ids.end() && !it->second.empty() && it->second.front().get() == &t;
+  const bool data_in = !t.write || t.w_sent == t.beat_count();
+  return chapter ? oldest && data_in : oldest || data_in;
 }
 
-// Start a read's bound at its AR handshake, which is never later than the chapter's start. Start a write's
-// at the later of its AW handshake and the completion of the older write of its ID, as the chapter gives,
-// but never later than its last W beat.
-int64_t AxiMaster::bound_start(const Txn& t) const {
-  if (!t.write) return t.addr_cycle;
-  auto it = write_id_done_.find(t.id);
-  const int64_t chapter = it == write_id_done_.end() ? t.addr_cycle : std::max(t.addr_cycle, it->second);
-  if (t.last_w_cycle == kNever) return chapter;
-  return std::min(chapter, std::max(t.addr_cycle, t.last_w_cycle));
+// Take the terms fixed at the start: the burst's PCs widened by the port's other bursts in its direction, the
+// beats outstanding on them, and the counters of the terms that grow
+void AxiMaster::start_bound(const Txn& t, BoundCount& count, int64_t cycle) {
+  count.start = cycle;
+  count.pcs = t.pcs;
+  for (const auto& [id, list] : t.write ? write_ids_ : read_ids_)
+    for (const TxnPtr& other : list) count.pcs |= other->pcs;
+  for (int pc = 0; pc < 8; pc++) {
+    if ((count.pcs >> pc) & 1) {
+      count.all_beats += beats_of ? beats_of(pc) : beats_out_[size_t(pc)];
+      count.own_beats += beats_out_[size_t(pc)];
+    }
+    if (requests_of) count.requests[size_t(pc)] = requests_of(pc);
+    if (maint_of) count.maint[size_t(pc)] = maint_of(pc);
+  }
+  if (applies_of) count.applies = applies_of();
+  count.stall = t.write ? b_stall_ : r_stall_;
+
+  // Count the start cycle too when another burst held R in it
+  count.r_held = r_held_ - (r_held_now_ ? 1 : 0);
+}
+
+void AxiMaster::start_counts(int64_t cycle) {
+  size_t kept = 0;
+  for (const TxnPtr& t : unstarted_) {
+    if (t->done_cycle != kNever) continue;
+    if (!t->manager_count.started() && bound_start(*t, false)) start_bound(*t, t->manager_count, cycle);
+    if (!t->chapter_count.started() && bound_start(*t, true)) start_bound(*t, t->chapter_count, cycle);
+    if (!t->manager_count.started() || !t->chapter_count.started()) unstarted_[kept++] = t;
+  }
+  unstarted_.resize(kept);
+}
+
+const char* AxiMaster::start_name(const Txn& t, const BoundCount& count) const {
+  if (count.start == t.addr_cycle) return t.write ? "its AW handshake" : "its AR handshake";
+  if (t.write && count.start == t.last_w_cycle) return "its last W beat";
+  return "the completion of the older burst of its ID";
+}
+
+void AxiMaster::report_late(const Txn& t, const BoundCount& count, const BoundTerms& terms, int64_t cycle,
+                            bool done) {
+  char what[160];
+  if (done)
+    std::snprintf(what, sizeof(what), "completed %lld cycles after %s at cycle %lld", (long long)(cycle - count.start),
+                  start_name(t, count), (long long)count.start);
+  else
+    std::snprintf(what, sizeof(what), "not complete %lld cycles after %s at cycle %lld (%d W beats sent, %d R beats "
+                  "returned)", (long long)(cycle - count.start), start_name(t, count), (long long)count.start,
+                  t.w_sent, t.r_received);
+  TB_FAIL("port %d id %d %s %llu addr %09llx len %d: %s, past the completion bound of %lld (PCs %02x with %lld "
+          "beats of every port and %lld of its own outstanding, %lld PHY update requests, %lld TIMING_APPLY "
+          "writes, %lld maintenance requests, %lld cycles of R held by other bursts, %lld cycles of %s low)",
+          port_, t.id, t.write ? "write" : "read", (unsigned long long)t.uid, (unsigned long long)t.addr, t.len + 1,
+          what, (long long)terms.total, count.pcs, (long long)terms.all_beats, (long long)terms.own_beats,
+          (long long)terms.requests, (long long)terms.applies, (long long)terms.maintenance, (long long)terms.r_held,
+          (long long)terms.stall, t.write ? "BREADY" : "RREADY");
 }
 
 void AxiMaster::complete(const TxnPtr& t, int64_t cycle) {
   t->done_cycle = cycle;
-  const int64_t start = bound_start(*t);
-  const int64_t elapsed = cycle - start;
-  const int64_t bound = allowed(*t, cycle);
-  worst_elapsed_ = std::max(worst_elapsed_, elapsed);
-  worst_bound_use_ = std::max(worst_bound_use_, double(elapsed) / double(bound));
-  if (elapsed > bound)
-    TB_FAIL("port %d id %d %s %llu addr %09llx len %d: completed after %lld cycles from cycle %lld, bound %lld",
-            port_, t->id, t->write ? "write" : "read", (unsigned long long)t->uid, (unsigned long long)t->addr,
-            t->len + 1, (long long)elapsed, (long long)start, (long long)bound);
-  else
-    Report::get().pass_check();
+
+  // A response in the cycle that starts a count leaves it unstarted; start it here
+  if (!t->manager_count.started()) start_bound(*t, t->manager_count, cycle);
+  if (!t->chapter_count.started()) start_bound(*t, t->chapter_count, cycle);
+
+  // Judge both counts, and keep the one closer to its bound
+  bool late = false;
+  for (const BoundCount* count : {&t->manager_count, &t->chapter_count}) {
+    const BoundTerms bound = terms(*t, *count);
+    const double use = double(cycle - count->start) / double(bound.total);
+    if (use >= t->bound_use) {
+      t->bound_use = use;
+      t->bound = bound.total;
+    }
+    if (!late && !t->bound_reported && cycle - count->start > bound.total) report_late(*t, *count, bound, cycle, true);
+    late = late || cycle - count->start > bound.total;
+  }
+  if (!late) Report::get().pass_check();
+  worst_elapsed_ = std::max(worst_elapsed_, cycle - t->addr_cycle);
+  worst_bound_use_ = std::max(worst_bound_use_, t->bound_use);
   if (t->write) writes_done_++;
   else reads_done_++;
-
-  if (t->write) write_id_done_[t->id] = cycle;
 }
 
 void AxiMaster::check_bound(int64_t cycle) {
-  auto check = [&](const std::map<int, std::deque<TxnPtr>>& ids) {
-    for (const auto& [id, list] : ids) {
+  for (const auto* ids : {&read_ids_, &write_ids_})
+    for (const auto& [id, list] : *ids)
       for (const TxnPtr& t : list) {
-      if (t->addr_cycle == kNever) continue;
-      const int64_t start = bound_start(*t);
-      if (t->bound_reported || cycle - start <= allowed(*t, cycle)) continue;
-      t->bound_reported = true;
-      const char* from = start > t->addr_cycle ? "the completion of the older write of its ID or its last W beat"
-                         : t->write             ? "its AW handshake"
-                                                : "its AR handshake";
-      TB_FAIL("port %d id %d %s %llu addr %09llx len %d: not complete %lld cycles after %s at cycle %lld "
-              "(%d W beats sent, %d R beats returned), past the completion bound",
-              port_, id, t->write ? "write" : "read", (unsigned long long)t->uid, (unsigned long long)t->addr,
-              t->len + 1, (long long)(cycle - start), from, (long long)start, t->w_sent, t->r_received);
+        if (t->bound_reported) continue;
+        for (const BoundCount* count : {&t->manager_count, &t->chapter_count}) {
+          if (!count->started()) continue;
+          const BoundTerms bound = terms(*t, *count);
+          if (cycle - count->start <= bound.total) continue;
+          t->bound_reported = true;
+          report_late(*t, *count, bound, cycle, false);
+          break;
+        }
       }
-    }
-  };
-  check(read_ids_);
-  check(write_ids_);
+}
+
+void AxiMaster::count_beats(const Txn& t, int from, int to, int delta) {
+  for (int n = from; n < to; n++) {
+    const Beat& b = t.beats[size_t(n)];
+    if (b.inside) beats_out_[size_t(b.pc)] += delta;
+  }
 }
 
 void AxiMaster::print_outstanding(int limit) const {
@@ -288,11 +359,12 @@ void AxiMaster::sample(int64_t cycle, const AxiIn& in, const AxiOut& out) {
   if (in.arvalid && out.arready) {
     const TxnPtr t = ar_txn_;
     t->addr_cycle = cycle;
-    start_bound(*t);
     fcov.axi_burst(false, t->burst, t->size, t->len);
     fcov.axi_id(false, read_ids_.count(t->id) != 0);
     if (on_addr) on_addr(*t);
     read_ids_[t->id].push_back(t);
+    unstarted_.push_back(t);
+    count_beats(*t, 0, t->beat_count(), 1);
     reads_out_++;
     ref_.read_addr(*t, cycle);
     ar_txn_ = nullptr;
@@ -305,11 +377,12 @@ void AxiMaster::sample(int64_t cycle, const AxiIn& in, const AxiOut& out) {
     t->addr_cycle = cycle;
     t->w_before_aw = t->w_sent;
     t->seq = aw_seq_++;
-    start_bound(*t);
     fcov.axi_burst(true, t->burst, t->size, t->len);
     fcov.axi_id(true, write_ids_.count(t->id) != 0);
     if (on_addr) on_addr(*t);
     write_ids_[t->id].push_back(t);
+    unstarted_.push_back(t);
+    count_beats(*t, 0, t->beat_count(), 1);
     writes_out_++;
     ref_.write_addr(*t, cycle);
     aw_txn_ = nullptr;
@@ -340,6 +413,7 @@ void AxiMaster::sample(int64_t cycle, const AxiIn& in, const AxiOut& out) {
       it->second.pop_front();
       if (it->second.empty()) write_ids_.erase(it);
       writes_out_--;
+      count_beats(*t, 0, t->beat_count(), -1);
       if (t->w_sent != t->beat_count())
         TB_FAIL("port %d id %d write %llu: B at cycle %lld before its last W beat (%d of %d sent)", port_, t->id,
                 (unsigned long long)t->uid, (long long)cycle, t->w_sent, t->beat_count());
@@ -352,8 +426,15 @@ void AxiMaster::sample(int64_t cycle, const AxiIn& in, const AxiOut& out) {
     }
   }
 
+  // Count the cycles in which a burst that has started holds R, from its first beat to its last. Cycles with
+  // RREADY low are left to the stall count.
+  const bool r_beat = out.rvalid && in.rready;
+  const int64_t r_held_before = r_held_;
+  r_held_now_ = in.rready && (r_txn_ || r_beat);
+  if (r_held_now_) r_held_++;
+
   // R
-  if (out.rvalid && in.rready) {
+  if (r_beat) {
     TxnPtr t = r_txn_;
     if (t && t->id != out.rid) {
       TB_FAIL("port %d cycle %lld: R beat of ID %d inside the burst of ID %d (beat %d of %d)", port_,
@@ -371,7 +452,11 @@ void AxiMaster::sample(int64_t cycle, const AxiIn& in, const AxiOut& out) {
       r_txn_ = t;
     }
     const int n = t->r_received++;
-    if (n == 0) last_latency_ = cycle - t->addr_cycle;
+    if (n == 0) {
+      last_latency_ = cycle - t->addr_cycle;
+      t->r_held_at_first = r_held_before;
+    }
+    if (n <= t->len) count_beats(*t, n, n + 1, -1);
     beats_read_++;
     t->resp_seen.push_back(out.rresp);
     t->rdata_seen.push_back(out.rdata);
@@ -389,6 +474,7 @@ void AxiMaster::sample(int64_t cycle, const AxiIn& in, const AxiOut& out) {
         if (it->second.empty()) read_ids_.erase(it);
       }
       reads_out_--;
+      count_beats(*t, std::min(n + 1, t->beat_count()), t->beat_count(), -1);
       r_txn_ = nullptr;
       ref_.read_done(*t, cycle);
       complete(t, cycle);

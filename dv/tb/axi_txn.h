@@ -30,6 +30,21 @@ struct Beat {
   }
 };
 
+// Completion bound terms of one burst, taken where its count starts
+struct BoundCount {
+  int64_t start = kNever;
+  uint32_t pcs = 0;
+  int64_t all_beats = 0;
+  int64_t own_beats = 0;
+  std::array<int64_t, 8> requests{};
+  int64_t applies = 0;
+  std::array<int64_t, 8> maint{};
+  int64_t stall = 0;
+  int64_t r_held = 0;
+
+  bool started() const { return start != kNever; }
+};
+
 struct Txn {
   uint64_t uid = 0;
   bool write = false;
@@ -55,11 +70,13 @@ struct Txn {
   int aw_wait = 0;
   int w_before_aw = 0;
 
-  // Completion bound bookkeeping
+  // Completion bound bookkeeping, counted from the manager's start and from the chapter's start
   uint32_t pcs = 0;
-  std::array<int, 8> acks_at_start{};
-  std::array<int64_t, 8> maint_at_start{};
-  int64_t stall_cycles = 0;
+  BoundCount manager_count;
+  BoundCount chapter_count;
+  int64_t r_held_at_first = kNever;
+  int64_t bound = 0;
+  double bound_use = 0;
   bool bound_reported = false;
 
   // Directed expectations: -1 lets the model decide
@@ -109,7 +126,7 @@ inline void plan_beats(Txn& t, const AddrMap& map) {
     b.inside = map.decode(addr, d);
     b.pc = d.pc;
     b.key = d.key();
-    t.pcs |= 1u << d.pc;
+    if (b.inside) t.pcs |= 1u << d.pc;
   }
 }
 

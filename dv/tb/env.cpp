@@ -122,8 +122,12 @@ Env::Env(const std::string& test, uint64_t seed, int64_t watchdog, int argc, cha
   }
   for (int p = 0; p < kPorts; p++) {
     masters_.emplace_back(new AxiMaster(p, *ref_, seed));
-    masters_.back()->acks_of = [this](int pc) { return pc < kPcs ? stacks_[pc]->checker().upd_acks() : 0; };
+    masters_.back()->requests_of = [this](int pc) { return update_requests_.count(pc); };
+    masters_.back()->applies_of = [this] { return timing_applies_; };
     masters_.back()->maint_of = [this](int pc) { return pc < kPcs ? maint_requests_[pc] : 0; };
+    masters_.back()->beats_of = [this](int pc) { return beats_outstanding(pc); };
+    masters_.back()->num_ports = kPorts;
+    masters_.back()->num_pcs = kPcs;
     masters_.back()->on_addr = [this](const Txn& t) { cover_addr(t); };
     masters_.back()->on_w_beat = [this](const Txn& t, int beat) { cover_w_beat(t, beat); };
     masters_.back()->on_r_beat = [this](const Txn& t, int beat) {
@@ -267,6 +271,12 @@ void Env::sample_outputs() {
     masters_[p]->sample(cycle_, axi_in_[p], out);
   }
 
+  // Start the completion-bound counts once every port has taken this cycle's handshakes and beats. The PCs'
+  // update requests, maintenance requests and TIMING_APPLY writes of this cycle follow, so they count as after
+  // the start.
+  for (auto& m : masters_) m->start_counts(cycle_);
+  for (int pc = 0; pc < kPcs; pc++) update_requests_.sample(pc, phy_drive_[pc].upd_req);
+
   for (int pc = 0; pc < kPcs; pc++) {
     PhyObs obs;
     obs.row_cmd = int(get_bits(t.phy_row_cmd_o, 4 * pc, 4));
@@ -307,6 +317,7 @@ void Env::sample_outputs() {
       apb_.rdata = t.apb_prdata_o;
       apb_.slverr = t.apb_pslverr_o;
       apb_.active = false;
+      if (apb_.write && apb_.addr == LK_CSR_TIMING_APPLY) timing_applies_++;
       Fcov::get().apb(apb_.write, apb_.slverr);
     } else {
       apb_.access = true;
@@ -472,6 +483,12 @@ void Env::start() {
   }
 }
 
+int64_t Env::beats_outstanding(int pc) const {
+  int64_t beats = 0;
+  for (const auto& m : masters_) beats += m->beats_outstanding(pc);
+  return beats;
+}
+
 // Every PC's checker has seen the end of its init sequence
 bool Env::init_done() const {
   for (auto& stack : stacks_)
@@ -613,7 +630,11 @@ void Env::cover_w_beat(const Txn& t, int beat) {
   } else if (strobe != 0) {
     partial_writes_.insert(line_id(b.pc, b.key));
   }
-  if (strobe != 0) host_writes_.insert(line_id(b.pc, b.key));
+
+  // Count one line write per beat, except a narrow beat merged into the line write of the beat before it
+  const bool merged = beat > 0 && t.addr_cycle != kNever && beat - 1 >= t.w_before_aw && t.beats[beat - 1].pc == b.pc &&
+                      t.beats[beat - 1].key == b.key && t.wstrb[beat - 1] != 0;
+  if (strobe != 0 && !merged) host_writes_[line_id(b.pc, b.key)]++;
 }
 
 // A WR is a maintenance request of its own unless a host write or the read phase of a scrub or migration of
@@ -621,7 +642,11 @@ void Env::cover_w_beat(const Txn& t, int beat) {
 // whatever came before, because the march and the list store read and write a column as two requests.
 void Env::count_maintenance_write(int pc, uint32_t key) {
   const uint64_t id = line_id(pc, key);
-  if (host_writes_.erase(id)) return;
+  auto host = host_writes_.find(id);
+  if (host != host_writes_.end()) {
+    if (--host->second == 0) host_writes_.erase(host);
+    return;
+  }
   StackModel& stack = *stacks_[pc];
   const bool carve_out = stack.in_carve_out(key);
 
@@ -717,13 +742,20 @@ int Env::finish(const std::string& test) {
                 s.columns_written(), s.checker().refreshes(), s.checker().max_debt(), s.checker().upd_acks(),
                 (long long)s.checker().burst_overlaps());
   }
+  double worst_use = 0;
+  int worst_port = 0;
   for (int p = 0; p < kPorts; p++) {
     const AxiMaster& m = *masters_[p];
-    std::printf("stats: port %d: %lld reads, %lld writes, %lld R beats, longest completion %lld cycles "
-                "(%.1f%% of its bound)\n",
+    std::printf("stats: port %d: %lld reads, %lld writes, %lld R beats, longest completion %lld cycles from the "
+                "address handshake, highest use of the completion bound %.1f%%\n",
                 p, (long long)m.reads_done(), (long long)m.writes_done(), (long long)m.beats_read(),
-                (long long)m.worst_ratio_cycles(), 100.0 * m.worst_bound_use());
+                (long long)m.longest_completion(), 100.0 * m.worst_bound_use());
+    if (m.worst_bound_use() > worst_use) {
+      worst_use = m.worst_bound_use();
+      worst_port = p;
+    }
   }
+  std::printf("stats: worst completion bound ratio %.3f (elapsed / bound), port %d\n", worst_use, worst_port);
   std::printf("stats: model checked %lld R beats (%lld bytes), %lld SLVERR and %lld DECERR beats, %lld reads "
               "miscorrected by the codec, %ld checks\n",
               (long long)ref_->beats_checked(), (long long)ref_->bytes_checked(), (long long)ref_->slverr_beats(),

@@ -29,7 +29,8 @@ namespace tb {
 #endif
 
 constexpr int kPorts = TB_PORTS;
-// Completion bound of a single-beat write, which also bounds a writeback that no request waits for
+// Base and beat terms of the completion bound of a single-beat write, which also bound a writeback that no
+// request waits for
 constexpr int64_t kWritebackBound = 8192 + 256;
 // Longest time from a maintenance read to the write of the same entry that the harness pairs with it
 constexpr int64_t kMaintenanceWindow = 8192;
@@ -79,6 +80,8 @@ class Env {
   uint64_t seed() const { return seed_; }
   Rng& rng() { return rng_; }
   AxiMaster& port(int p) { return *masters_[p]; }
+  // Beats of every port outstanding on a PC, for the completion bound
+  int64_t beats_outstanding(int pc) const;
   StackModel& pc(int n) { return *stacks_[n]; }
   RefModel& ref() { return *ref_; }
   const AddrMap& map() const { return map_; }
@@ -172,7 +175,7 @@ class Env {
   std::string fcov_path_;
   std::unordered_map<uint64_t, int> host_reads_;
   std::unordered_set<uint64_t> partial_writes_;
-  std::unordered_set<uint64_t> host_writes_;
+  std::unordered_map<uint64_t, int> host_writes_;
   // Maintenance reads still waiting for a write, and whether a retry of each may follow
   struct MaintenanceRead {
     int64_t cycle = 0;
@@ -181,6 +184,8 @@ class Env {
   std::unordered_map<uint64_t, MaintenanceRead> maint_reads_;
   int64_t next_prune_ = 0;
   std::array<int64_t, 8> maint_requests_{};
+  UpdateRequests update_requests_;
+  int64_t timing_applies_ = 0;
   std::unordered_map<int, int> migrator_line_;
 };
 

@@ -1,7 +1,7 @@
 # Top-level testbench
 TB_CXX_SRC := $(addprefix dv/tb/,tb_main.cpp env.cpp tests.cpp tests_power.cpp tests_ecc.cpp tests_boot.cpp \
-  tests_migrate.cpp tests_cache.cpp tests_perf.cpp tests_stall.cpp timing_check.cpp stack.cpp ref_model.cpp \
-  axi_master.cpp fcov.cpp) \
+  tests_migrate.cpp tests_cache.cpp tests_perf.cpp tests_stall.cpp tests_bound.cpp tests_bound_random.cpp \
+  timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp fcov.cpp) \
   dv/model/ols_codec.cpp \
   dv/model/ols_select.cpp dv/model/defect_map.cpp
 TB_MODEL_SRC := $(addprefix dv/tb/,selftest.cpp timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp fcov.cpp) \
@@ -60,6 +60,12 @@ TB_REDUCED_TESTS += update_stall_long_bursts:1
 TB_FULL_TESTS := random:1 slverr_burst:1 reset_mid_traffic:1 latency:1 perf_stream:1 perf_random:1
 TB_FULL_TESTS += perf_stream_bases:1
 TB_FULL_TESTS += update_stall_other_pcs:1
+# Completion bound under one busy bank, PHY updates, forced write turns and long bursts ahead
+TB_REDUCED_TESTS += bound_one_bank_load:1 bound_wrap_update_stall:1 bound_forced_turns:1 bound_behind_long_bursts:1
+TB_FULL_TESTS += bound_one_bank_load:1 bound_wrap_update_stall:1 bound_behind_long_bursts:1
+# Random probe of the completion bound
+TB_REDUCED_TESTS += bound_random:1
+TB_FULL_TESTS += bound_random:1
 
 tb_name = $(word 1,$(subst :, ,$(1)))
 tb_seed = $(word 2,$(subst :, ,$(1)))

@@ -1,9 +1,11 @@
 // Self-test of the checker, stack model and reference model
 #include <algorithm>
+#include <array>
 #include <cstdio>
 #include <functional>
 #include <deque>
 #include <map>
+#include <set>
 #include <memory>
 #include <unordered_map>
 #include <string>
@@ -803,89 +805,315 @@ void address_map() {
 }
 
 
-// One manager against a slave that holds WREADY low until a set cycle and answers each burst at a set cycle
+// Slave of one port: WREADY low until a set cycle, each B and R beat at a set cycle
 struct BoundSlave {
   int64_t wready_from = 0;
   std::map<int64_t, int> b_at;
-  std::map<int64_t, int> r_at;
+  std::map<int64_t, std::pair<int, bool>> r_at;
+
+  // R beats of one burst, RLAST on the last
+  void reads(int id, const std::vector<int64_t>& cycles) {
+    for (size_t k = 0; k < cycles.size(); k++) r_at[cycles[k]] = {id, k + 1 == cycles.size()};
+  }
 };
 
-std::vector<std::string> run_bound(const std::vector<TxnPtr>& bursts, const BoundSlave& slave, int64_t end) {
+// PHY update request of a PC, high from one cycle up to another
+struct UpdateSpan {
+  int pc;
+  int64_t from;
+  int64_t to;
+};
+
+// Managers of one or more ports with their slaves, the PCs' update requests and maintenance requests, and the
+// writes of TIMING_APPLY
+struct BoundRun {
+  int num_ports = 2;
+  int num_pcs = 2;
+  std::vector<BoundSlave> slaves;
+  std::vector<std::vector<TxnPtr>> bursts;
+  std::vector<UpdateSpan> updates;
+  std::multimap<int64_t, int> maint_at;
+  std::multiset<int64_t> applies_at;
+  int64_t end = 0;
+};
+
+std::vector<std::string> run_bound(const BoundRun& run) {
   AddrMap map(2, MapCfg{});
   StackModel s0(0, 1), s1(1, 1);
   RefModel ref(map, {&s0, &s1});
-  AxiMaster master(0, ref, 1);
-  for (const TxnPtr& t : bursts) master.submit(t);
+  UpdateRequests requests;
+  std::array<int64_t, 8> maint{};
+  int64_t applies = 0;
+  std::vector<std::unique_ptr<AxiMaster>> masters;
+  for (size_t p = 0; p < run.slaves.size(); p++) {
+    masters.emplace_back(new AxiMaster(int(p), ref, 1));
+    AxiMaster& m = *masters.back();
+    m.num_ports = run.num_ports;
+    m.num_pcs = run.num_pcs;
+    m.requests_of = [&requests](int pc) { return requests.count(pc); };
+    m.applies_of = [&applies] { return applies; };
+    m.maint_of = [&maint](int pc) { return maint[size_t(pc)]; };
+    m.beats_of = [&masters](int pc) {
+      int64_t beats = 0;
+      for (const auto& other : masters) beats += other->beats_outstanding(pc);
+      return beats;
+    };
+    for (const TxnPtr& t : run.bursts[p]) m.submit(t);
+  }
+
   Report::get().capture(true);
-  for (int64_t cycle = 0; cycle <= end; cycle++) {
-    AxiIn in;
-    AxiOut out;
-    master.drive(cycle, in);
-    out.awready = out.arready = true;
-    out.wready = cycle >= slave.wready_from;
-    if (auto b = slave.b_at.find(cycle); b != slave.b_at.end()) {
-      out.bvalid = true;
-      out.bid = b->second;
+  for (int64_t cycle = 0; cycle <= run.end; cycle++) {
+    for (size_t p = 0; p < masters.size(); p++) {
+      const BoundSlave& slave = run.slaves[p];
+      AxiIn in;
+      AxiOut out;
+      masters[p]->drive(cycle, in);
+      out.awready = out.arready = true;
+      out.wready = cycle >= slave.wready_from;
+      if (auto b = slave.b_at.find(cycle); b != slave.b_at.end()) {
+        out.bvalid = true;
+        out.bid = b->second;
+      }
+      if (auto r = slave.r_at.find(cycle); r != slave.r_at.end()) {
+        out.rvalid = true;
+        out.rid = r->second.first;
+        out.rlast = r->second.second;
+      }
+      masters[p]->sample(cycle, in, out);
     }
-    if (auto r = slave.r_at.find(cycle); r != slave.r_at.end()) {
-      out.rvalid = out.rlast = true;
-      out.rid = r->second;
+    for (auto& m : masters) m->start_counts(cycle);
+
+    // Count this cycle's requests and TIMING_APPLY writes after the starts, as the environment does
+    for (int pc = 0; pc < 8; pc++) {
+      bool high = false;
+      for (const UpdateSpan& span : run.updates) high |= span.pc == pc && cycle >= span.from && cycle < span.to;
+      requests.sample(pc, high);
     }
-    master.sample(cycle, in, out);
-    master.check_bound(cycle);
+    for (auto [at, last] = run.maint_at.equal_range(cycle); at != last; ++at) maint[size_t(at->second)]++;
+    applies += int64_t(run.applies_at.count(cycle));
+    for (auto& m : masters) m->check_bound(cycle);
     ref.collect(cycle);
   }
   auto messages = Report::get().captured();
   Report::get().capture(false);
-  if (!master.idle()) messages.push_back("bursts still outstanding at the end");
+  for (auto& m : masters)
+    if (!m->idle()) messages.push_back("bursts still outstanding at the end");
   return messages;
 }
 
+// One port's bursts against one slave
+BoundRun one_port(int num_ports, const std::vector<TxnPtr>& bursts, const BoundSlave& slave, int64_t end) {
+  BoundRun run;
+  run.num_ports = num_ports;
+  run.slaves = {slave};
+  run.bursts = {bursts};
+  run.end = end;
+  return run;
+}
+
+std::string at_cycle(const char* what, int64_t cycle) { return std::string(what) + " " + std::to_string(cycle); }
+
+// Each case works the bound out from the interface chapter (Completion bound) for the cycles at which the
+// manager's handshakes fall: one AR and one AW per cycle from cycle 0, and W from the cycle after its AW. The
+// default map sends even lines to PC 0 and odd lines to PC 1. With 2 ports and 2 PCs an own beat counts for
+// 3 lines of other ports. Each case passes at its bound and fails one cycle later.
 void completion_bound() {
   AddrMap map(2, MapCfg{});
   Rng rng(9);
-  const int64_t bound = 8192 + 256;
+  DramAddr pc_check;
+  result("bound: line 0 and line 2 on PC 0, line 1 on PC 1",
+         map.decode(0x0, pc_check) && pc_check.pc == 0 && map.decode(0x80, pc_check) && pc_check.pc == 0 &&
+             map.decode(0x40, pc_check) && pc_check.pc == 1);
 
-  // Hold W back so that the B comes within the bound of the last W beat but not of the AW handshake
-  const int64_t w_late = 8000;
-  for (const int64_t b : {bound, bound + 1}) {
+  // Beats of every port on the burst's PC: port 1's 4-beat read counts once, the burst's own beat counts
+  // once more for each of the 3 lines of other ports
+  {
+    const int64_t bound = 8192 + 256 * 1 + 512 * (1 + 4) + 512 * 3 * 1;
+    for (const int64_t r : {bound, bound + 1}) {
+      BoundRun run;
+      run.slaves.resize(2);
+      run.slaves[0].reads(1, {r});
+      run.slaves[1].reads(1, {r + 10, r + 11, r + 12, r + 13});
+      run.bursts = {{make_read(map, 0, 1, 0x0, 0, 6, kIncr)}, {make_read(map, 1, 1, 0x80, 3, 4, kIncr)}};
+      run.end = r + 100;
+      expect(at_cycle("bound: read beside another port's 4 beats on its PC, R at cycle", r), run_bound(run),
+             r > bound ? at_cycle("completed", bound + 1) + " cycles after its AR handshake at cycle 0, past the "
+                                                             "completion bound of " + std::to_string(bound)
+                       : "");
+    }
+  }
+
+  // Beats of the own port, in both directions, count once more for each of the 15 lines of other ports with
+  // 8 ports and 2 PCs
+  {
+    const int64_t bound = 8192 + 256 * 1 + 512 * (1 + 4) + 512 * (8 * 2 - 1) * (1 + 4);
+    for (const int64_t r : {bound, bound + 1}) {
+      BoundSlave slave;
+      slave.b_at[200] = 3;
+      slave.reads(1, {r});
+      const TxnPtr write = make_write(map, rng, 0, 3, 0x100, 3, 4, kIncr, Strobe::kFull);
+      const TxnPtr read = make_read(map, 0, 1, 0x0, 0, 6, kIncr);
+      expect(at_cycle("bound: read beside its port's 4-beat write with 8 ports, R at cycle", r),
+             run_bound(one_port(8, {write, read}, slave, r + 100)),
+             r > bound ? at_cycle("completed", bound + 1) + " cycles after its AR handshake" : "");
+    }
+  }
+
+  // An older write of the port on PC 1 adds PC 1 to a write on PC 0, whose manager count starts at its AW
+  // at cycle 1. Both beats count, and so do the update request at cycle 100 and the maintenance request at
+  // 200 on PC 1 and the request held from 400 to 1,400 on PC 0. The request raised on PC 1 at cycle 0 and
+  // those on PCs that no burst uses do not.
+  {
+    const int64_t start = 1;
+    const int64_t bound = 8192 + 256 * 1 + 512 * 2 + 512 * 3 * 2 + 3072 * 2 + 64 * 1;
+    for (const int64_t b : {start + bound, start + bound + 1}) {
+      BoundSlave slave;
+      slave.b_at[50] = 1;
+      slave.b_at[b] = 2;
+      BoundRun run = one_port(2, {make_write(map, rng, 0, 1, 0x40, 0, 6, kIncr, Strobe::kFull),
+                                  make_write(map, rng, 0, 2, 0x0, 0, 6, kIncr, Strobe::kFull)},
+                              slave, b + 100);
+      run.updates = {{1, 0, 20}, {1, 100, 150}, {5, 300, 350}, {0, 400, 1400}};
+      run.maint_at = {{200, 1}, {250, 6}};
+      expect(at_cycle("bound: write with the port's older write on another PC, B at cycle", b), run_bound(run),
+             b > start + bound ? at_cycle("completed", bound + 1) + " cycles after its AW handshake at cycle 1" : "");
+    }
+  }
+
+  // A request dropped after 40 cycles is abandoned and counts like one held for 900 cycles. Each is one
+  // rising edge of the request, and the request on PC 1 is not on the read's PC.
+  {
+    const int64_t bound = 8192 + 256 * 1 + 512 * 1 + 512 * 3 * 1 + 3072 * 2;
+    for (const int64_t r : {bound, bound + 1}) {
+      BoundSlave slave;
+      slave.reads(1, {r});
+      BoundRun run = one_port(2, {make_read(map, 0, 1, 0x0, 0, 6, kIncr)}, slave, r + 100);
+      run.updates = {{0, 100, 140}, {1, 200, 300}, {0, 2000, 2900}};
+      expect(at_cycle("bound: read with an abandoned and an acknowledged update request on its PC, R at cycle", r),
+             run_bound(run), r > bound ? at_cycle("completed", bound + 1) + " cycles after its AR handshake" : "");
+    }
+  }
+
+  // TIMING_APPLY counts on every PC, and a write in the start cycle counts as after the start
+  {
+    const int64_t bound = 8192 + 256 * 1 + 512 * 1 + 512 * 3 * 1 + 4096 * 2;
+    for (const int64_t r : {bound, bound + 1}) {
+      BoundSlave slave;
+      slave.reads(1, {r});
+      BoundRun run = one_port(2, {make_read(map, 0, 1, 0x40, 0, 6, kIncr)}, slave, r + 100);
+      run.applies_at = {0, 3000};
+      expect(at_cycle("bound: read on PC 1 with TIMING_APPLY written at cycles 0 and 3000, R at cycle", r),
+             run_bound(run), r > bound ? at_cycle("completed", bound + 1) + " cycles after its AR handshake" : "");
+    }
+  }
+
+  // R held by a burst of another ID from its first beat to its last, gap included, delays the read by 7 cycles
+  {
+    const int64_t bound = 8192 + 256 * 1 + 512 * 1 + 512 * 3 * 1 + (1006 - 1000 + 1);
+    for (const int64_t r : {bound, bound + 1}) {
+      BoundSlave slave;
+      slave.reads(1, {1000, 1001, 1005, 1006});
+      slave.reads(2, {r});
+      const TxnPtr waiting = make_read(map, 0, 2, 0x0, 0, 6, kIncr);
+      const TxnPtr holding = make_read(map, 0, 1, 0x80, 3, 4, kIncr);
+      expect(at_cycle("bound: read behind a 4-beat read with a gap on R, R at cycle", r),
+             run_bound(one_port(2, {waiting, holding}, slave, r + 100)),
+             r > bound ? at_cycle("completed", bound + 1) + " cycles after its AR handshake" : "");
+    }
+  }
+
+  // A same-ID read counted from the older read's last beat at cycle 100, where only its own beat is
+  // outstanding, which is stricter here than the count from its AR handshake. The older beat in the start
+  // cycle holds R.
+  {
+    const int64_t start = 100;
+    const int64_t bound = 8192 + 256 * 1 + 512 * 1 + 512 * 3 * 1 + 1;
+    for (const int64_t r : {start + bound, start + bound + 1}) {
+      BoundSlave slave;
+      slave.reads(1, {97, 98, 99, 100});
+      slave.reads(1, {r});
+      const TxnPtr older = make_read(map, 0, 1, 0x80, 3, 4, kIncr);
+      const TxnPtr younger = make_read(map, 0, 1, 0x0, 0, 6, kIncr);
+      expect(at_cycle("bound: same-ID read after a 4-beat read that ends at cycle 100, R at cycle", r),
+             run_bound(one_port(2, {older, younger}, slave, r + 100)),
+             r > start + bound ? at_cycle("completed", bound + 1) +
+                                     " cycles after the completion of the older burst of its ID at cycle 100"
+                               : "");
+    }
+  }
+
+  // A same-ID read counted from its AR handshake at cycle 1, which is stricter here than the chapter's start
+  // at the older read's beat at 5000. The older read on PC 0 widens the PCs and holds R for one cycle.
+  {
+    const int64_t start = 1;
+    const int64_t bound = 8192 + 256 * 1 + 512 * 2 + 512 * 3 * 2 + 1;
+    for (const int64_t r : {start + bound, start + bound + 1}) {
+      BoundSlave slave;
+      slave.reads(1, {5000});
+      slave.reads(1, {r});
+      const TxnPtr older = make_read(map, 0, 1, 0x8000, 0, 6, kIncr);
+      const TxnPtr younger = make_read(map, 0, 1, 0x8040, 0, 6, kIncr);
+      expect(at_cycle("bound: same-ID read returned at cycle", r) + ", the older one at 5000",
+             run_bound(one_port(2, {older, younger}, slave, r + 100)),
+             r > start + bound ? at_cycle("completed", bound + 1) + " cycles after its AR handshake at cycle 1" : "");
+    }
+  }
+
+  // A same-ID write counted from its last W beat at cycle 2, before the older write's B at 5000
+  {
+    const int64_t start = 2;
+    const int64_t bound = 8192 + 256 * 1 + 512 * 2 + 512 * 3 * 2;
+    for (const int64_t b : {start + bound, start + bound + 1}) {
+      BoundSlave slave;
+      slave.b_at[5000] = 2;
+      slave.b_at[b] = 2;
+      const TxnPtr older = make_write(map, rng, 0, 2, 0x10000, 0, 6, kIncr, Strobe::kFull);
+      const TxnPtr younger = make_write(map, rng, 0, 2, 0x10040, 0, 6, kIncr, Strobe::kFull);
+      expect(at_cycle("bound: same-ID write answered at cycle", b) + ", the older one at 5000",
+             run_bound(one_port(2, {older, younger}, slave, b + 100)),
+             b > start + bound ? at_cycle("completed", bound + 1) + " cycles after its last W beat at cycle 2" : "");
+    }
+  }
+
+  // W held back by the port does not move the manager's count of a write from its AW handshake
+  const int64_t single = 8192 + 256 * 1 + 512 * 1 + 512 * 3 * 1;
+  for (const int64_t b : {single, single + 1}) {
     BoundSlave slave;
-    slave.wready_from = w_late;
+    slave.wready_from = 8000;
     slave.b_at[b] = 2;
     const TxnPtr w = make_write(map, rng, 0, 2, 0x4000, 0, 6, kIncr, Strobe::kFull);
-    expect("bound: write with W held back, B " + std::to_string(b) + " cycles after AW",
-           run_bound({w}, slave, bound + 100), b > bound ? "completed after 8449 cycles from cycle 0" : "");
+    expect(at_cycle("bound: write with W held back to cycle 8000, B at cycle", b),
+           run_bound(one_port(2, {w}, slave, single + 100)),
+           b > single ? at_cycle("completed", single + 1) + " cycles after its AW handshake at cycle 0" : "");
   }
 
-  // Count a same-ID read from its own AR handshake, which is stricter than the chapter's start
-  const int64_t first_done = 5000;
-  for (const int64_t r : {bound, bound + 8}) {
-    BoundSlave slave;
-    slave.r_at[first_done] = 1;
-    slave.r_at[r] = 1;
-    const TxnPtr older = make_read(map, 0, 1, 0x8000, 0, 6, kIncr);
-    const TxnPtr younger = make_read(map, 0, 1, 0x8040, 0, 6, kIncr);
-    expect("bound: same-ID read returned at cycle " + std::to_string(r) + ", the older one at " +
-               std::to_string(first_done),
-           run_bound({older, younger}, slave, r + 100), r > bound ? "completed after" : "");
-  }
-
-  // Count a same-ID write from its last W beat when that comes before the older write's B
-  for (const int64_t b : {bound, bound + 8}) {
-    BoundSlave slave;
-    slave.b_at[first_done] = 2;
-    slave.b_at[b] = 2;
-    const TxnPtr older = make_write(map, rng, 0, 2, 0x10000, 0, 6, kIncr, Strobe::kFull);
-    const TxnPtr younger = make_write(map, rng, 0, 2, 0x10040, 0, 6, kIncr, Strobe::kFull);
-    expect("bound: same-ID write answered at cycle " + std::to_string(b) + ", the older one at " +
-               std::to_string(first_done),
-           run_bound({older, younger}, slave, b + 100), b > bound ? "completed after" : "");
+  // The chapter's count of a write starts at its last W beat at cycle 2000, after port 1's 16 beats on the
+  // same PC have returned, which is stricter here than the manager's count from the AW handshake
+  {
+    const int64_t start = 2000;
+    for (const int64_t b : {start + single, start + single + 1}) {
+      BoundRun run;
+      run.slaves.resize(2);
+      run.slaves[0].wready_from = start;
+      run.slaves[0].b_at[b] = 2;
+      std::vector<int64_t> beats;
+      for (int64_t n = 0; n < 16; n++) beats.push_back(1000 + n);
+      run.slaves[1].reads(1, beats);
+      run.bursts = {{make_write(map, rng, 0, 2, 0x0, 0, 6, kIncr, Strobe::kFull)},
+                    {make_read(map, 1, 1, 0x80, 15, 2, kIncr)}};
+      run.end = b + 100;
+      expect(at_cycle("bound: write with W held back to cycle 2000 beside another port's 16 beats, B at cycle", b),
+             run_bound(run),
+             b > start + single ? at_cycle("completed", single + 1) + " cycles after its last W beat at cycle 2000"
+                                : "");
+    }
   }
 
   // Report a write whose B never comes once its bound has passed
-  BoundSlave slave;
+  BoundSlave silent;
   const TxnPtr lost = make_write(map, rng, 0, 3, 0xC000, 0, 6, kIncr, Strobe::kFull);
-  expect("bound: write without B", run_bound({lost}, slave, bound + 10), "not complete 8449 cycles after its AW");
+  const auto messages = run_bound(one_port(2, {lost}, silent, single + 10));
+  expect("bound: write without B", messages, at_cycle("not complete", single + 1) + " cycles after its AW");
 }
 
 // Behavioural slave: a legal controller with reordering across IDs, or one with a planted fault
@@ -1038,6 +1266,13 @@ long harness_run(Fault fault, uint64_t seed, int64_t* beats) {
   for (int p = 0; p < 2; p++) {
     masters.emplace_back(new AxiMaster(p, ref, seed));
     slaves.emplace_back(new BehaviouralSlave(map, memory, seed * 3 + p, fault));
+    masters[p]->num_ports = 2;
+    masters[p]->num_pcs = 2;
+    masters[p]->beats_of = [&masters](int pc) {
+      int64_t beats = 0;
+      for (const auto& other : masters) beats += other->beats_outstanding(pc);
+      return beats;
+    };
     MasterCfg& c = masters[p]->cfg;
     c.rready = 0.7;
     c.bready = 0.7;
@@ -1077,6 +1312,7 @@ long harness_run(Fault fault, uint64_t seed, int64_t* beats) {
       slaves[p]->sample(in, out);
       idle &= masters[p]->idle();
     }
+    for (auto& m : masters) m->start_counts(cycle);
     ref.collect(cycle);
     if (idle) break;
   }

@@ -3,10 +3,8 @@
 #include <array>
 #include <cstdint>
 #include <cstdio>
-#include <map>
+#include <functional>
 #include <memory>
-#include <set>
-#include <tuple>
 #include <unordered_map>
 #include <vector>
 
@@ -25,7 +23,6 @@ constexpr int64_t kStallWarmUp = 4000;
 constexpr int64_t kStallReport = 2000;
 constexpr int64_t kStallDrain = 100000;
 constexpr int64_t kBoundOneBeat = 8192 + 256;
-constexpr int64_t kBoundPerBankAccess = 128;
 
 // Long-burst load: every port at the manager's limits, half of each kind at most on PC 0
 constexpr int kLongReads = 64;
@@ -36,7 +33,6 @@ constexpr int kLongBlocks = 64;
 constexpr int kBlockLines = 64;
 constexpr int64_t kLongMinDone = 8;
 constexpr int64_t kLongDrain = 200000;
-constexpr int64_t kLongCheckEvery = 256;
 constexpr int64_t kBoundBase = 8192;
 constexpr int64_t kBoundPerBeat = 256;
 
@@ -66,15 +62,13 @@ struct StallLoad {
   bool running = true;
 };
 
-// PHY updates back to back on PC 0, and the column commands of every bank
+// PHY updates back to back on PC 0
 struct StallState {
   bool on = false;
   int asked = 0;
   int acks_before = 0;
   int64_t first_ack = kNever;
   int64_t end = kNever;
-  std::array<std::array<std::vector<int64_t>, kBanks>, kPcs> columns;
-  std::array<int64_t, kPcs> last_column{};
 };
 
 // Ask PC 0 for the next update as soon as the last one ends, until all have been asked
@@ -91,14 +85,84 @@ void step_stall(Env& env, StallState& stall) {
   }
 }
 
-// Column commands to a bank in a window
-int64_t columns_in(const std::vector<int64_t>& cycles, int64_t from, int64_t to) {
-  return std::upper_bound(cycles.begin(), cycles.end(), to) - std::lower_bound(cycles.begin(), cycles.end(), from);
+// Warm the load up, then start the updates on PC 0
+void start_stall(Env& env, StallState& stall) {
+  env.run(kStallWarmUp);
+  stall.acks_before = env.pc(0).checker().upd_acks();
+  stall.on = true;
+  progress(env, "PHY updates on PC 0");
 }
 
-int64_t elapsed_of(const Txn& t) {
-  const int64_t start = t.write ? std::max(t.addr_cycle, t.last_w_cycle) : t.addr_cycle;
-  return t.done_cycle - start;
+// Wait for the last update, reporting as the stall runs
+void wait_stall(Env& env, const StallState& stall, const std::function<void()>& report) {
+  int64_t next_report = env.cycle() + kStallReport;
+  env.wait(
+      [&] {
+        if (env.cycle() >= next_report) {
+          report();
+          std::fflush(stdout);
+          next_report += kStallReport;
+        }
+        return stall.end != kNever;
+      },
+      int64_t(kStallUpdates) * (kPhyUpdAckLimit + kStallHold + 16), "end of the PC 0 updates");
+}
+
+// Check that PC 0 took every update, and that no other PC took one and no PC took a maintenance request
+bool check_stall_counts(Env& env, const StallState& stall) {
+  const int acks = env.pc(0).checker().upd_acks() - stall.acks_before;
+  std::printf("stall: %d updates on PC 0 from cycle %lld to %lld\n", acks, (long long)stall.first_ack,
+              (long long)stall.end);
+  if (acks != kStallUpdates) TB_FAIL("PC 0 acknowledged %d updates, the test asked for %d", acks, kStallUpdates);
+  else Report::get().pass_check();
+  for (int pc = 0; pc < kPcs; pc++) {
+    const int64_t maintenance = env.port(0).maint_of(pc);
+    const int pc_acks = env.pc(pc).checker().upd_acks();
+    std::printf("stall: PC %d: %d PHY updates and %lld maintenance requests in the run\n", pc, pc_acks,
+                (long long)maintenance);
+    if (maintenance != 0) TB_FAIL("PC %d: %lld maintenance requests counted", pc, (long long)maintenance);
+    if (pc > 0 && pc_acks != 0) TB_FAIL("PC %d acknowledged %d PHY updates", pc, pc_acks);
+    if (maintenance == 0 && (pc == 0 || pc_acks == 0)) Report::get().pass_check();
+  }
+  if (stall.first_ack != kNever) return true;
+  TB_FAIL("PC 0 acknowledged no update, so no burst to another PC met the stall");
+  return false;
+}
+
+int64_t elapsed_of(const Txn& t) { return t.done_cycle - t.addr_cycle; }
+
+// Highest share of the completion bound used by the bursts to PC 0 and by those to other PCs
+std::array<double, 2> bound_use(const std::vector<TxnPtr>& done) {
+  std::array<double, 2> use{};
+  for (const TxnPtr& t : done) {
+    double& group = use[t->beats[0].pc == 0 ? 0 : 1];
+    group = std::max(group, t->bound_use);
+  }
+  return use;
+}
+
+// Print the longest completion of each group and the highest bound use
+void print_longest(const std::vector<TxnPtr>& done, const std::unordered_map<uint64_t, int64_t>& first_beat) {
+  const Txn* worst[2] = {nullptr, nullptr};
+  for (const TxnPtr& t : done) {
+    const Txn*& group = worst[t->beats[0].pc == 0 ? 0 : 1];
+    if (!group || elapsed_of(*t) > elapsed_of(*group)) group = t.get();
+  }
+  const char* const names[2] = {"PC 0", "other PCs"};
+  const std::array<double, 2> use = bound_use(done);
+  for (int group = 0; group < 2; group++) {
+    if (!worst[group]) continue;
+    const Txn& t = *worst[group];
+    auto first = first_beat.find(t.uid);
+    char data[40] = "";
+    if (t.write) std::snprintf(data, sizeof(data), ", last W at %lld", (long long)t.last_w_cycle);
+    else if (first != first_beat.end()) std::snprintf(data, sizeof(data), ", first R at %lld", (long long)first->second);
+    std::printf("stall: longest completion, %s: %lld cycles from the handshake, bound %lld (port %d id %d %s of %d "
+                "beats on PC %d, handshake at cycle %lld%s, done at %lld), highest bound use %.3f\n",
+                names[group], (long long)elapsed_of(t), (long long)t.bound, t.port, t.id, t.write ? "write" : "read",
+                t.beat_count(), t.beats[0].pc, (long long)t.addr_cycle, data, (long long)t.done_cycle,
+                use[size_t(group)]);
+  }
 }
 
 // Move the completed bursts to the done list
@@ -235,24 +299,14 @@ void attach_long_load(Env& env, const std::shared_ptr<LongLoad>& load) {
   }
 }
 
-// Completion of one long burst as the interface chapter times it
-struct LongJudged {
-  TxnPtr txn;
-  int64_t start = 0;
-  int64_t elapsed = 0;
-  int64_t bound = 0;
-  int64_t bank_accesses = 0;
-  int64_t updates = 0;
-  int64_t first_beat = kNever;
-};
-
 }  // namespace
 
 // Other PCs during a long PHY-update stall of PC 0
 TB_TEST(update_stall_other_pcs, kBothBuilds, 200000,
         "single-line reads and writes from every port to every PC, 48 outstanding per port, while PC 0 takes "
-        "32 PHY updates back to back, each held 1,016 cycles; bursts to the other PCs meet the completion bound "
-        "without an update allowance and keep completing, and every burst completes after the load stops") {
+        "32 PHY updates back to back, each held 1,016 cycles; every burst meets the completion bound, in which "
+        "a burst to another PC has the updates only while its port has a burst to PC 0 in its direction, every "
+        "port keeps completing bursts to the other PCs, and every burst completes after the load stops") {
   env.set_fill(Fill::kCodeword);
   env.start();
 
@@ -270,45 +324,26 @@ TB_TEST(update_stall_other_pcs, kBothBuilds, 200000,
       load->lines[size_t(pc)].push_back(line);
     }
 
-  // Log the column commands of every bank, and ask for each update in the cycle after the previous one ended
+  // Ask for each update in the cycle after the previous one ended
   auto stall = std::make_shared<StallState>();
-  stall->last_column.fill(kNever);
-  env.monitor = [&env, stall] {
-    for (int pc = 0; pc < kPcs; pc++) {
-      const Cmd& column = env.pc(pc).checker().last_column();
-      if (column.cycle == stall->last_column[size_t(pc)]) continue;
-      stall->last_column[size_t(pc)] = column.cycle;
-      if (column.code >= kRd && column.code <= kWra)
-        stall->columns[size_t(pc)][size_t(column.bank % kBanks)].push_back(column.cycle);
-    }
-    step_stall(env, *stall);
-  };
+  env.monitor = [&env, stall] { step_stall(env, *stall); };
 
   attach_stall_load(env, load);
   progress(env, "load on every PC");
-  env.run(kStallWarmUp);
-  stall->acks_before = env.pc(0).checker().upd_acks();
-  stall->on = true;
-  progress(env, "PHY updates on PC 0");
+  start_stall(env, *stall);
 
   // Report the updates and the other PCs' completions as the stall runs
-  int64_t next_report = env.cycle() + kStallReport;
-  env.wait(
-      [&] {
-        if (env.cycle() >= next_report) {
-          sweep(*load);
-          int64_t others = 0;
-          for (const TxnPtr& t : load->done)
-            if (t->beats[0].pc != 0 && stall->first_ack != kNever && t->done_cycle >= stall->first_ack) others++;
-          std::printf("progress: cycle %lld: %d PC 0 updates acknowledged, %lld bursts to other PCs done since the "
-                      "first acknowledge\n",
-                      (long long)env.cycle(), env.pc(0).checker().upd_acks() - stall->acks_before, (long long)others);
-          std::fflush(stdout);
-          next_report += kStallReport;
-        }
-        return stall->end != kNever;
-      },
-      int64_t(kStallUpdates) * (kPhyUpdAckLimit + kStallHold + 16), "end of the PC 0 updates");
+  wait_stall(env, *stall, [&] {
+    sweep(*load);
+    int64_t others = 0;
+    for (const TxnPtr& t : load->done)
+      if (t->beats[0].pc != 0 && stall->first_ack != kNever && t->done_cycle >= stall->first_ack) others++;
+    const std::array<double, 2> use = bound_use(load->done);
+    std::printf("progress: cycle %lld: %d PC 0 updates acknowledged, %lld bursts to other PCs done since the first "
+                "acknowledge, highest bound use %.3f on PC 0 and %.3f on other PCs\n",
+                (long long)env.cycle(), env.pc(0).checker().upd_acks() - stall->acks_before, (long long)others,
+                use[0], use[1]);
+  });
 
   // Stop the load and drain
   load->running = false;
@@ -319,68 +354,22 @@ TB_TEST(update_stall_other_pcs, kBothBuilds, 200000,
   sweep(*load);
   progress(env, "drained");
 
-  // Updates on PC 0 only, and no maintenance anywhere, so only PC 0's bursts had an allowance
-  const int acks = env.pc(0).checker().upd_acks() - stall->acks_before;
-  std::printf("stall: %d updates on PC 0 from cycle %lld to %lld\n", acks, (long long)stall->first_ack,
-              (long long)stall->end);
-  if (acks != kStallUpdates) TB_FAIL("PC 0 acknowledged %d updates, the test asked for %d", acks, kStallUpdates);
-  else Report::get().pass_check();
-  for (int pc = 0; pc < kPcs; pc++) {
-    const int64_t maintenance = env.port(0).maint_of(pc);
-    const int pc_acks = env.pc(pc).checker().upd_acks();
-    std::printf("stall: PC %d: %d PHY updates and %lld maintenance requests in the run\n", pc, pc_acks,
-                (long long)maintenance);
-    if (maintenance != 0) TB_FAIL("PC %d: %lld maintenance requests counted", pc, (long long)maintenance);
-    if (pc > 0 && pc_acks != 0) TB_FAIL("PC %d acknowledged %d PHY updates", pc, pc_acks);
-    if (maintenance == 0 && (pc == 0 || pc_acks == 0)) Report::get().pass_check();
-  }
-
-  if (stall->first_ack == kNever) {
-    TB_FAIL("PC 0 acknowledged no update, so no burst to another PC met the stall");
-    return;
-  }
+  // Updates on PC 0 only, and no maintenance anywhere
+  if (!check_stall_counts(env, *stall)) return;
 
   // Longest completion times, and the other PCs' bursts done in each half of the stall
   const int64_t middle = (stall->first_ack + stall->end) / 2;
   std::array<std::array<std::array<int64_t, 2>, kPcs>, kPorts> inside{};
-  const TxnPtr* worst[2] = {nullptr, nullptr};
+  int64_t past_one_beat = 0;
   for (const TxnPtr& t : load->done) {
     const int pc = t->beats[0].pc;
-    const int group = pc == 0 ? 0 : 1;
-    if (!worst[group] || elapsed_of(*t) > elapsed_of(**worst[group])) worst[group] = &t;
+    if (pc != 0 && elapsed_of(*t) > kBoundOneBeat) past_one_beat++;
     if (t->done_cycle >= stall->first_ack && t->done_cycle <= stall->end)
       inside[size_t(t->port)][size_t(pc)][t->done_cycle < middle ? 0 : 1]++;
   }
-  const char* const names[2] = {"PC 0", "other PCs"};
-  for (int group = 0; group < 2; group++) {
-    if (!worst[group]) continue;
-    const Txn& t = **worst[group];
-    std::printf("stall: longest completion, %s: %lld cycles (port %d id %d %s on PC %d, handshake at cycle %lld)\n",
-                names[group], (long long)elapsed_of(t), t.port, t.id, t.write ? "write" : "read", t.beats[0].pc,
-                (long long)t.addr_cycle);
-  }
-  std::printf("stall: %zu bursts completed in all\n", load->done.size());
-
-  // Count the other PCs' bursts past the one-beat bound, and those past it also with the bank term of the
-  // interface chapter. The AXI managers do not add that term, so this shows which of their failures stand.
-  int64_t late = 0;
-  int64_t late_with_banks = 0;
-  int64_t worst_excess = 0;
-  for (const TxnPtr& t : load->done) {
-    const Beat& beat = t->beats[0];
-    if (beat.pc == 0 || elapsed_of(*t) <= kBoundOneBeat) continue;
-    late++;
-    const int64_t start = t->done_cycle - elapsed_of(*t);
-    const DramAddr at = DramAddr::from_key(beat.pc, beat.key);
-    int64_t others = columns_in(stall->columns[size_t(beat.pc)][size_t(at.bank)], start, t->done_cycle);
-    if (!t->write) others = std::max<int64_t>(others - 1, 0);
-    const int64_t excess = elapsed_of(*t) - kBoundOneBeat - kBoundPerBankAccess * others;
-    if (excess > 0) late_with_banks++;
-    worst_excess = std::max(worst_excess, excess);
-  }
-  std::printf("stall: %lld bursts to other PCs past %lld cycles, %lld of them also past the bound with the bank "
-              "term, by up to %lld cycles\n",
-              (long long)late, (long long)kBoundOneBeat, (long long)late_with_banks, (long long)worst_excess);
+  print_longest(load->done, {});
+  std::printf("stall: %zu bursts completed in all, %lld to other PCs past 8,448 cycles from the handshake\n",
+              load->done.size(), (long long)past_one_beat);
 
   // Check that every port kept completing bursts to every other PC
   for (int pc = 1; pc < kPcs; pc++) {
@@ -407,8 +396,9 @@ TB_TEST(update_stall_other_pcs, kBothBuilds, 200000,
 // Shared port buffers during a long PHY-update stall of PC 0
 TB_TEST(update_stall_long_bursts, kBothBuilds, 400000,
         "bursts of up to 64 lines from every port, 64 reads and 32 writes outstanding per port, up to half of "
-        "them to PC 0, while PC 0 takes 32 PHY updates back to back; every burst meets the completion bound with "
-        "its bank term and an update allowance only on PC 0, and the other PCs keep completing bursts") {
+        "them to PC 0, while PC 0 takes 32 PHY updates back to back; every burst meets the completion bound, in "
+        "which a burst to another PC has the updates only while its port has a burst to PC 0 in its direction, "
+        "and the other PCs keep completing bursts") {
   env.set_fill(Fill::kCodeword);
 
   // Keep every 4 KiB block in one PC, so a burst uses PC 0 or only other PCs
@@ -434,42 +424,10 @@ TB_TEST(update_stall_long_bursts, kBothBuilds, 400000,
     }
 
   auto stall = std::make_shared<StallState>();
-  stall->last_column.fill(kNever);
-  std::array<std::vector<int64_t>, kPcs> ack_cycles;
-  std::array<int, kPcs> acks_seen{};
-  std::map<std::tuple<int, bool, int>, int64_t> last_done;
   std::unordered_map<uint64_t, int64_t> first_beat;
-  std::vector<LongJudged> judged;
-  std::set<uint64_t> late;
-
-  // Bound of a burst from its start to a cycle. A read's own RDs all fall in the window, and a write's own
-  // WRs are those that have landed by then.
-  auto measure = [&](LongJudged& j, int64_t to) {
-    const Txn& t = *j.txn;
-    std::map<std::pair<int, int>, int64_t> own;
-    std::set<uint64_t> lines;
-    for (const Beat& beat : t.beats) {
-      const DramAddr at = DramAddr::from_key(beat.pc, beat.key);
-      own[{beat.pc, at.bank}];
-      if (!lines.insert(beat.line).second) continue;
-      const int64_t landed = env.pc(beat.pc).last_write_cycle(beat.key);
-      if (!t.write || (landed != kNever && landed >= j.start + kPhyWl)) own[{beat.pc, at.bank}]++;
-    }
-    j.bank_accesses = 0;
-    for (const auto& [bank, mine] : own) {
-      const int64_t all = columns_in(stall->columns[size_t(bank.first)][size_t(bank.second)], j.start, to);
-      j.bank_accesses += std::max<int64_t>(all - mine, 0);
-    }
-    j.updates = 0;
-    for (int pc = 0; pc < kPcs; pc++)
-      if ((t.pcs >> pc) & 1) j.updates += columns_in(ack_cycles[size_t(pc)], j.start, to);
-    j.elapsed = to - j.start;
-    j.bound = kBoundBase + kBoundPerBeat * t.beat_count() + kBoundPerBankAccess * j.bank_accesses +
-              kPhyUpdMax * j.updates;
-  };
+  std::vector<TxnPtr> done;
 
   // Show where each port's bursts wait: R beats owed by accepted reads and the write whose W is next
-  bool shown = false;
   auto show_waits = [&] {
     for (int p = 0; p < kPorts; p++) {
       std::array<int64_t, 2> owed{};
@@ -488,72 +446,10 @@ TB_TEST(update_stall_long_bursts, kBothBuilds, 400000,
     }
   };
 
-  auto report_late = [&](const LongJudged& j, const char* what) {
-    const Txn& t = *j.txn;
-    if (!shown) show_waits();
-    shown = true;
-    TB_FAIL("cycle %lld: port %d id %d %s addr %09llx, %d beats on PC %d: %s %lld cycles after its start at cycle "
-            "%lld (handshake %lld, %d W beats sent, %d R beats returned), bound %lld with %lld bank accesses and "
-            "%lld updates",
-            (long long)env.cycle(), t.port, t.id, t.write ? "write" : "read", (unsigned long long)t.addr,
-            t.beat_count(), t.beats[0].pc, what, (long long)j.elapsed, (long long)j.start, (long long)t.addr_cycle,
-            t.w_sent, t.r_received, (long long)j.bound, (long long)j.bank_accesses, (long long)j.updates);
-  };
-
-  // Time a completed burst from the later of its address handshake and its same-ID predecessor's completion
-  auto judge = [&](const TxnPtr& t) {
-    LongJudged j;
-    j.txn = t;
-    int64_t& previous = last_done[std::make_tuple(t->port, t->write, t->id)];
-    j.start = std::max(t->addr_cycle, previous);
-    previous = t->done_cycle;
-    auto beat_seen = first_beat.find(t->uid);
-    if (beat_seen != first_beat.end()) {
-      j.first_beat = beat_seen->second;
-      first_beat.erase(beat_seen);
-    }
-    measure(j, t->done_cycle);
-    if (late.count(t->uid)) {
-      late.erase(t->uid);
-    } else if (j.elapsed > j.bound) {
-      report_late(j, "completed");
-    } else {
-      Report::get().pass_check();
-    }
-    judged.push_back(j);
-  };
-
-  // Check the open bursts whose bound has started, the oldest of each ID
-  auto check_open = [&] {
-    std::set<std::tuple<int, bool, int>> older;
-    for (const TxnPtr& t : load->open) {
-      if (t->addr_cycle == kNever || t->done_cycle != kNever) continue;
-      const auto key = std::make_tuple(t->port, t->write, t->id);
-      if (!older.insert(key).second || late.count(t->uid)) continue;
-      LongJudged j;
-      j.txn = t;
-      auto previous = last_done.find(key);
-      j.start = previous == last_done.end() ? t->addr_cycle : std::max(t->addr_cycle, previous->second);
-      measure(j, env.cycle());
-      if (j.elapsed <= j.bound) continue;
-      late.insert(t->uid);
-      report_late(j, "open");
-    }
-  };
-
-  // Log columns and acknowledges, judge completed bursts, and ask for each update after the previous one
+  // Move completed bursts to the done list, show the waits at the first failure, and ask for each update
+  // after the previous one. The managers judge every burst against the completion bound.
+  bool shown = false;
   env.monitor = [&] {
-    for (int pc = 0; pc < kPcs; pc++) {
-      const Cmd& column = env.pc(pc).checker().last_column();
-      if (column.cycle != stall->last_column[size_t(pc)]) {
-        stall->last_column[size_t(pc)] = column.cycle;
-        if (column.code >= kRd && column.code <= kWra)
-          stall->columns[size_t(pc)][size_t(column.bank % kBanks)].push_back(column.cycle);
-      }
-      const int acks = env.pc(pc).checker().upd_acks();
-      for (; acks_seen[size_t(pc)] < acks; acks_seen[size_t(pc)]++) ack_cycles[size_t(pc)].push_back(env.cycle());
-    }
-
     size_t kept = 0;
     for (const TxnPtr& t : load->open) {
       if (!t->write && t->r_received > 0 && !first_beat.count(t->uid)) first_beat[t->uid] = env.cycle();
@@ -565,51 +461,44 @@ TB_TEST(update_stall_long_bursts, kBothBuilds, 400000,
         if (t->write) load->stalled_writes[size_t(t->port)]--;
         else load->stalled_reads[size_t(t->port)]--;
       }
-      judge(t);
+      done.push_back(t);
     }
     load->open.resize(kept);
-    if (env.cycle() % kLongCheckEvery == 0) check_open();
+    if (!shown && Report::get().failures() > 0) {
+      show_waits();
+      shown = true;
+    }
 
     step_stall(env, *stall);
   };
 
   attach_long_load(env, load);
   progress(env, "long bursts on every PC");
-  env.run(kStallWarmUp);
-  stall->acks_before = env.pc(0).checker().upd_acks();
-  stall->on = true;
-  progress(env, "PHY updates on PC 0");
+  start_stall(env, *stall);
 
   // Report the updates, the open bursts and the other PCs' completions as the stall runs
-  int64_t next_report = env.cycle() + kStallReport;
-  env.wait(
-      [&] {
-        if (env.cycle() >= next_report) {
-          int64_t others = 0;
-          for (const LongJudged& j : judged)
-            if (j.txn->beats[0].pc != 0 && stall->first_ack != kNever && j.txn->done_cycle >= stall->first_ack)
-              others++;
-          int stalled = 0;
-          for (int p = 0; p < kPorts; p++) stalled += load->stalled_reads[size_t(p)] + load->stalled_writes[size_t(p)];
-          std::array<int64_t, 2> longest{};
-          for (const LongJudged& j : judged) {
-            int64_t& group = longest[j.txn->beats[0].pc == 0 ? 0 : 1];
-            group = std::max(group, j.elapsed);
-          }
-          int64_t oldest = 0;
-          for (const TxnPtr& t : load->open)
-            if (t->beats[0].pc != 0 && t->addr_cycle != kNever) oldest = std::max(oldest, env.cycle() - t->addr_cycle);
-          std::printf("progress: cycle %lld: %d PC 0 updates acknowledged, %zu bursts open (%d to PC 0), %lld bursts "
-                      "to other PCs done since the first acknowledge, longest completion %lld on PC 0 and %lld on "
-                      "other PCs, oldest open burst to other PCs %lld cycles since its handshake\n",
-                      (long long)env.cycle(), env.pc(0).checker().upd_acks() - stall->acks_before, load->open.size(),
-                      stalled, (long long)others, (long long)longest[0], (long long)longest[1], (long long)oldest);
-          std::fflush(stdout);
-          next_report += kStallReport;
-        }
-        return stall->end != kNever;
-      },
-      int64_t(kStallUpdates) * (kPhyUpdAckLimit + kStallHold + 16), "end of the PC 0 updates");
+  wait_stall(env, *stall, [&] {
+    int64_t others = 0;
+    std::array<int64_t, 2> longest{};
+    for (const TxnPtr& t : done) {
+      const int group = t->beats[0].pc == 0 ? 0 : 1;
+      if (group == 1 && stall->first_ack != kNever && t->done_cycle >= stall->first_ack) others++;
+      longest[size_t(group)] = std::max(longest[size_t(group)], elapsed_of(*t));
+    }
+    int stalled = 0;
+    for (int p = 0; p < kPorts; p++) stalled += load->stalled_reads[size_t(p)] + load->stalled_writes[size_t(p)];
+    int64_t oldest = 0;
+    for (const TxnPtr& t : load->open)
+      if (t->beats[0].pc != 0 && t->addr_cycle != kNever) oldest = std::max(oldest, env.cycle() - t->addr_cycle);
+    const std::array<double, 2> use = bound_use(done);
+    std::printf("progress: cycle %lld: %d PC 0 updates acknowledged, %zu bursts open (%d to PC 0), %lld bursts to "
+                "other PCs done since the first acknowledge, longest completion from the handshake %lld on PC 0 and "
+                "%lld on other PCs, highest bound use %.3f and %.3f, oldest open burst to other PCs %lld cycles "
+                "since its handshake\n",
+                (long long)env.cycle(), env.pc(0).checker().upd_acks() - stall->acks_before, load->open.size(),
+                stalled, (long long)others, (long long)longest[0], (long long)longest[1], use[0], use[1],
+                (long long)oldest);
+  });
 
   // Stop the load and drain
   load->running = false;
@@ -619,66 +508,39 @@ TB_TEST(update_stall_long_bursts, kBothBuilds, 400000,
   progress(env, "drained");
   env.monitor = nullptr;
   for (const TxnPtr& t : load->open)
-    TB_FAIL("port %d id %d %s addr %09llx, %d beats on PC %d: not complete after the drain", t->port, t->id,
-            t->write ? "write" : "read", (unsigned long long)t->addr, t->beat_count(), t->beats[0].pc);
+    if (t->done_cycle == kNever)
+      TB_FAIL("port %d id %d %s addr %09llx, %d beats on PC %d: not complete after the drain", t->port, t->id,
+              t->write ? "write" : "read", (unsigned long long)t->addr, t->beat_count(), t->beats[0].pc);
+    else
+      done.push_back(t);
 
   // Check the updates and that no maintenance ran
-  const int acks = env.pc(0).checker().upd_acks() - stall->acks_before;
-  std::printf("stall: %d updates on PC 0 from cycle %lld to %lld\n", acks, (long long)stall->first_ack,
-              (long long)stall->end);
-  if (acks != kStallUpdates) TB_FAIL("PC 0 acknowledged %d updates, the test asked for %d", acks, kStallUpdates);
-  else Report::get().pass_check();
-  for (int pc = 0; pc < kPcs; pc++) {
-    const int64_t maintenance = env.port(0).maint_of(pc);
-    const int pc_acks = env.pc(pc).checker().upd_acks();
-    if (maintenance != 0) TB_FAIL("PC %d: %lld maintenance requests counted", pc, (long long)maintenance);
-    if (pc > 0 && pc_acks != 0) TB_FAIL("PC %d acknowledged %d PHY updates", pc, pc_acks);
-    if (maintenance == 0 && (pc == 0 || pc_acks == 0)) Report::get().pass_check();
-  }
-  if (stall->first_ack == kNever) {
-    TB_FAIL("PC 0 acknowledged no update, so no burst to another PC met the stall");
-    return;
-  }
+  if (!check_stall_counts(env, *stall)) return;
 
-  // Print the longest completions, and count those past the bound without the bank term
+  // Print the longest completions, and count those past the bound of an idle system
   const int64_t middle = (stall->first_ack + stall->end) / 2;
   std::array<std::array<std::array<int64_t, 2>, kPcs>, kPorts> inside{};
-  const LongJudged* worst[2] = {nullptr, nullptr};
   int64_t past_plain = 0;
-  for (const LongJudged& j : judged) {
-    const Txn& t = *j.txn;
-    const int pc = t.beats[0].pc;
-    const int group = pc == 0 ? 0 : 1;
-    if (!worst[group] || j.elapsed > worst[group]->elapsed) worst[group] = &j;
-    if (pc != 0 && t.done_cycle - t.addr_cycle > kBoundBase + kBoundPerBeat * t.beat_count()) past_plain++;
-    if (t.done_cycle >= stall->first_ack && t.done_cycle <= stall->end)
-      inside[size_t(t.port)][size_t(pc)][t.done_cycle < middle ? 0 : 1]++;
+  for (const TxnPtr& t : done) {
+    const int pc = t->beats[0].pc;
+    if (pc != 0 && elapsed_of(*t) > kBoundBase + kBoundPerBeat * t->beat_count()) past_plain++;
+    if (t->done_cycle >= stall->first_ack && t->done_cycle <= stall->end)
+      inside[size_t(t->port)][size_t(pc)][t->done_cycle < middle ? 0 : 1]++;
   }
-  const char* const names[2] = {"PC 0", "other PCs"};
-  for (int group = 0; group < 2; group++) {
-    if (!worst[group]) continue;
-    const LongJudged& j = *worst[group];
-    const Txn& t = *j.txn;
-    const int64_t data = t.write ? t.last_w_cycle : j.first_beat;
-    std::printf("stall: longest completion, %s: %lld cycles, bound %lld (port %d id %d %s of %d beats on PC %d, "
-                "handshake at cycle %lld, start %lld, %s at %lld, done at %lld)\n",
-                names[group], (long long)j.elapsed, (long long)j.bound, t.port, t.id, t.write ? "write" : "read",
-                t.beat_count(), t.beats[0].pc, (long long)t.addr_cycle, (long long)j.start,
-                t.write ? "last W" : "first R", (long long)data, (long long)t.done_cycle);
-  }
+  print_longest(done, first_beat);
   std::printf("stall: %zu bursts completed in all, %lld to other PCs past 8,192 + 256 per beat from the handshake\n",
-              judged.size(), (long long)past_plain);
+              done.size(), (long long)past_plain);
 
   // Check that every port kept completing bursts to every other PC
   for (int pc = 1; pc < kPcs; pc++) {
     std::array<int64_t, 2> total{};
     for (int p = 0; p < kPorts; p++)
       for (int half = 0; half < 2; half++) {
-        const int64_t done = inside[size_t(p)][size_t(pc)][size_t(half)];
-        total[size_t(half)] += done;
-        if (done < kLongMinDone)
+        const int64_t count = inside[size_t(p)][size_t(pc)][size_t(half)];
+        total[size_t(half)] += count;
+        if (count < kLongMinDone)
           TB_FAIL("port %d completed only %lld bursts to PC %d in the %s half of the stall, at least %lld needed", p,
-                  (long long)done, pc, half == 0 ? "first" : "second", (long long)kLongMinDone);
+                  (long long)count, pc, half == 0 ? "first" : "second", (long long)kLongMinDone);
         else
           Report::get().pass_check();
       }

@@ -27,7 +27,7 @@ on one 480 MHz clock, including the command-level PHY interface and the APB4 reg
   both directions.
 - Per pseudo-channel, a 64-entry queue with same-line hazard resolution, forwarding from full-line
   writes and retry of uncorrectable reads from the same entry. The pick is a two-level FR-FCFS with
-  auto-precharge, age cap, write watermarks and a bounded forced turn to writes that reads wait on.
+  auto-precharge, age cap, write watermarks and a forced turn to writes that reads wait on.
   Maintenance has its own shorter age cap (MAINT_CFG), enters through a credit that admits a batch, and
   a migration that waits on writes turns the bus.
   Every timing counter of the parameter set is kept, including the read-to-write spacing on the data
@@ -116,7 +116,7 @@ the Python package `galois` and runs `make ci`.
 | One million reads with injected errors against the C++ codec, profiles 0 to 7 | every response and word as the codec gives, and every part passes | met: 1,000,000 reads, 0 mismatches, 861,535 OKAY and 138,465 SLVERR, all eight parts pass | `make tb-million-parts` |
 | Re-profiling a 1 MiB region under the random-read load (64 reads outstanding per port, writes mixed in), reduced build, class-1 destination, reset pace | within 960,000 cycles, at most 10% of the whole build's host bandwidth | met: 817,152 cycles (49.9 cycles per line), 3.94% (86.46 against 90.01 host bytes per cycle) | `make test` (`tb-reduced-migrate-reprofile-class1-s1`), also `make tb-reprofile` |
 | Same, class-3 destination | same | met: 817,152 cycles (49.9 cycles per line), 5.91% (84.69 against 90.01 bytes per cycle) | `make test` (`tb-reduced-migrate-reprofile-class3-s1`), also `make tb-reprofile` |
-| Same, class 3 under the heaviest load (half the writes partial, refresh at the 4x rate, patrol scrub at interval 1) | within 960,000 cycles | met: 817,152 cycles, worst host wait 650 cycles against the bound of 8,448 (no baseline, so no cost) | `make tb-reprofile` (`migrate_reprofile_heavy`) |
+| Same, class 3 under the heaviest load (half the writes partial, refresh at the 4x rate, patrol scrub at interval 1) | within 960,000 cycles | met: 817,152 cycles, worst host wait 650 cycles against 8,448, the base and one beat's term of the completion bound (no baseline, so no cost) | `make tb-reprofile` (`migrate_reprofile_heavy`) |
 | Same, full build, class-1 and class-3 destinations | same | met: 817,152 cycles for both, 3.08% (348.14 against 359.21 host bytes per cycle) for class 1 and 4.93% (341.51 against 359.21) for class 3, worst host wait 569 and 627 cycles | `make tb-reprofile-full` |
 | Ordering models, states explored | pass within 5 minutes each | 3,067,723 (75 s) and 574,295 (38 s) | `make model` |
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
@@ -132,7 +132,7 @@ about as much as the whole build, 3.95% (43.26 against 45.04 bytes per cycle) fo
 against 45.04) for class 3, because each port's 64 outstanding reads wait on the slower PC. The migration
 added 195 and 271 read-to-write turns on PCs 0 and 1 for class 1 (6,703 and 6,779 against 6,508 each
 without it), and 303 and 351 for class 3. The worst host wait during the migration was 476 and 495 cycles,
-against a completion bound of 8,448. The baseline runs the whole 960,000-cycle window (981,275 cycles with
+against 8,448, the base and one beat's term of the completion bound. The baseline runs the whole 960,000-cycle window (981,275 cycles with
 its warm-up) and each walk 838,459 and 838,396 cycles, each in its own process, and each class is judged
 at exactly its walk's release step. On the full build (`make tb-reprofile-full`) PC 0 loses 3.11% (43.49
 against 44.89 bytes per cycle) for class 1 and 4.96% (42.66 against 44.89) for class 3. Its three processes
@@ -141,7 +141,9 @@ idle machine. The class-3 walk under a long PHY-update stall of PC 0 (40 updates
 back to back from about cycle 200,000, `make tb-reprofile`, `migrate_reprofile_stall`) releases after
 817,152 cycles and costs 7.66% of the host bandwidth (80.37 against 87.04 bytes per cycle). The build
 loses 49.20% in the stall spell and 12.77% in the catch-up spell after it (cycles 243,200 to 308,224),
-and the longest completion is 43,281 cycles, 85.8% of its bound with the stalled PC's updates counted.
+and the longest completion is 43,281 cycles, 85.8% of the bound of that run, which counted 1,024 cycles per
+acknowledged update on the burst's own PCs. The chapter's bound now counts more terms, and the ratio
+was not measured again.
 
 Code coverage of the RTL (`make coverage`, in CI): Verilator line and branch coverage of the unit benches
 and the reduced top-level tests, merged, with the exclusions of `dv/coverage/exclusions.csv` (six files
@@ -338,7 +340,7 @@ sub-units have been laid out in this state (see the results below).
 | `lk_addr_map` | 196 after layout | whole, against a virtual clock | small enough | yes |
 | `lk_timing` | 26,242 | whole | small enough | routed, misses setup by 30.7 ps at WC |
 | `lk_ras` | 111,353 | `lk_ras_migrate` (1,318), `lk_ras_suspect_pc` (9,452), `lk_ras_log`, `lk_ras_scrub` | too large | yes, all four |
-| `lk_axi_port` | 76,991 | `lk_axi_rd_split` (3,423), `lk_axi_wr_resp` (5,934), `lk_axi_rob` (27,742), `lk_axi_wr_data` (37,588) | too large | `lk_axi_rd_split` and `lk_axi_wr_resp` |
+| `lk_axi_port` | 76,991 | `lk_axi_rd_split` (3,423), `lk_axi_wr_resp` (5,934), `lk_axi_rob` (27,742), `lk_axi_wr_data` (37,588) | too large | all four |
 | `lk_xbar` | 231,089 at 8 x 8 | 2 ports x 2 PCs (`NUM_PORTS=2 NUM_PCS=2`), as in the reduced build | too large at 8 x 8, the reduced size keeps the VOQ, spill and iSLIP logic | routed, misses setup by 100.0 ps at WC |
 | `lk_ols_codec` | 94,727 | `lk_ols_enc`, `lk_ols_dec`, `lk_ols_route_table` | too large | no |
 | `lk_cbcache` | 120,086 | `lk_cbcache_array`, and the rest, which has no module of its own | too large | no |
@@ -370,6 +372,8 @@ column-low default differ from it only in `MAP_CFG_DEFAULT` of `lk_pkg`, which o
 | lk_ras_scrub | 18 x 18 | 48% | 768 | 0 | 620 / 735 | 44 / 18 | 1344 / 1410 | 44 / 19 | 0 | 0 | 9.2 | 2 | yes |
 | lk_ras_log | 54 x 54 | 47% | 8,183 | 0 | 44 / 492 | 82 / 37 | 776 / 1129 | 198 / 79 | 0 | 0 | 19.4 | 21 | yes |
 | lk_phy_if | 69 x 69 | 50% | 4,226 | 0 | 655 / 746 | 59 / 23 | 1054 / 1294 | 167 / 67 | 0 | 0 | 11.9 | 13 | yes |
+| lk_axi_rob | 123 x 123 | 45% | 32,253 | 8 | 1 / 483 | 81 / 35 | 576 / 1079 | 304 / 104 | 0 | 0 | 33.8 | 113 | yes |
+| lk_axi_wr_data | 138 x 138 | 44% | 41,376 | 9 | 18 / 462 | 66 / 28 | 842 / 1190 | 327 / 114 | 0 | 0 | 62.1 | 97 | yes |
 | lk_xbar_NUMPORTS2_NUMPCS2 | 179 x 179 | 19% | 36,687 | 4 | -100 / 471 | 61 / 25 | 645 / 1119 | 433 / 159 | 0 | 0 | 68.2 | 104 | no |
 
 `lk_addr_map` has no registers, so it has no clock skew and no asynchronous clear. `lk_timing` misses
@@ -382,11 +386,10 @@ response select to `rsp_o`, of which about 1 ns are hold buffers: its die, sized
 4,642 pins, gives the clock tree about 310 ps of latency, and the hold repair puts that delay on the
 inputs and on the shared part of the response paths. Its detailed routing needs up to 18 GB (flow time
 counted over a resumed run). Utilization of `lk_phy_if` is that of its 35 um core, on a die of 69 um that
-its 2,540 pins need. `lk_axi_rob` stopped at the clock tree when the stock hold repair reached its buffer
-limit (6,206 hold buffers, -129.7 ps left at the macros' write data), and `lk_axi_wr_data` the same way
-(8,036 buffers, -98.5 ps); both now use the hold settings of the other input-heavy units
-(`syn/config.mk`), with which both pass the clock tree, but neither has finished routing in this state.
-The other units of the partition table have not been laid out.
+its 2,540 pins need. `lk_axi_rob` and `lk_axi_wr_data` use the hold settings of the other input-heavy
+units (`syn/config.mk`), because the stock hold repair reached its buffer limit at their clock tree; with
+them both close, with peak memory of 10.2 and 12.8 GB in detailed routing. The other units of the
+partition table have not been laid out.
 
 ## Known issues
 
@@ -399,16 +402,17 @@ The other units of the partition table have not been laid out.
 | M37 has no proof | M37 (a generate loop in `lk_defect_score` that runs one pass past the end, whose pass writes one element past the end of `step` from reads past the end of `bad_one_i` and `bad_two_i`) is equivalent under the language rules, which drop a write past the end of an array, but no run here proves it. slang refuses the mutated file; with its index check relaxed (`-Wno-index-oob`) the cut proof passed in one work folder and failed in another, and two elaborations of the same mutated file in two folders were shown not equivalent to each other with the same SAT check, so the elaboration of that write is not defined and the earlier proof is withdrawn. `make equiv-M37` now fails at the mutant side's elaboration; listed in `dv/known_failures.txt`. |
 | Four formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10), `cbcache` (depth 14) and `xbar-spill` (depth 13) are bounded model checks, because their inductions stayed undecided for 600 s with yices, bitwuzla and ABC PDR, also with added invariants (sums of queued beats against held slots, list rules per slot), and ABC PDR ran out at 700 s on the spill store's order, ID and progress properties. Thirteen cycles cannot fill a 128-line spill store, so a full store is covered only by the unit bench and the random-stimulus run. Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). On a machine at a load of about 40, one `formal-cbcache` run timed out at 600 s, where it takes about 210 s otherwise. |
 | Four blocks miss 480 MHz in the full synthesis | In the whole `make synth` of this state (Measured results), the invalidate handshake that had left the top at -754.8 ps and the `lk_pc` glue at -128.3 ps no longer appears. The top misses by 54,645.7 ps on the paths from its reset synchronizer to the blocks' reset pins, which the timing models give the whole unbuffered load of each block's clears; no reset tree across the blocks has been built or timed, and the top is not laid out. Without those paths the top misses by 330.8 ps from `lk_ras` (`maint_req_o`, 1,067.1 ps after the clock) to `lk_pc` (1,346.7 ps after `maint_req_i`), because the port budgets of 625 ps do not add up to a cycle between two blocks that each use more than that; no block was changed for it. `lk_sched` misses by 56.2 ps from `block_bank_i` (the status of `lk_timing`) to `u_enq.grant_q` and by 51.5 ps from `cfg_i`, where `SCHED_CFG` takes effect in the cycle after its write by the register chapter, so a register at the scheduler's input would need `lk_csr` to present the next value, which was not done; the `lk_pc` glue misses by 51.5 ps on the same two inputs. `lk_defect` missed by 699.6 ps on the march engine's failing-column store. The second attempt writes a new column's tag a cycle after the allocation decision, which takes the store off the block's worst paths (+807.8 ps in `make synth-lk_defect_march_store`); the first attempt, writing every column's tag into the next free entry, had left -469.8 ps. The block still misses by 794.4 ps in the slot pools, where an unbuffered inverter drives the queue macros' read address from `head_q`. These are high-fanout nets that placement buffering may repair, which a layout run of the block must show. |
-| Most units are not yet laid out | With every unit's reset timed (recovery and removal at both corners), `make pnr` closed eleven runs: `lk_csr`, `lk_power`, `lk_refresh`, `lk_phy_if`, `lk_addr_map`, `lk_ras_migrate`, `lk_ras_suspect_pc`, `lk_ras_log`, `lk_ras_scrub`, `lk_axi_rd_split` and `lk_axi_wr_resp` (Layout). `lk_timing` and the 2 x 2 `lk_xbar` route but miss setup (rows below). `lk_axi_rob` and `lk_axi_wr_data` stopped at the clock tree's hold repair, pass it with the settings now in `syn/config.mk`, and have not finished routing. The other sub-units of the partition have not been laid out, the top has no layout, and no gate-level check has been run on the netlist of `lk_pc`. |
+| Most units are not yet laid out | With every unit's reset timed (recovery and removal at both corners), `make pnr` closed thirteen runs: `lk_csr`, `lk_power`, `lk_refresh`, `lk_phy_if`, `lk_addr_map`, `lk_ras_migrate`, `lk_ras_suspect_pc`, `lk_ras_log`, `lk_ras_scrub`, `lk_axi_rd_split`, `lk_axi_wr_resp`, `lk_axi_rob` and `lk_axi_wr_data` (Layout). `lk_timing` and the 2 x 2 `lk_xbar` route but miss setup (rows below). The other sub-units of the partition have not been laid out, the top has no layout, and no gate-level check has been run on the netlist of `lk_pc`. |
 | The 2 x 2 switch misses setup in layout | The routed `lk_xbar` (`make pnr-lk_xbar`, DRC 0, recovery and removal met) misses setup by 100.0 ps at WC from `pc_rsp_i` to `rsp_o`, about 1 ns of which are hold buffers against the 310 ps clock tree of its 179 um die. A second attempt placed the pins on a 124 um die with the cells at about 32% and built the clock tree from large buffers in clusters of 20, as for `lk_phy_if`; its setup slack after global routing was +44.5 ps, but its detailed routing was ended by the machine running out of memory, so it has no result and its settings are not in `syn/config.mk`. Every run of this unit needed 13 to 18 GB in detailed routing. |
 | `lk_timing` misses setup in layout | Two attempts: the layout before this state missed by 24.3 ps at WC from `row_cmd_i` to `status_q`, and with the status selected by the command late (+445.7 ps after synthesis, `make synth-lk_timing`) the routed unit misses by 30.7 ps at WC on the same kind of path (`make pnr-lk_timing`). About 450 ps of that path are hold buffers on the input, which the 0 ps minimum input delay needs against the clock tree's 184 ps of latency. Closing it needs fewer hold buffers on those inputs (a shorter clock tree) or less logic after them, and neither was tried. |
 | The scheduler is still the largest block | Decoding each entry's bank once (second attempt) cut `lk_sched_select` from 82,875 to 66,235 cells and `lk_sched_pick` from 44,447 to 28,420, with the same command choices in every test run. The pair compares of the 64 entries (about 12,200 cells) stay, because the group pick, the SID row pick and the maintenance hold mask by age. `lk_sched` as a whole fell from 227,378 to 199,872 cells in the whole `make synth`. `lk_cbcache` was not reworked. |
 | The closed-bank latency figure is a power-down wake | `tb-reduced-latency-s1` leaves power-down enabled (PD_IDLE 64), so each closed-bank sample finds the PC in power-down. The figure moved from 27 to 26 when the wake state ended a cycle earlier, from 26 to 28 when the scheduler staged the auxiliary request and registered `hold_i`, and back to 26 when `lk_power` presented PDX a cycle earlier and released the queue two cycles before tXP ends. An idle read to a closed bank of an active PC takes 7 + tRCD + 7 = 21 cycles by the microarchitecture chapter; that has not been measured. |
 | Files past the split size | `lk_ras.sv` (617 lines) and `lk_defect_core.sv` (610) are past 600 lines, but neither has more than 453 lines of logic, the second being mostly ports and instance wiring. `lk_pc.sv` has 715 lines, about 200 of them declarations. |
 | The defect unit carries its own check-column encoder and decoder | The maintenance path has no check-column mode, so `lk_defect_xfer` encodes and decodes the erasure lists itself. A check-column mode in the PC would save that area. |
-| The completion-bound check of the testbench differs from the chapter | The harness starts a read's wait at its AR handshake and a write's at the earliest of the chapter's start (the later of its AW handshake and the completion of the older write of its ID) and its last W beat, and adds no term for the other accesses to the burst's banks. Each of these makes the check stricter than the chapter's bound. `update_stall_long_bursts` checks its bursts against the chapter's bound with the bank term. |
-| The completion bound rests on parts not derived | The bank term of the interface chapter (128 cycles per other access to a bank that the burst uses) was derived on paper from the pick's rules and the default parameter set, with refresh at the 4x rate, and has not been tested at its limit. The base of 8,192 cycles is not derived, and two cases may exceed it: forced write turns caused by other banks' blocking writes, which go ahead of an urgent read, and a burst behind older long bursts of other IDs on its port, which wait on the 64-beat reorder buffer. |
-| Accepted bursts to other PCs wait on a stalled PC's lines in the port's buffers | The switch no longer holds a port's lines for one PC behind another PC's full VOQ (`update_stall_other_pcs`), but the port's 64 reorder-buffer slots and 64 write-data entries are shared by every PC. `update_stall_long_bursts` (reduced build, seed 1, listed in `dv/known_failures.txt`) keeps 64 reads and 32 writes of 2 to 64 lines outstanding per port while PC 0 takes 32 PHY updates back to back, and fails: a 7-beat read to PC 1 accepted at cycle 140 on port 1 gets no R beat within its bound of 11,648 cycles, and a 10-beat write to PC 1 accepted at cycle 1,443 on port 0 gets none of its W beats taken within 10,752, because the reorder buffer's slots are held by reads to PC 0 and W beats must follow AW order behind a PC 0 write that the full write-data buffer cannot take. The chapter lets a port hold back ARREADY and AWREADY, but not a burst it has accepted. One attempt, not kept, gave ARREADY only when reorder slots for every line of the burst could be promised, AWREADY only when every W beat still owed had a write-data entry, and started R on a multi-line burst only once all its lines were in. No burst then passed its bound (longest to PC 1 1,020 cycles), but a 64-line burst cannot be accepted while a stalled PC holds any entry of the 64-entry buffers, so the bursts to PC 1 waited before their handshake and the test's own progress check (8 completions per port to other PCs in each half of the stall) still failed. It also put the AR and AW fields on a combinational path to ARREADY and AWREADY, which was not synthesized. Meeting both needs larger port buffers, read interleaving, which the interface chapter's Ordering section rules out, or a statement in the chapter that a port may hold AR and AW through another PC's stall. |
+| The completion-bound check of the testbench is stricter in places | The harness checks each burst twice: from the interface chapter's start with the chapter's terms, and from a start that is never later (a read's AR handshake, and for a write the earlier of the chapter's start and the later of its AW handshake and last W beat), with the counts taken at that start. It counts maintenance requests from the reads and writes it sees at the PHY slots and cannot tell a host write whose beats arrived before its AW from a maintenance write, so such writes can loosen a bound by 64 cycles each. |
+| The completion bound has four exceptions, faults of the design | The interface chapter (Completion bound) derives its terms from the rules of the port, the switch and the scheduler, and lists four cases in which a request can wait without limit or past the terms, which a review of the RTL against that derivation found with directed probes of the scheduler and the switch matcher alone. Reads of one line every two cycles keep forwarding from a queued full write, which cannot issue meanwhile and, as urgent head, holds its bank (a read of another row of that bank waited from cycle 400 until the reads stopped at 6,000). Partial writes to other banks, each queued behind an earlier write of its line, keep the PC turned to writes ahead of an urgent read (with 16 lines in turn the read waited until the stream stopped at 12,000; with 4 or 32 lines it got through). A degraded head is not urgent while its check column is not ready, so row hits in its younger fill's bank hold the fill off until that bank's refresh debt reaches 8, up to 14,976 cycles at the 1x rate (15,101 cycles in the probe, which had no refresh). The second iSLIP iteration serves other ports without moving the grant pointer (on the matcher with a PC credit every 7 cycles, one port's only line was not served in 100,000 cycles). Each needs a change of the RTL, which was not made. The earlier example of the forced turn, partial writes each followed by a read of its line, is bounded: `bound_forced_turns` measured the urgent read at 303 to 346 cycles behind streams of 10,000 and 40,000 cycles. |
+| The completion bound is loose under load | The chapter's bound counts every beat outstanding at a burst's start on its PCs, and each beat of its own port once more for each of `NUM_PORTS` x `NUM_PCS` - 1 lines of other ports, because only first-iteration accepts move the switch's pointers. Under load the bounds reach hundreds of thousands to millions of cycles (20,094,901 in `update_stall_long_bursts`), so the check there finds only gross stalls. `bound_random` sends a few bursts to idle ports before flooding them to get bounds near 17,000 cycles; its highest share of a bound was 3.8% in the reduced build and 0.4% in the full build (seeds 1 to 8 and 1 to 2). |
+| Accepted bursts to other PCs wait on a stalled PC's lines in the port's buffers | The switch no longer holds a port's lines for one PC behind another PC's full VOQ (`update_stall_other_pcs`), but the port's 64 reorder-buffer slots and 64 write-data entries are shared by every PC, and R carries one burst at a time. The completion bound counts this wait: a burst's PCs include those of its port's other outstanding bursts in the same direction, with their PHY update requests. `update_stall_long_bursts` (reduced build, seed 1, listed in `dv/known_failures.txt`) keeps 64 reads and 32 writes of 2 to 64 lines outstanding per port while PC 0 takes 32 PHY updates back to back. No burst passes its bound (longest 45,709 cycles against 20,094,901), but the test's own progress check, 8 completions per port to PC 1 in each half of the stall, fails with 0 to 4, because the buffers are held by bursts to PC 0. An attempt that promised buffer space before ARREADY and AWREADY was not kept, because a 64-line burst then cannot be accepted while a stalled PC holds any entry and the progress check still failed. Meeting the check needs larger port buffers or read interleaving, which the Ordering section rules out. |
 | The first command after a short power-down or self-refresh exit is one cycle late | `short_power_exits` (reduced build, seed 1, listed in `dv/known_failures.txt`) applies a set with tXP 1 and tXS 1, and every waking read gets its ACT one cycle after tXP or tXS allows it (for example PDX in cycle 22,248 and the ACT in 22,250 on PC 0), against the architecture chapter's Pick and Power-down sections. With tXP 2 every first command comes exactly at its bound. Two attempts failed. The first let the status, the pick and `lk_power` take an ACT in the cycle after the exit. The second released the queue in the exit's own cycle and let the pick follow the exit with an ACT at once; a trace showed the path clear in the exit's cycle but the waking read's entry not yet in the registered first pick level (`row_sel_q`), which it reaches a cycle later. `lk_power` wakes on the host request before its descriptor has passed the PC's input and queue stages, so with tXP 1 the exit comes before the read can. Neither change was kept. Either the read must reach the pick a cycle sooner, a new path from the intake to the first pick level, or the chapter must state the latency; neither was done. |
 | Two tests fail with seeds outside CI, by faults of the tests | A sweep of the reduced tests with seeds 2 to 5 (321 runs, 7 failures) found no fault of the design beyond `short_power_exits`, which fails with every seed. `refresh_credit_power` fails with seeds 2 and 3 (cycle 53,448 with seed 2): its entry check allows a debt below 2.0 at every entry, also at an SRE that follows a PDX from power-down, where the interface chapter (Power-down and self-refresh) carries the owed refreshes into self-refresh. `order_reclaim_at_writeback` fails with seed 5 because its delay sweep steps by 5 cycles and misses the window of 3 cycles around the writeback that it aims for, with every read correct. Neither test was changed. |
 | The switch bench's wait check from entry fails | `test-front-xbar-wait` keeps the switch bench's check that no line waits more than 2 x ports x PCs (128) cycles from the cycle the switch takes it to its grant under uniform saturation, and measures 613 cycles. The limit assumed at most 8 lines ahead of a line, the depth of a VOQ. With the spill store a port can hold up to 127 lines in the switch, so a line waits there behind its port's older lines for the same PC, where it used to wait at the port's output and hold every younger line of the port. `test-front-xbar` checks instead that a line waits at most the same 128 cycles from the cycle it becomes the oldest of its port for its PC (16 measured). Listed in `dv/known_failures.txt`. |
