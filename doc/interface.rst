@@ -301,7 +301,9 @@ traffic of the kind below keeps arriving, or longer than the terms above allow.
        write of its own line
      - A write that a request starting with a read waits on turns the PC to writes ahead of an urgent read
        in another bank (microarchitecture chapter, Read and write direction). The partial writes' read
-       phases may issue in write mode, so nothing piles up and the turns go on
+       phases may issue in write mode, so nothing piles up and the turns go on. This was shown on the
+       scheduler alone; traffic from the ports has not reproduced it, because the PC then serves the writes
+       in batches and turns to reads between them
    * - Row hits stream to the bank of a check-column fill that a degraded head waits for
      - The head is not urgent while its check column is not ready, and its younger fill has no age
        protection. The fill issues once its bank's refresh debt reaches 8, up to 8 x tREFI (14,976)

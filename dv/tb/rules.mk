@@ -1,7 +1,7 @@
 # Top-level testbench
 TB_CXX_SRC := $(addprefix dv/tb/,tb_main.cpp env.cpp tests.cpp tests_power.cpp tests_ecc.cpp tests_boot.cpp \
   tests_migrate.cpp tests_cache.cpp tests_perf.cpp tests_stall.cpp tests_bound.cpp tests_bound_random.cpp \
-  timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp fcov.cpp) \
+  tests_bound_faults.cpp timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp fcov.cpp) \
   dv/model/ols_codec.cpp \
   dv/model/ols_select.cpp dv/model/defect_map.cpp
 TB_MODEL_SRC := $(addprefix dv/tb/,selftest.cpp timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp fcov.cpp) \
@@ -66,6 +66,8 @@ TB_FULL_TESTS += bound_one_bank_load:1 bound_wrap_update_stall:1 bound_behind_lo
 # Random probe of the completion bound
 TB_REDUCED_TESTS += bound_random:1
 TB_FULL_TESTS += bound_random:1
+# Exceptions of the completion bound, driven from the AXI ports
+TB_REDUCED_TESTS += bound_forward_chain:1 bound_partial_write_chain:1 bound_degraded_fill_stream:1
 
 tb_name = $(word 1,$(subst :, ,$(1)))
 tb_seed = $(word 2,$(subst :, ,$(1)))
