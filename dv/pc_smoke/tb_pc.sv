@@ -227,12 +227,6 @@ lk_pc u_dut (
   initial clk = 0;
   always #1 clk = ~clk;
 
-  function automatic logic [AXI_DATA_W-1:0] rand_line();
-    logic [AXI_DATA_W-1:0] line;
-    for (int k = 0; k < AXI_DATA_W / 32; k++) line[32*k+:32] = rand_next();
-    return line;
-  endfunction
-
   function automatic void error(string what);
     errors++;
     if (errors <= 20) $display("  error: cycle %0d: %s", cycle_now, what);

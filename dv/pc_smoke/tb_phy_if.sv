@@ -101,12 +101,6 @@ module tb_phy_if;
 
   `include "tb_util.svh"
 
-  function automatic logic [AXI_DATA_W-1:0] rand_line();
-    logic [AXI_DATA_W-1:0] line;
-    for (int k = 0; k < AXI_DATA_W / 32; k++) line[32*k+:32] = rand_next();
-    return line;
-  endfunction
-
   function automatic void error(string what);
     errors++;
     if (errors <= 10) $display("  error: cycle %0d: %s", cycle, what);

@@ -526,6 +526,92 @@ TB_TEST(ecc_poisoned_column, kReducedOnly, 1000000,
   expect_cache_use(env);
 }
 
+// PHY reads of every PC that the codec miscorrected
+int64_t miscorrected_reads(Env& env) {
+  int64_t count = 0;
+  for (int pc = 0; pc < kPcs; pc++) count += env.pc(pc).miscorrected_reads();
+  return count;
+}
+
+// Fail on reads that the codec miscorrected since a count, because no step of the caller injects errors
+void expect_no_miscorrection(Env& env, int64_t since, const char* what) {
+  const int64_t count = miscorrected_reads(env) - since;
+  std::printf("progress: cycle %lld: %lld PHY reads miscorrected by the codec (%s)\n", (long long)env.cycle(),
+              (long long)count, what);
+  std::fflush(stdout);
+  if (count > 0) TB_FAIL("%s: the codec miscorrected %lld PHY reads", what, (long long)count);
+  else Report::get().pass_check();
+}
+
+// Run the boot flow's zero fill over one region and its slot on every PC
+// The stack models take the fill as raw columns, and the reference model then reloads the region's lines.
+void zero_fill(Env& env, int region) {
+  const uint32_t pcs = (1u << kPcs) - 1;
+  bool error = false;
+  env.apb_write(LK_DEFECT_BOOT_CTRL, LK_DEFECT_BOOT_CTRL_FILL_MASK | pcs << LK_DEFECT_BOOT_CTRL_PC_MASK_SHIFT, &error);
+  const uint32_t range =
+      uint32_t(region) << LK_DEFECT_BOOT_RANGE_FIRST_SHIFT | uint32_t(region) << LK_DEFECT_BOOT_RANGE_LAST_SHIFT;
+  env.apb_write(LK_DEFECT_BOOT_RANGE, range, &error);
+  if (error) TB_FAIL("cycle %lld: a write of BOOT_CTRL or BOOT_RANGE returned PSLVERR", (long long)env.cycle());
+  for (int pc = 0; pc < kPcs; pc++) env.pc(pc).set_raw(true);
+  const int64_t start = env.cycle();
+  bool refused = false;
+  env.apb_write(LK_DEFECT_BOOT_START, 1, &refused);
+  if (refused) {
+    TB_FAIL("cycle %lld: BOOT_START of a zero fill of region %d returned PSLVERR", (long long)env.cycle(), region);
+  } else {
+    env.wait([&env] { return (env.apb_read(LK_DEFECT_BOOT_STATUS) & LK_DEFECT_BOOT_STATUS_BUSY_MASK) == 0; },
+             400000, "end of the zero fill");
+    check((env.apb_read(LK_DEFECT_BOOT_STATUS) & LK_DEFECT_BOOT_STATUS_DONE_MASK) != 0,
+          "BOOT_STATUS.DONE is clear after the zero fill");
+  }
+
+  // Let the last raw writes land before the models read them
+  env.run(64);
+  for (int pc = 0; pc < kPcs; pc++) {
+    env.pc(pc).set_raw(false);
+    env.pc(pc).zero_slots(region);
+    env.ref().reload_region(pc, region);
+  }
+  std::printf("progress: cycle %lld: zero fill of region %d took %lld cycles\n", (long long)env.cycle(), region,
+              (long long)(env.cycle() - start));
+  std::fflush(stdout);
+}
+
+// Read lines expecting OKAY and keep the data that they return; the reference model checks the data
+std::map<uint64_t, Line> read_kept(Env& env, const std::vector<uint64_t>& lines) {
+  std::printf("progress: cycle %lld: reading %zu lines under profile 0\n", (long long)env.cycle(), lines.size());
+  std::fflush(stdout);
+  std::vector<TxnPtr> reads;
+  for (size_t k = 0; k < lines.size(); k++) {
+    TxnPtr t = read_line(env, int(k % kPorts), int(k % 4), lines[k]);
+    t->expect_resp = {kOkay};
+    reads.push_back(t);
+  }
+  env.drain();
+  std::map<uint64_t, Line> kept;
+  for (const TxnPtr& t : reads)
+    if (t->rdata_seen.size() == 1 && t->resp_seen.size() == 1 && t->resp_seen[0] == kOkay)
+      kept[t->addr] = t->rdata_seen[0];
+  check(kept.size() == lines.size(), "a line did not return its data under profile 0");
+  return kept;
+}
+
+// Write lines whole with the data of a map
+void write_kept(Env& env, const std::map<uint64_t, Line>& kept) {
+  std::printf("progress: cycle %lld: writing %zu lines back\n", (long long)env.cycle(), kept.size());
+  std::fflush(stdout);
+  int k = 0;
+  for (const auto& [line, value] : kept) {
+    TxnPtr t = make_write(env.map(), env.rng(), k % kPorts, k % 4, line, 0, 6, kIncr, Strobe::kFull);
+    t->wdata[0] = value;
+    t->expect_resp = {kOkay};
+    env.port(k % kPorts).submit(t);
+    k++;
+  }
+  env.drain();
+}
+
 // Reset on degraded regions
 // With spans, each region's window runs from its lowest line over as many lines as it wrote, as in
 // ecc_random_spans.
@@ -546,31 +632,50 @@ void reset_every_profile(Env& env, bool spans) {
   prime(env, lines);
   for (int round = 0; round < 2; round++) {
     std::printf("progress: cycle %lld: traffic, then reset %d\n", (long long)env.cycle(), round + 1);
+    std::fflush(stdout);
+    int64_t since = miscorrected_reads(env);
     attach_windows(env, windows, 100000, 0.5);
     env.run(3000 + env.rng().range(0, 2000));
     detach_all(env);
+    expect_no_miscorrection(env, since,
+                            round == 0 ? "traffic before the first reset" : "traffic before the second reset");
     env.apply_reset(8);
     env.wait([&env] { return !env.logic_in_reset(); }, 16, "reset release");
     env.wait([&env] { return env.init_done(); }, 4000, "init sequence of every PC");
 
-    // Reset clears the region table and the carve-out, so software sets them up again
+    // Read the lines under profile 0, because the reset clears the region table and the carve-out
     env.apply_map(env.map_cfg);
+    for (const Region& r : degraded.regions())
+      for (int pc = 0; pc < kPcs; pc++) env.pc(pc).set_region(r.region, ols::profile0_mask(), 0);
+    since = miscorrected_reads(env);
+    const std::map<uint64_t, Line> kept = read_kept(env, lines);
+
+    // Give the profiles again and zero fill each degraded region and its slot before any of its lines is read
+    // The reset lost the slot writes that the cache held, so the inline check bits no longer match the data.
     Degraded again(env);
     for (int p = 1; p < 7; p++) again.install(p, degraded.mask(p));
     for (const Region& r : degraded.regions()) again.assign(r.region, r.profile);
     env.run(16);
+    for (const Region& r : again.regions())
+      if (r.slot_class > 0) zero_fill(env, r.region);
+
+    // Write the lines back and read them under their profiles
+    write_kept(env, kept);
     readback(env, lines);
+    expect_no_miscorrection(env, since, "reads after the reset");
   }
   expect_cache_use(env);
 }
 
-TB_TEST(ecc_reset_degraded, kReducedOnly, 2000000,
-        "two resets in mid-traffic on regions of every profile; the region table is written again after each, and "
-        "every line's contents and response are checked against the stack and the codec") {
+TB_TEST(ecc_reset_degraded, kReducedOnly, 3000000,
+        "two resets in mid-traffic on regions of every profile; after each the lines are read under profile 0, the "
+        "region table is written again, every degraded region and its slot is zero filled and the lines are "
+        "written back; every line's contents and response are checked against the stack and the codec, and no "
+        "read may be miscorrected") {
   reset_every_profile(env, false);
 }
 
-TB_TEST(ecc_reset_degraded_spans, kReducedOnly, 2000000,
+TB_TEST(ecc_reset_degraded_spans, kReducedOnly, 3000000,
         "ecc_reset_degraded with one window per region from its lowest line over as many lines as it wrote, so that "
         "the traffic before each reset also reaches lines never written") {
   reset_every_profile(env, true);
@@ -1047,18 +1152,28 @@ TB_TEST(order_poisoned_writeback, kReducedOnly, 1000000,
 
 // Scenario 4: a read is accepted in the cycle that C's writeback issues
 TB_TEST(order_reclaim_at_writeback, kReducedOnly, 3000000,
-        "L is written whole, partially and whole again, C is evicted, and a read of L is swept from 40 to 180 cycles "
-        "after the eviction, around the WR of C's writeback; L returns the second full write with OKAY") {
+        "L is written whole, partially and whole again, C is evicted, and a read of L is swept from 40 to 184 cycles "
+        "after the eviction in steps of one cycle, around the WR of C's writeback; L returns the second full write "
+        "with OKAY") {
   env.map_cfg.carve_k = kCarveK;
   env.start();
   Degraded degraded(env);
   Directed d = directed_setup(env, degraded);
   std::map<int64_t, int> offsets;
   int twice = 0;
-  // Writebacks wait for a write turn, so the sweep reaches well past the eviction
-  for (int delay = 40; delay < 185; delay += 5) {
+  int sweeps = 0;
+
+  // Step the delay by one cycle
+  // The writeback's WR moves by some tens of cycles from one line to the next, because it waits for a write
+  // turn behind the evicting writes, so a coarser step can jump over the window around it.
+  for (int delay = 40; delay < 185; delay++) {
+    if (sweeps % 16 == 0) {
+      std::printf("progress: cycle %lld: reads of L from %d cycles after the eviction\n", (long long)env.cycle(),
+                  delay);
+      std::fflush(stdout);
+    }
     uint32_t ccol;
-    const uint64_t line = pick_narrow(env, d, delay / 5 + 40, ccol);
+    const uint64_t line = pick_narrow(env, d, sweeps++ + 8, ccol);
     const int64_t before = env.pc(0).writes_to(ccol);
     write_line(env, 0, 1, line, Strobe::kFull);
     write_line(env, 0, 1, line, Strobe::kPartial);
@@ -1084,7 +1199,7 @@ TB_TEST(order_reclaim_at_writeback, kReducedOnly, 3000000,
     near += offset >= -3 && offset <= 3 ? count : 0;
   }
   std::printf("\n");
-  std::printf("order_reclaim_at_writeback: C was written back twice or more in %d of 29 sweeps\n", twice);
+  std::printf("order_reclaim_at_writeback: C was written back twice or more in %d of %d sweeps\n", twice, sweeps);
   check(near > 0, "the sweep never placed the read within 3 cycles of the writeback's WR");
   expect_cache_use(env);
 }
@@ -1112,10 +1227,6 @@ void watch_column(Env& env, int pc, uint32_t key, CommandLog& log) {
       log.reads.push_back(*last_read);
     }
   };
-}
-
-int64_t accepted(const TxnPtr& t) {
-  return t->write ? std::max(t->addr_cycle, t->last_w_cycle) : t->addr_cycle;
 }
 
 // Scenario 5: a request is accepted in the cycle that the older entry of its line completes
@@ -1190,7 +1301,7 @@ TB_TEST(order_enqueue_at_completion, kReducedOnly, 3000000,
     // Offset of the younger acceptance from the older command
     const std::vector<int64_t>& events = variant == 2 ? log.reads : log.writes;
     for (int64_t c : events)
-      if (c > start) return accepted(younger) - c;
+      if (c > start) return younger->addr_cycle - c;
     return kNever;
   };
 

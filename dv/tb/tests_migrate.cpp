@@ -578,8 +578,7 @@ void sweep(Load& load) {
     }
     if (t->done_cycle < load.window_start) continue;
     load.bytes[size_t(t->beats[0].pc)] += 64;
-    const int64_t start = t->write ? std::max(t->addr_cycle, t->last_w_cycle) : t->addr_cycle;
-    load.worst_wait = std::max(load.worst_wait, t->done_cycle - start);
+    load.worst_wait = std::max(load.worst_wait, t->done_cycle - t->addr_cycle);
     load.waits++;
   }
   load.open.resize(kept);

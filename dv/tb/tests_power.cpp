@@ -345,26 +345,41 @@ void measure_active(Env& env, const PowerTrack& track, WakeCheck& wake) {
   check(wake.active > 0, "no closed-bank read of an active PC was measured without a refresh in its SID");
 }
 
-// Refresh owed at every PDE and SRE of a PC in a window: the PC enters only when it owes nothing, and a
-// bank may be dealt one refresh between the decision and the command. In all-bank mode the banks owe
-// zero or one at the decision.
+// Refresh owed at every PDE and SRE of a PC in a window. An active PC enters only when it owes nothing, and a
+// bank may be dealt one refresh between the decision and the command. In all-bank mode the banks owe zero or
+// one at the decision. A PC in power-down that goes on to self-refresh passes PDX and SRE with what it owes,
+// at most 4 per bank, because it leaves power-down before a bank owes 5. A bank's debt stays below its owed
+// count plus one, which gives the limits.
 void check_entry_credit(const PowerTrack& track, int pc, int64_t from, int64_t until, bool all_bank,
                         const char* label) {
-  const double limit = all_bank ? 3.0 : 2.0;
-  int entries = 0, owing = 0;
-  double worst = 0;
+  const double active_limit = all_bank ? 3.0 : 2.0;
+  const double carried_limit = 5.0;
+  int entries = 0, carried = 0, owing = 0;
+  double worst = 0, worst_carried = 0;
+  const PowerTrack::Change* previous = nullptr;
   for (const PowerTrack::Change& c : track.changes) {
-    if (c.pc != pc || c.cycle < from || c.cycle > until || c.state == 0) continue;
+    if (c.pc != pc) continue;
+    const PowerTrack::Change* before = previous;
+    previous = &c;
+    if (c.cycle < from || c.cycle > until || c.state == 0) continue;
+
+    // Tell an SRE straight after a PDX from power-down, with no refresh between, from an entry of an active PC
+    const bool from_power_down = c.state == 2 && before && before->state == 0 && before->before == 1 &&
+                                 track.refreshes_between(pc, before->cycle, c.cycle) == 0;
+    const double limit = from_power_down ? carried_limit : active_limit;
     entries++;
-    worst = std::max(worst, c.debt);
+    carried += from_power_down;
+    if (from_power_down) worst_carried = std::max(worst_carried, c.debt);
+    else worst = std::max(worst, c.debt);
     if (c.debt >= limit && ++owing <= 3)
-      TB_FAIL("%s: PC %d entered %s at cycle %lld with refresh debt %.2f, which needs refreshes owed", label, pc,
-              kStateNames[c.state], (long long)c.cycle, c.debt);
+      TB_FAIL("%s: PC %d entered %s at cycle %lld%s with refresh debt %.2f, limit %.2f", label, pc,
+              kStateNames[c.state], (long long)c.cycle, from_power_down ? " from power-down" : "", c.debt, limit);
     else if (c.debt < limit) Report::get().pass_check();
   }
-  std::printf("%s: %d entries of PC %d, %d with refreshes owed, highest debt at an entry %.2f\n", label, entries,
-              pc, owing, worst);
-  if (owing > 3) TB_FAIL("%s: %d entries of PC %d in all were made with refreshes owed", label, owing, pc);
+  std::printf("%s: %d entries of PC %d, %d of them SREs from power-down, %d over their limit, highest debt %.2f at an "
+              "entry from the active state and %.2f at an SRE from power-down\n",
+              label, entries, pc, carried, owing, worst, worst_carried);
+  if (owing > 3) TB_FAIL("%s: %d entries of PC %d in all were over their limit", label, owing, pc);
 }
 
 // Read POWER_STATUS back to back until a cycle and compare each read with the command stream. A read
@@ -1611,11 +1626,15 @@ void apply_words(Env& env, const std::array<uint32_t, 7>& words, const char* wha
 }
 
 // Reads that find a PC in power-down or self-refresh: the first command after the exit comes exactly when
-// its timing allows it, because the read waits in the queue through the exit
+// its timing allows it, because the read waits in the queue through the exit. With tXP or tXS of 1 the
+// registered hold of the scheduler can add one cycle.
 struct ExactExit {
   int judged = 0;
   int skipped = 0;
+  int early = 0;
   int late = 0;
+  int one_later = 0;
+  int64_t earliest = 0;
   int64_t latest = 0;
 
   void sample(Env& env, const CommandWatch& watch, int pc, int state, uint64_t line, const char* label) {
@@ -1653,20 +1672,32 @@ struct ExactExit {
       else if (refresh.bank >> 4 == act.bank >> 4) until = refresh.cycle + t.rrefd, name = "tRREFD";
       if (until > expected) expected = until, rule = name;
     }
-    if (act.cycle != expected) {
-      latest = std::max(latest, act.cycle - expected);
-      if (++late <= 3)
-        TB_FAIL("%s: PC %d cycle %lld: first command after %s @%lld is %s, expected at cycle %lld (%s)", label, pc,
+
+    // Allow the extra cycle of a one-cycle spacing, unless a refresh rule ends later anyway
+    const int64_t last = std::max(expected, exit->cycle + spacing + (spacing == 1 ? 1 : 0));
+    if (act.cycle < expected || act.cycle > last) {
+      if (act.cycle < expected) {
+        early++;
+        earliest = std::min(earliest, act.cycle - expected);
+      } else {
+        late++;
+        latest = std::max(latest, act.cycle - last);
+      }
+      if (early + late <= 3)
+        TB_FAIL("%s: PC %d cycle %lld: first command after %s @%lld is %s, expected at cycle %lld%s (%s)", label, pc,
                 (long long)act.cycle, state == 1 ? "PDX" : "SRX", (long long)exit->cycle, act.text().c_str(),
-                (long long)expected, rule);
+                (long long)expected, last > expected ? " or one cycle later" : "", rule);
     } else {
+      one_later += act.cycle > expected;
       Report::get().pass_check();
     }
   }
 
   void print(const char* label, int state) const {
-    std::printf("%s: %s: %d exits judged, %d not judged, %d with a late first command (at most %lld cycles)\n",
-                label, kStateNames[state], judged, skipped, late, (long long)latest);
+    std::printf("%s: %s: %d exits judged, %d not judged, %d with the first command one cycle after the spacing, %d "
+                "with an early one (at most %lld cycles), %d with a late one (at most %lld cycles)\n",
+                label, kStateNames[state], judged, skipped, one_later, early, (long long)-earliest, late,
+                (long long)latest);
     if (judged < skipped)
       TB_FAIL("%s: %s: only %d of %d waking reads gave an exit to judge", label, kStateNames[state], judged,
               judged + skipped);
@@ -1678,7 +1709,7 @@ struct ExactExit {
 TB_TEST(short_power_exits, kBothBuilds, 600000,
         "a legal timing set with tXP 2 and then tXP 1 and tXS 1 applied, traffic, idle PCs woken from power-down "
         "and self-refresh by applying the set again, traffic checked against the model, and the first command "
-        "after a waking read's PDX or SRX exactly at tXP or tXS") {
+        "after a waking read's PDX or SRX exactly at tXP or tXS, or one cycle later when the spacing is 1") {
   env.set_fill(Fill::kCodeword);
   env.start();
   CommandWatch watch;
