@@ -413,5 +413,6 @@ partition table have not been laid out.
 | The completion bound has four exceptions, faults of the design | The interface chapter (Completion bound) derives its terms from the rules of the port, the switch and the scheduler, and lists four cases in which a request can wait without limit or past the terms, which a review of the RTL against that derivation found with directed probes of the scheduler and the switch matcher alone. Reads of one line every two cycles keep forwarding from a queued full write, which cannot issue meanwhile and, as urgent head, holds its bank: `bound_forward_chain` (listed in `dv/known_failures.txt`) sends such reads for about 29,000 cycles, and a read of another row of that bank, handshake at cycle 1,085, completes after 29,084 cycles against its bound of 21,178, once the reads stop. A degraded head is not urgent while its check column is not ready, so row hits in its younger fill's bank hold the fill off until that bank's refresh debt reaches 8, up to 14,976 cycles at the 1x rate: in `bound_degraded_fill_stream` (listed) a single read of a degraded line takes 15,195 cycles against 13,056. Partial writes to other banks, each queued behind an earlier write of its line, kept the scheduler alone turned to writes ahead of an urgent read until the stream stopped (16 lines in turn), but `bound_partial_write_chain` has not reproduced it from the ports, with 4 to 48 lines on 1 to 16 banks: the PC serves the writes in batches and turns to reads between them, and the read waits at most 430 cycles. The second iSLIP iteration serves other ports without moving the grant pointer (on the matcher with a PC credit every 7 cycles, one port's only line was not served in 100,000 cycles); traffic from the ports made a read wait up to 14,952 cycles but not past its bound, so no test was added. Each needs a change of the RTL, which was not made. The earlier example of the forced turn, partial writes each followed by a read of its line, is bounded: `bound_forced_turns` measured the urgent read at 303 to 346 cycles behind streams of 10,000 and 40,000 cycles. |
 | The completion bound is loose under load | The chapter's bound counts every beat outstanding at a burst's start on its PCs, and each beat of its own port once more for each of `NUM_PORTS` x `NUM_PCS` - 1 lines of other ports, because only first-iteration accepts move the switch's pointers. Under load the bounds reach hundreds of thousands to millions of cycles (20,094,901 in `update_stall_long_bursts`), so the check there finds only gross stalls. `bound_random` sends a few bursts to idle ports before flooding them to get bounds near 17,000 cycles; its highest share of a bound was 3.8% in the reduced build and 0.4% in the full build (seeds 1 to 8 and 1 to 2). |
 | Accepted bursts to other PCs wait on a stalled PC's lines in the port's buffers | The switch no longer holds a port's lines for one PC behind another PC's full VOQ (`update_stall_other_pcs`), but the port's 64 reorder-buffer slots and 64 write-data entries are shared by every PC, and R carries one burst at a time. The completion bound counts this wait: a burst's PCs include those of its port's other outstanding bursts in the same direction, with their PHY update requests. `update_stall_long_bursts` (reduced build, seed 1, listed in `dv/known_failures.txt`) keeps 64 reads and 32 writes of 2 to 64 lines outstanding per port while PC 0 takes 32 PHY updates back to back. No burst passes its bound (longest 45,709 cycles against 20,094,901), but the test's own progress check, 8 completions per port to PC 1 in each half of the stall, fails with 0 to 4, because the buffers are held by bursts to PC 0. An attempt that promised buffer space before ARREADY and AWREADY was not kept, because a 64-line burst then cannot be accepted while a stalled PC holds any entry and the progress check still failed. Meeting the check needs larger port buffers or read interleaving, which the Ordering section rules out. |
+| Two reduced tests run near the test time limit on a loaded machine | `ecc_reset_degraded` now runs the boot flow's zero fill after each reset, as the Inline ECC chapter asks, and takes about 1.57 million cycles; `order_reclaim_at_writeback` sweeps its delay in steps of one cycle and takes about 1.29 million. In the last clean-clone CI run, beside other builds, they took 1,692 s and 1,322 s of wall time (738 and 566 CPU seconds) against the 1,800 s limit per test run (`TB_RUN_LIMIT`). A time-out counts as a failure. |
 | The switch bench's wait check from entry fails | `test-front-xbar-wait` keeps the switch bench's check that no line waits more than 2 x ports x PCs (128) cycles from the cycle the switch takes it to its grant under uniform saturation, and measures 613 cycles. The limit assumed at most 8 lines ahead of a line, the depth of a VOQ. With the spill store a port can hold up to 127 lines in the switch, so a line waits there behind its port's older lines for the same PC, where it used to wait at the port's output and hold every younger line of the port. `test-front-xbar` checks instead that a line waits at most the same 128 cycles from the cycle it becomes the oldest of its port for its PC (16 measured). Listed in `dv/known_failures.txt`. |
 | A word with three or more errors can be miscorrected at a bit-error rate of 10^-3 | This is a property of profile 0 (t = 1). The reference model treats such a line as unknown until rewritten. |
