@@ -122,8 +122,8 @@ the Python package `galois` and runs `make ci`.
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
 | March C- and erasure scan of one 1 MiB region, port always ready | none stated | 229,435 cycles (478 us) | `make test` (`test-march`) |
-| CI wall time, clean clone, eight cores | at most 30 minutes | not measured alone: 2,444 s with eight jobs beside three layout runs and a swapping machine, 13,115 CPU seconds (tests 7,396, mutants 5,086, lint 269, formal 231, elaboration 130), 1,007 passed, 0 failed and 5 known failures; the summary's replay of that run estimates 1,894 s on eight cores | `.ci/run` |
-| CI, the summary's estimate on two cores | under 5,000 s | not met: 6,569 s | `.ci/run` |
+| CI wall time, clean clone, eight cores | at most 30 minutes | not met: 2,379 s with eight jobs beside other builds, 15,445 CPU seconds (tests 9,779, mutants 5,035, lint 244, formal 275, elaboration 109), 1,035 passed, 0 failed and 6 known failures; the summary's replay of that run estimates 2,169 s on eight cores | `.ci/run` |
+| CI, the summary's estimate on two cores | under 5,000 s | not met: 7,734 s | `.ci/run` |
 
 The latency figures leave out samples whose SID was refreshing, which the test prints separately.
 
@@ -160,16 +160,16 @@ built.
 | defect | 722 / 732, 98.6% | 614 / 627, 97.9% |
 | front | 376 / 376, 100.0% | 346 / 348, 99.4% |
 | march | 126 / 126, 100.0% | 111 / 112, 99.1% |
-| pc | 383 / 383, 100.0% | 489 / 492, 99.4% |
+| pc | 383 / 383, 100.0% | 490 / 492, 99.6% |
 | ras | 374 / 376, 99.5% | 302 / 310, 97.4% |
 | sched | 581 / 581, 100.0% | 276 / 278, 99.3% |
-| all RTL | 3,081 / 3,093, 99.6% | 2,381 / 2,410, 98.8% |
+| all RTL | 3,081 / 3,093, 99.6% | 2,382 / 2,410, 98.8% |
 
-These figures are from the last clean-clone CI run, which merged 150 files. The register port reached every line once its
+These figures are from the last clean-clone CI run, which merged 158 files. The register port reached every line once its
 reset-value and write-mask functions assigned one result instead of returning from each case arm, which
 Verilator counts no coverage on.
 
-Functional coverage (`make fcov`, in CI): the merge of the 104 top-level results of the last run hits 219 of
+Functional coverage (`make fcov`, in CI): the merge of the 116 top-level results of the last run hits 219 of
 230 bins, and the 11 missed bins are listed with their reasons in `dv/coverage/fcov_unhit.csv`: eight
 timing rules that the refresh and power units can only approach one or two cycles past their bound,
 because they present their commands from flops, the check-column reclaim, which leaves no trace at the
@@ -395,7 +395,7 @@ partition table have not been laid out.
 
 | Item | Reason |
 | --- | --- |
-| CI needs more than 5,000 s on two cores | The last clean-clone run of `.ci/run` ran with eight jobs beside three layout runs, on a machine that was swapping, and took 2,444 s and 13,115 CPU seconds; the summary's replay estimates 1,894 s on eight cores and 6,569 s on two. The run before, with six jobs beside two layouts, measured 11,726 CPU seconds and 5,867 s, so the CPU seconds alone set a floor near 5,860 s even on a quieter machine. Earlier attempts took M37's proof from 763 to 8 CPU seconds, ended every bench at its first failure in mutant runs, and cut the top-level testbench's own work a few percent. A later look at the unit benches found their cost mostly in compiling; compiling the PC bench's generated code at -O0 halved its compile but made its run twelve times longer, so it was not kept. The longest remaining costs are the mutant rows (about 3,800 to 5,100 CPU seconds, mostly the conversion and compile of each copy), the top-level testbenches' builds (about 1,300), the re-profiling runs (about 1,460) and `test-pc-smoke` (about 570). |
+| CI needs more than 30 minutes on eight cores and 5,000 s on two | The last clean-clone run of `.ci/run` ran with eight jobs beside other builds and took 2,379 s and 15,445 CPU seconds; the summary's replay estimates 2,169 s on eight cores and 7,734 s on two. The run before this state measured 13,115 CPU seconds (estimates 1,894 s and 6,569 s). The growth is mostly in three reduced tests whose faults were mended: `ecc_reset_degraded` and `ecc_reset_degraded_spans` now zero-fill the degraded regions after each reset (729 and 733 CPU seconds) and `order_reclaim_at_writeback` sweeps its delay cycle by cycle (577), and in the new completion-bound tests (about 300). Earlier attempts took M37's proof from 763 to 8 CPU seconds, ended every bench at its first failure in mutant runs, and cut the top-level testbench's own work a few percent; compiling the PC bench's generated code at -O0 halved its compile but made its run twelve times longer, so it was not kept. The longest remaining costs are the mutant rows (about 5,000 CPU seconds, mostly the conversion and compile of each copy), the top-level testbenches' builds (about 1,230), the re-profiling runs (about 1,420) and `test-pc-smoke` (about 560). |
 | Degraded-region slot use is below its earlier figures | With the column-low default map, `make tb-ecc-bandwidth` measures 85.8% random and 93.7% streaming on a class-1 region and 87.3% and 94.7% on profile 0 (worst PC), against 89.1% and 99.8%, and 90.3% and 100.0%, with the group-low map. Before the map change, two attempts at class-1 random (the pipelined lookup, then the two-entry lookup window) had left it at 89.6% against 90.7% before the lookup acceptance was registered. The test's read IDs and refresh account for most of the new drop (Measured results); the test was not changed. |
 | Class-2 and class-3 streams stay below the data share of an uncached stream | Lending up to 8 host entries to fills (second attempt) lifted classes 2 and 3 to 73.6% and 55.6% of the slots streaming, all commands counted, near the bounds of 75% and 59% that the fills' activates set. Their data reads take about 49% and 28% of the slots, against 67% and 50% if every fill were free. What is left is the carve-out row that each fill opens in the neighbouring bank group. |
 | Two mutant rows are not killed | M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) is not equivalent to the original, but no bench sees it. Verilator reads zero there, which leaves every profile's row count unchanged. Under the language rules the whole sum is X, and with every undefined bit free in each cycle the cut check (`EQUIV_METHOD=cut EQUIV_UNDEF=anyseq dv/mutants/prove_equiv.sh M68`) fails on the next value of `mask_rows_q` and on nothing else: a value that changes between the cycles that capture two profiles' counts can change the choice. A bench would need a simulator that models that read, and the defect bench runs only in Verilator (Icarus refuses the package's struct assignment patterns). Listed in `dv/known_failures.txt`. M36 is proved equivalent (`make equiv-M36`, a guard check), and the PHY-interface bench kills M65 by timing the end of the init sequence. |
