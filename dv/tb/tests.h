@@ -39,6 +39,11 @@ bool wait_done(Env& env, const TxnPtr& t, int64_t limit = 20000);
 void progress(Env& env, const char* what);
 void check(bool ok, const char* what);
 
+// Run the boot flow's zero fill over one region and its slot on every PC, the models taking raw columns
+void zero_fill(Env& env, int region);
+// Cache set of a check column
+int cache_set(uint32_t key);
+
 // Run until every port is idle, printing progress
 void run_traffic(Env& env, int64_t limit);
 

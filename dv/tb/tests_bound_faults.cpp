@@ -106,14 +106,6 @@ TxnPtr read_at(Env& env, int port, int id, uint64_t addr) {
   return t;
 }
 
-// Cache set of a check column: the XOR of the six nibbles of its row, bank and column
-int cache_set(uint32_t key) {
-  const DramAddr a = DramAddr::from_key(0, key);
-  const uint32_t addr = uint32_t(a.row) << 10 | uint32_t(a.bank) << 4 | uint32_t(a.col);
-  int set = 0;
-  for (int k = 0; k < 6; k++) set ^= int(addr >> (4 * k)) & 15;
-  return set;
-}
 
 // Give a region of every PC profile 7 at a carve-out slot, in the design and in the stack models
 void assign_profile7(Env& env, int region, int slot) {

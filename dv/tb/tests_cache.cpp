@@ -219,38 +219,6 @@ void reg_write(Env& env, uint32_t addr, uint32_t data, const char* what) {
   if (error) TB_FAIL("cycle %lld: write of 0x%08x to %s returned PSLVERR", (long long)env.cycle(), data, what);
 }
 
-// Run the boot flow's zero fill over one region of every PC, with the stack models taking raw columns
-void zero_fill(Env& env, int region) {
-  const uint32_t pcs = (1u << kPcs) - 1;
-  reg_write(env, LK_DEFECT_BOOT_CTRL, LK_DEFECT_BOOT_CTRL_FILL_MASK | pcs << LK_DEFECT_BOOT_CTRL_PC_MASK_SHIFT,
-            "BOOT_CTRL");
-  reg_write(env, LK_DEFECT_BOOT_RANGE,
-            uint32_t(region) << LK_DEFECT_BOOT_RANGE_FIRST_SHIFT | uint32_t(region) << LK_DEFECT_BOOT_RANGE_LAST_SHIFT,
-            "BOOT_RANGE");
-  for (int pc = 0; pc < kPcs; pc++) env.pc(pc).set_raw(true);
-  const int64_t start = env.cycle();
-  bool refused = false;
-  env.apb_write(LK_DEFECT_BOOT_START, 1, &refused);
-  if (refused) {
-    TB_FAIL("cycle %lld: BOOT_START of a zero fill of region %d returned PSLVERR", (long long)env.cycle(), region);
-  } else {
-    std::printf("progress: cycle %lld: zero fill of region %d started\n", (long long)env.cycle(), region);
-    env.wait([&env] { return (env.apb_read(LK_DEFECT_BOOT_STATUS) & LK_DEFECT_BOOT_STATUS_BUSY_MASK) == 0; },
-             400000, "end of the zero fill");
-    check((env.apb_read(LK_DEFECT_BOOT_STATUS) & LK_DEFECT_BOOT_STATUS_DONE_MASK) != 0,
-          "BOOT_STATUS.DONE is clear after the zero fill");
-  }
-
-  // Let the last raw writes land before the models read them
-  env.run(64);
-  for (int pc = 0; pc < kPcs; pc++) {
-    env.pc(pc).set_raw(false);
-    env.pc(pc).zero_slots(region);
-    env.ref().reload_region(pc, region);
-  }
-  std::printf("progress: cycle %lld: zero fill ended after %lld cycles\n", (long long)env.cycle(),
-              (long long)(env.cycle() - start));
-}
 
 // Wait until every PC has entered self-refresh
 bool wait_self_refresh(Env& env, int64_t limit) {

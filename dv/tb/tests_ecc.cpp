@@ -25,14 +25,6 @@ TxnPtr read_line(Env& env, int port, int id, uint64_t addr) {
   return t;
 }
 
-// Cache set of a check column
-int cache_set(uint32_t key) {
-  const DramAddr a = DramAddr::from_key(0, key);
-  const uint32_t addr = uint32_t(a.row) << 10 | uint32_t(a.bank) << 4 | uint32_t(a.col);
-  int set = 0;
-  for (int k = 0; k < 6; k++) set ^= int(addr >> (4 * k)) & 15;
-  return set;
-}
 
 ols::Rows128 random_mask(Rng& rng, int inline_rows) {
   ols::Rows128 mask = ols::profile0_mask();
@@ -543,40 +535,6 @@ void expect_no_miscorrection(Env& env, int64_t since, const char* what) {
   else Report::get().pass_check();
 }
 
-// Run the boot flow's zero fill over one region and its slot on every PC
-// The stack models take the fill as raw columns, and the reference model then reloads the region's lines.
-void zero_fill(Env& env, int region) {
-  const uint32_t pcs = (1u << kPcs) - 1;
-  bool error = false;
-  env.apb_write(LK_DEFECT_BOOT_CTRL, LK_DEFECT_BOOT_CTRL_FILL_MASK | pcs << LK_DEFECT_BOOT_CTRL_PC_MASK_SHIFT, &error);
-  const uint32_t range =
-      uint32_t(region) << LK_DEFECT_BOOT_RANGE_FIRST_SHIFT | uint32_t(region) << LK_DEFECT_BOOT_RANGE_LAST_SHIFT;
-  env.apb_write(LK_DEFECT_BOOT_RANGE, range, &error);
-  if (error) TB_FAIL("cycle %lld: a write of BOOT_CTRL or BOOT_RANGE returned PSLVERR", (long long)env.cycle());
-  for (int pc = 0; pc < kPcs; pc++) env.pc(pc).set_raw(true);
-  const int64_t start = env.cycle();
-  bool refused = false;
-  env.apb_write(LK_DEFECT_BOOT_START, 1, &refused);
-  if (refused) {
-    TB_FAIL("cycle %lld: BOOT_START of a zero fill of region %d returned PSLVERR", (long long)env.cycle(), region);
-  } else {
-    env.wait([&env] { return (env.apb_read(LK_DEFECT_BOOT_STATUS) & LK_DEFECT_BOOT_STATUS_BUSY_MASK) == 0; },
-             400000, "end of the zero fill");
-    check((env.apb_read(LK_DEFECT_BOOT_STATUS) & LK_DEFECT_BOOT_STATUS_DONE_MASK) != 0,
-          "BOOT_STATUS.DONE is clear after the zero fill");
-  }
-
-  // Let the last raw writes land before the models read them
-  env.run(64);
-  for (int pc = 0; pc < kPcs; pc++) {
-    env.pc(pc).set_raw(false);
-    env.pc(pc).zero_slots(region);
-    env.ref().reload_region(pc, region);
-  }
-  std::printf("progress: cycle %lld: zero fill of region %d took %lld cycles\n", (long long)env.cycle(), region,
-              (long long)(env.cycle() - start));
-  std::fflush(stdout);
-}
 
 // Read lines expecting OKAY and keep the data that they return; the reference model checks the data
 std::map<uint64_t, Line> read_kept(Env& env, const std::vector<uint64_t>& lines) {
