@@ -59,9 +59,16 @@ ifneq ($(filter lk_power lk_refresh lk_addr_map,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 20
 endif
 
-# Spread the 2 x 2 switch, whose 4,642 pins need a die perimeter of about 446 um
+# Place the 2 x 2 switch's 4,642 pins on a 124 um die, whose perimeter they need, with the cells at about
+# a third of its core. The clock tree is built as for the PHY interface, because its latency decides the
+# hold delay on every input and that delay sits on the response path's setup.
 ifeq ($(DESIGN_NAME),lk_xbar)
-export CORE_UTILIZATION = 14
+export CORE_UTILIZATION =
+export DIE_AREA             = 0 0 124 124
+export CORE_AREA            = 2 2 122 122
+export CTS_BUF_LIST         = BUFx12f_ASAP7_75t_R BUFx16f_ASAP7_75t_R
+export CTS_CLUSTER_SIZE     = 20
+export CTS_CLUSTER_DIAMETER = 20
 endif
 
 # Place the PHY interface's 2,540 pins on a 69 um die, whose perimeter they need, and its cells in a

@@ -62,6 +62,8 @@ module lk_xbar
   host_req_t [NUM_PORTS-1:0][    NUM_PCS-1:0] cand;
   port_pc_t                                   cand_valid;
   port_pc_t                                   eligible;
+  port_pc_t                                   eligible_late;
+  port_pc_t                                   line_write;
   port_pc_t                                   req_match;
 
   // The request side reads the matches per PC and has no use for the per-port flag
@@ -76,6 +78,13 @@ module lk_xbar
   logic      [  NUM_PCS-1:0][  WrCreditW-1:0] wr_credit_q;
   logic      [  NUM_PCS-1:0]                  host_ok_q;
   logic      [  NUM_PCS-1:0]                  wr_ok_q;
+  logic      [  NUM_PCS-1:0]                  host_spare_q;
+  logic      [  NUM_PCS-1:0]                  wr_spare_q;
+  pc_port_t                                   wr_waiting;
+  pc_port_t                                   wr_pick;
+  logic      [  NUM_PCS-1:0]                  wr_hold_q;
+  pc_port_t                                   wr_hold_port_q;
+  pc_port_t                                   wr_hold_mask_q;
   logic      [  NUM_PCS-1:0]                  pc_grant;
   logic      [  NUM_PCS-1:0]                  pc_grant_write;
   logic      [  NUM_PCS-1:0][     PORT_W-1:0] grant_port;
@@ -135,10 +144,14 @@ module lk_xbar
       assign cand_valid[p][c] = voq_valid[p][c] || in_direct[p][c];
       assign cand[p][c] = voq_valid[p][c] ? voq_head[p][c] : req_i[p];
 
-      // An empty VOQ is never full, so an open PC takes the new request through the bypass
-      assign eligible[p][c] = host_ok_q[c] && (voq_valid[p][c]
-          ? (!voq_head[p][c].write || wr_ok_q[c])
-          : (in_take[p] && in_dest[p][c] && open[p][c] && (!req_i[p].write || wr_ok_q[c])));
+      // An empty VOQ is never full, so an open PC takes the new request through the bypass. While
+      // a PC holds its write credits for one port, the writes of the other ports wait.
+      assign line_write[p][c] = voq_valid[p][c] ? voq_head[p][c].write : req_i[p].write;
+      assign eligible[p][c] = host_ok_q[c]
+          && (!line_write[p][c] || (wr_ok_q[c] && (!wr_hold_q[c] || wr_hold_port_q[c][p])))
+          && (voq_valid[p][c] || (in_take[p] && in_dest[p][c] && open[p][c]));
+      assign eligible_late[p][c] = eligible[p][c] && host_spare_q[c]
+          && (!line_write[p][c] || wr_spare_q[c]);
       assign voq_pop[p][c] = req_match[p][c] && voq_valid[p][c];
       assign voq_write[p][c] = in_direct[p][c] || refill[p][c];
       assign voq_push[p][c] = refill[p][c]
@@ -188,6 +201,7 @@ module lk_xbar
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .req_i       (eligible),
+      .req_late_i  (eligible_late),
       .match_o     (req_match),
       .in_matched_o(port_matched)
   );
@@ -272,18 +286,24 @@ module lk_xbar
     logic [  WrCreditW-1:0] wr_taken;
     logic                   host_ok_next;
     logic                   wr_ok_next;
+    logic                   host_spare_next;
+    logic                   wr_spare_next;
 
     // Count each case ahead of the grant
-    assign host_kept    = pc_host_credit_i[c] ? host_credit_q[c] + 1'b1 : host_credit_q[c];
-    assign host_taken   = pc_host_credit_i[c] ? host_credit_q[c] : host_credit_q[c] - 1'b1;
-    assign wr_kept      = pc_wr_credit_i[c] ? wr_credit_q[c] + 1'b1 : wr_credit_q[c];
-    assign wr_taken     = pc_wr_credit_i[c] ? wr_credit_q[c] : wr_credit_q[c] - 1'b1;
+    assign host_kept = pc_host_credit_i[c] ? host_credit_q[c] + 1'b1 : host_credit_q[c];
+    assign host_taken = pc_host_credit_i[c] ? host_credit_q[c] : host_credit_q[c] - 1'b1;
+    assign wr_kept = pc_wr_credit_i[c] ? wr_credit_q[c] + 1'b1 : wr_credit_q[c];
+    assign wr_taken = pc_wr_credit_i[c] ? wr_credit_q[c] : wr_credit_q[c] - 1'b1;
 
     // Pick with the grant
-    assign host_next    = pc_grant[c] ? host_taken : host_kept;
-    assign wr_next      = pc_grant_write[c] ? wr_taken : wr_kept;
+    assign host_next = pc_grant[c] ? host_taken : host_kept;
+    assign wr_next = pc_grant_write[c] ? wr_taken : wr_kept;
     assign host_ok_next = pc_grant[c] ? (host_taken != '0) : (host_kept != '0);
-    assign wr_ok_next   = pc_grant_write[c] ? (wr_taken != '0) : (wr_kept != '0);
+    assign wr_ok_next = pc_grant_write[c] ? (wr_taken != '0) : (wr_kept != '0);
+
+    // Flag two credits or more, which a match in the second iteration needs
+    assign host_spare_next = pc_grant[c] ? |host_taken[HostCreditW-1:1] : |host_kept[HostCreditW-1:1];
+    assign wr_spare_next = pc_grant_write[c] ? |wr_taken[WrCreditW-1:1] : |wr_kept[WrCreditW-1:1];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -291,13 +311,48 @@ module lk_xbar
         wr_credit_q[c]   <= WrCreditW'(HOST_WR_SLOTS);
         host_ok_q[c]     <= 1'b1;
         wr_ok_q[c]       <= 1'b1;
+        host_spare_q[c]  <= 1'b1;
+        wr_spare_q[c]    <= 1'b1;
       end else begin
         host_credit_q[c] <= host_next;
         wr_credit_q[c]   <= wr_next;
         host_ok_q[c]     <= host_ok_next;
         wr_ok_q[c]       <= wr_ok_next;
+        host_spare_q[c]  <= host_spare_next;
+        wr_spare_q[c]    <= wr_spare_next;
       end
     end
+
+    // Hold the write credits for one port's queued write once they run out, the ports in turn. Reads
+    // still pass, and without the hold they could move the grant pointer past the waiting write each
+    // time a credit returns to a write nearer the pointer.
+    logic [NUM_PORTS-1:0] port_matched_here;
+    logic [NUM_PORTS-1:0] waiting_after;
+
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wait
+      assign wr_waiting[c][p]     = voq_valid[p][c] && voq_head[p][c].write;
+      assign port_matched_here[p] = req_match[p][c];
+    end
+
+    assign waiting_after = wr_waiting[c] & wr_hold_mask_q[c];
+    assign wr_pick[c] = (|waiting_after) ? lowest_port(waiting_after) : lowest_port(wr_waiting[c]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_hold_q[c]      <= 1'b0;
+        wr_hold_port_q[c] <= '0;
+        wr_hold_mask_q[c] <= '1;
+      end else if (wr_hold_q[c]) begin
+        if (|(port_matched_here & wr_hold_port_q[c])) wr_hold_q[c] <= 1'b0;
+      end else if (!wr_ok_q[c] && (|wr_waiting[c])) begin
+        wr_hold_q[c]      <= 1'b1;
+        wr_hold_port_q[c] <= wr_pick[c];
+        wr_hold_mask_q[c] <= above_port(wr_pick[c]);
+      end
+    end
+
+    `LK_ASSERT(HoldOnePort, wr_hold_q[c] |-> $onehot(wr_hold_port_q[c]))
+    `LK_ASSERT(HoldWaits, wr_hold_q[c] |-> |(wr_waiting[c] & wr_hold_port_q[c]))
 
     `LK_ASSERT(HostCreditBound, 32'(host_credit_q[c]) <= HostCredits)
     `LK_ASSERT(WrCreditBound, 32'(wr_credit_q[c]) <= HOST_WR_SLOTS)
@@ -372,6 +427,7 @@ module lk_xbar
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .req_i       (rsp_seen_q),
+      .req_late_i  (rsp_seen_q),
       .match_o     (rsp_match),
       .in_matched_o(rsp_matched)
   );
@@ -562,6 +618,14 @@ module lk_xbar
     below = req << 1;
     for (int unsigned shift = 1; shift < NUM_PCS; shift <<= 1) below = below | (below << shift);
     return req & ~below;
+  endfunction
+
+  // Mask of the ports above a one-hot port
+  function automatic logic [NUM_PORTS-1:0] above_port(input logic [NUM_PORTS-1:0] onehot);
+    logic [NUM_PORTS-1:0] mask;
+    mask = onehot << 1;
+    for (int unsigned shift = 1; shift < NUM_PORTS; shift <<= 1) mask = mask | (mask << shift);
+    return mask;
   endfunction
 
   // Beats that return to one port in one cycle

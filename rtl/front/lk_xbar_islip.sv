@@ -7,6 +7,7 @@ module lk_xbar_islip #(
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic [NUM_IN-1:0][NUM_OUT-1:0] req_i,
+    input  logic [NUM_IN-1:0][NUM_OUT-1:0] req_late_i,
     output logic [NUM_IN-1:0][NUM_OUT-1:0] match_o,
     output logic [NUM_IN-1:0]              in_matched_o
 );
@@ -65,7 +66,9 @@ module lk_xbar_islip #(
 
   // Grant and accept, repeated on the inputs and outputs still unmatched. An input that holds a
   // grant always accepts one, so the input side is marked matched from the OR of its grants
-  // instead of waiting for the accept pick.
+  // instead of waiting for the accept pick. The later iterations take only the requests of
+  // req_late_i, which the caller limits to those that leave an output able to grant its declined
+  // input again in the next cycle.
   always_comb begin
     in_vec_t  in_free;
     out_vec_t out_free;
@@ -81,7 +84,9 @@ module lk_xbar_islip #(
       in_vec_t                granted;
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
         in_vec_t column;
-        for (int unsigned i = 0; i < NUM_IN; i++) column[i] = req_i[i][o] && in_free[i];
+        for (int unsigned i = 0; i < NUM_IN; i++) begin
+          column[i] = (iter == 0 ? req_i[i][o] : req_late_i[i][o]) && in_free[i];
+        end
         grant[o] = out_free[o] ? pick_in(column, grant_mask_q[o]) : '0;
       end
       for (int unsigned i = 0; i < NUM_IN; i++) begin
@@ -103,7 +108,9 @@ module lk_xbar_islip #(
     end
   end
 
-  // Only first-iteration matches move the pointers
+  // Only first-iteration matches move the pointers past the matched input and output. An output
+  // whose first grant is declined moves its pointer onto the declined input, so that no input
+  // nearer the old pointer takes its turn while that input is kept waiting.
   always_comb begin
     first_out_matched = '0;
     for (int unsigned i = 0; i < NUM_IN; i++)
@@ -117,6 +124,7 @@ module lk_xbar_islip #(
     end else begin
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
         if (first_out_matched[o]) grant_mask_q[o] <= above_in(first_grant[o]);
+        else if (|first_grant[o]) grant_mask_q[o] <= first_grant[o] | above_in(first_grant[o]);
       end
       for (int unsigned i = 0; i < NUM_IN; i++) begin
         if (|first_accept[i]) accept_mask_q[i] <= above_out(first_accept[i]);
@@ -125,6 +133,7 @@ module lk_xbar_islip #(
   end
 
   for (genvar i = 0; i < NUM_IN; i++) begin : g_check_in
+    `LK_ASSERT(LateIsRequest, (req_late_i[i] & ~req_i[i]) == '0)
     `LK_ASSERT(OneMatchPerInput, $onehot0(match_o[i]))
     `LK_ASSERT(MatchRequested, (match_o[i] & ~req_i[i]) == '0)
     `LK_ASSERT(InMatchedAgrees, in_matched_o[i] == (|match_o[i]))
