@@ -1,7 +1,9 @@
 // Switch throughput and integrity test
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <deque>
+#include <functional>
 #include <memory>
 #include <string>
 #include <vector>
@@ -23,12 +25,18 @@ constexpr int kPoolDepth = 32;
 constexpr double kTarget = 0.90;
 // Round robin on both sides bounds the wait; 2 x N^2 cycles leaves room for the queue ahead
 constexpr int kWaitLimit = 2 * kPorts * kPcs;
+// Lines of other ports that a PC may take ahead of the oldest line of a port, and for a write the holds
+// of the PC's write credits for the other ports' writes on top
+constexpr int kOvertakeLimit = kPorts * kPcs - 1;
+constexpr int kWriteOvertakeLimit = kOvertakeLimit + kPorts - 1;
 
 struct Req {
   uint64_t offered = 0;
   uint64_t taken = 0;
   uint64_t head = 0;
   uint32_t serial = 0;
+  int others_taken = 0;
+  int other_writes_taken = 0;
   int port = 0;
   int pc = 0;
   bool write = false;
@@ -51,9 +59,77 @@ struct CreditReturn {
   bool write = false;
 };
 
+// Cycles in which a PC may return a credit of one kind, if it owes one
+using CreditSlots = std::function<bool(uint64_t)>;
+
+// Worst count of lines taken ahead of one line, with the line it was seen on
+struct Overtake {
+  int count = -1;
+  int port = 0;
+  int pc = 0;
+  uint64_t head = 0;
+  uint64_t cycle = 0;
+};
+
 class Bench {
  public:
-  explicit Bench(uint64_t seed) : rng_(seed), dut_(new Vlk_xbar) {}
+  explicit Bench(uint64_t seed) : rng_(seed), dut_(new Vlk_xbar) {
+    for (int c = 0; c < kPcs; c++) min_wr_credits[c] = kWrCredits;
+  }
+
+  // Return a PC's credits in the given cycles only, each kind after its own delay; an empty pattern
+  // leaves that kind on the delay alone
+  void set_credit_pattern(int pc, CreditSlots host, CreditSlots write) {
+    patterned_[pc] = true;
+    host_slots_[pc] = std::move(host);
+    wr_slots_[pc] = std::move(write);
+  }
+
+  void clear_credit_patterns() {
+    for (int c = 0; c < kPcs; c++) {
+      host_slots_[c] = nullptr;
+      wr_slots_[c] = nullptr;
+    }
+  }
+
+  // Longest wait of a line at the head of its port's order for one PC, the waiting heads included
+  uint64_t longest_head_wait(int pc) const {
+    uint64_t longest = max_head_wait_pc[pc];
+    for (int p = 0; p < kPorts; p++)
+      if (!expect_[p][pc].empty()) longest = std::max(longest, cycle - expect_[p][pc].front().head);
+    return longest;
+  }
+
+  // Worst overtake counts, the lines still waiting included
+  Overtake open_worst(bool write) const {
+    Overtake worst = write ? worst_write : worst_read;
+    for (int p = 0; p < kPorts; p++) {
+      for (int c = 0; c < kPcs; c++) {
+        if (expect_[p][c].empty() || expect_[p][c].front().write != write) continue;
+        const Req& req = expect_[p][c].front();
+        int count = overtake_count(req);
+        if (count > worst.count) worst = {count, p, c, req.head, cycle};
+      }
+    }
+    return worst;
+  }
+
+  bool open_within_limits() const {
+    return open_worst(false).count <= kOvertakeLimit && open_worst(true).count <= write_overtake_limit();
+  }
+
+  int write_overtake_limit() const { return write_credits_plenty ? kOvertakeLimit : kWriteOvertakeLimit; }
+
+  // Cycle in which the first line of a port for a PC reached that PC, 0 while it has not
+  uint64_t first_arrival(int port, int pc) const { return first_arrival_[port][pc]; }
+
+  // Lines taken ahead of that first line, so far if it is still waiting
+  int first_taken_ahead(int port, int pc) const {
+    if (first_arrival_[port][pc] || expect_[port][pc].empty()) return first_taken_ahead_[port][pc];
+    return overtake_count(expect_[port][pc].front());
+  }
+
+  int queued_lines(int port, int pc) const { return int(expect_[port][pc].size()); }
 
   // Test state and counters
   uint64_t cycle = 0;
@@ -68,6 +144,19 @@ class Bench {
   uint64_t accepted = 0;
   uint64_t max_wait = 0;
   uint64_t max_head_wait = 0;
+  uint64_t max_head_wait_pc[kPcs] = {};
+
+  // Traffic shape: share of writes, and lines a port keeps waiting for a PC at most (0 for no cap)
+  int write_percent = 50;
+  int pc_cap[kPcs] = {};
+
+  // Lines of other ports taken ahead of each line, counted from the cycle it becomes the oldest of its
+  // port for its PC. A write counts every line while its PC has write credits to spare, and otherwise
+  // the other ports' writes alone.
+  bool write_credits_plenty = false;
+  Overtake worst_read;
+  Overtake worst_write;
+  int min_wr_credits[kPcs];
 
   // Lines of one port watched while one PC holds its credits
   int watch_port = -1;
@@ -130,6 +219,11 @@ class Bench {
   void plan(int port, int pc, bool write) { plan_[port].push_back({pc, write}); }
 
   bool plan_done(int port) const { return plan_[port].empty() && !cur_[port].valid; }
+
+  // Drop the planned lines that no port has presented yet
+  void clear_plans() {
+    for (int p = 0; p < kPorts; p++) plan_[p].clear();
+  }
 
   // Issue one request on an idle switch and check the bypass timing
   bool directed_latency(int port, int pc, bool write) {
@@ -231,6 +325,13 @@ class Bench {
   std::deque<Delivery> deliver_[kPorts];
 
   // PC side
+  bool patterned_[kPcs] = {};
+  CreditSlots host_slots_[kPcs];
+  CreditSlots wr_slots_[kPcs];
+  std::deque<uint64_t> host_due_[kPcs];
+  std::deque<uint64_t> wr_due_[kPcs];
+  uint64_t first_arrival_[kPorts][kPcs] = {};
+  int first_taken_ahead_[kPorts][kPcs] = {};
   int host_returned_[kPcs] = {};
   int wr_returned_[kPcs] = {};
   int host_returned_prev_[kPcs] = {};
@@ -280,6 +381,44 @@ class Bench {
     return req;
   }
 
+  // Random destination, drawn again among the PCs under their cap when it falls on a capped one
+  int pick_pc(int port) {
+    int pc = int(rng_.below(kPcs));
+    if (pc_cap[pc] == 0 || queued_lines(port, pc) < pc_cap[pc]) return pc;
+    int open[kPcs];
+    int count = 0;
+    for (int c = 0; c < kPcs; c++)
+      if (pc_cap[c] == 0 || queued_lines(port, c) < pc_cap[c]) open[count++] = c;
+    return count ? open[rng_.below(uint32_t(count))] : -1;
+  }
+
+  int overtake_count(const Req& req) const {
+    return req.write && !write_credits_plenty ? req.other_writes_taken : req.others_taken;
+  }
+
+  // Count a line taken by a PC against the oldest line of every other port for it
+  void count_overtakes(int pc, int port, bool write) {
+    for (int p = 0; p < kPorts; p++) {
+      if (p == port || expect_[p][pc].empty()) continue;
+      Req& waiting = expect_[p][pc].front();
+      waiting.others_taken++;
+      if (write) waiting.other_writes_taken++;
+    }
+  }
+
+  // Record the overtake count of a line granted now
+  void close_overtakes(const Req& req) {
+    int count = overtake_count(req);
+    int limit = req.write ? write_overtake_limit() : kOvertakeLimit;
+    Overtake& worst = req.write ? worst_write : worst_read;
+    if (count > worst.count) worst = {count, req.port, req.pc, req.head, cycle};
+    if (first_arrival_[req.port][req.pc] == cycle) first_taken_ahead_[req.port][req.pc] = count;
+    if (count <= limit) return;
+    error(std::string(req.write ? "write" : "read") + " of port " + std::to_string(req.port) + " reached PC " +
+          std::to_string(req.pc) + " after " + std::to_string(count) + " lines of other ports, limit " +
+          std::to_string(limit) + ", oldest from cycle " + std::to_string(req.head));
+  }
+
   int busy_slots(int port) const {
     int total = 0;
     for (int i = 0; i < kRobSlots; i++) total += slot_busy_[port][i];
@@ -318,8 +457,9 @@ class Bench {
           cur_[p] = {true, make_request(p, next.pc, next.write)};
         }
       } else if (!cur_[p].valid && gen_requests && rng_.chance(uint32_t(request_percent))) {
-        bool write = wdb_free && (rng_.chance(50) || !slot_free);
-        if (write || slot_free) cur_[p] = {true, make_request(p, int(rng_.below(kPcs)), write)};
+        bool write = wdb_free && (rng_.chance(uint32_t(write_percent)) || !slot_free);
+        int pc = write || slot_free ? pick_pc(p) : -1;
+        if (pc >= 0) cur_[p] = {true, make_request(p, pc, write)};
       }
       uint64_t word = cur_[p].valid ? encode(cur_[p].req) : (rng_.next() & ((uint64_t(1) << 44) - 1));
       if (!cur_[p].valid) word = set_bits(word, layout::kReqPort, 3, uint64_t(p));
@@ -348,7 +488,21 @@ class Bench {
       wr_returned_prev2_[c] = wr_returned_prev_[c];
       host_returned_prev_[c] = host_returned_[c];
       wr_returned_prev_[c] = wr_returned_[c];
-      if (hold_credits[c] || returns_[c].empty() || returns_[c].front().due > cycle) continue;
+      if (hold_credits[c]) continue;
+      if (patterned_[c]) {
+        if (!host_due_[c].empty() && host_due_[c].front() <= cycle && (!host_slots_[c] || host_slots_[c](cycle))) {
+          host_due_[c].pop_front();
+          host_ret |= 1u << c;
+          host_returned_[c]++;
+        }
+        if (!wr_due_[c].empty() && wr_due_[c].front() <= cycle && (!wr_slots_[c] || wr_slots_[c](cycle))) {
+          wr_due_[c].pop_front();
+          wr_ret |= 1u << c;
+          wr_returned_[c]++;
+        }
+        continue;
+      }
+      if (returns_[c].empty() || returns_[c].front().due > cycle) continue;
       CreditReturn ret = returns_[c].front();
       returns_[c].pop_front();
       host_ret |= 1u << c;
@@ -430,9 +584,13 @@ class Bench {
       Req req = expect_[port][c].front();
       expect_[port][c].pop_front();
       max_wait = std::max(max_wait, cycle - req.taken);
+      if (first_arrival_[port][c] == 0) first_arrival_[port][c] = cycle;
 
       // Granted in the previous cycle, and the next line of the order is at the head from now
       max_head_wait = std::max(max_head_wait, cycle - 1 - req.head);
+      max_head_wait_pc[c] = std::max(max_head_wait_pc[c], cycle - 1 - req.head);
+      close_overtakes(req);
+      count_overtakes(c, port, req.write);
       if (!expect_[port][c].empty()) expect_[port][c].front().head = cycle;
       if (word != encode(req))
         error("descriptor at PC " + std::to_string(c) + " from port " + std::to_string(port) +
@@ -451,6 +609,7 @@ class Bench {
       if (req.write) {
         wr_granted_[c]++;
         if (wr_granted_[c] > kWrCredits + wr_returned_prev2_[c]) error("write credit overrun");
+        min_wr_credits[c] = std::min(min_wr_credits[c], kWrCredits + wr_returned_prev2_[c] - wr_granted_[c]);
         wdata_expect_[c] = {true, req};
       } else {
         Beat beat;
@@ -462,7 +621,13 @@ class Bench {
         beat.data = rng_.line();
         pool_[c][port].push_back(beat);
       }
-      returns_[c].push_back({cycle + 1 + rng_.below(24), req.write});
+      uint64_t due = cycle + 1 + rng_.below(24);
+      if (patterned_[c]) {
+        host_due_[c].push_back(due);
+        if (req.write) wr_due_[c].push_back(due);
+      } else {
+        returns_[c].push_back({due, req.write});
+      }
     }
 
     // Returned beats, two cycles after their pop
@@ -531,6 +696,211 @@ class Bench {
   }
 };
 
+using Tally = std::function<void(const std::string&, bool)>;
+
+void print_worst(const char* kind, const Overtake& worst, int limit) {
+  if (worst.count < 0) {
+    std::printf("  worst %s: no %s reached a PC\n", kind, kind);
+    return;
+  }
+  std::printf("  worst %s: %d lines of other ports ahead, limit %d (port %d at PC %d, oldest from cycle %llu to %llu)\n",
+              kind, worst.count, limit, worst.port, worst.pc, (unsigned long long)worst.head,
+              (unsigned long long)worst.cycle);
+}
+
+// Run until every line has reached its PC and every beat its port, with credits on their delay alone
+bool drain(Bench& bench) {
+  bench.gen_requests = false;
+  bench.clear_plans();
+  bench.clear_credit_patterns();
+  int cycles = 0;
+  while (!bench.quiet() && cycles < 20000) {
+    bench.step();
+    cycles++;
+  }
+  for (int i = 0; i < 50; i++) bench.step();
+  std::printf("  drained in %d cycles\n", cycles);
+  return bench.quiet();
+}
+
+// Deterministic draw for credit slots, from the seed, the PC and the cycle
+uint64_t mix(uint64_t value) {
+  value += 0x9e3779b97f4a7c15ull;
+  value = (value ^ (value >> 30)) * 0xbf58476d1ce4e5b9ull;
+  value = (value ^ (value >> 27)) * 0x94d049bb133111ebull;
+  return value ^ (value >> 31);
+}
+
+// One PC returns a host credit every few cycles while every port keeps lines queued for every PC
+void test_credit_interval(uint64_t seed, const Tally& tally) {
+  const int pc = 0;
+  const int cycles = 6000;
+  for (int interval = 2; interval <= 9; interval++) {
+    std::printf("test: PC %d returns a host credit every %d cycles, 8 ports loading every PC\n", pc, interval);
+    Bench bench(seed + uint64_t(interval));
+    bool reset_ok = bench.reset();
+    bench.gen_requests = true;
+    bench.write_percent = 25;
+    bench.write_credits_plenty = true;
+    bench.pc_cap[pc] = 4;
+    bench.set_credit_pattern(pc, [interval](uint64_t n) { return n % uint64_t(interval) == 0; }, nullptr);
+    for (int i = 0; i < cycles; i++) bench.step();
+
+    // Each line ahead and the line itself take one credit, and a declined grant costs at most one
+    // cycle per other PC
+    uint64_t wait_limit = uint64_t(kPorts * kPcs) * uint64_t(interval + kPcs);
+    uint64_t wait = bench.longest_head_wait(pc);
+    Overtake read = bench.open_worst(false);
+    Overtake write = bench.open_worst(true);
+    int spare = kWrCredits;
+    for (int c = 0; c < kPcs; c++) spare = std::min(spare, bench.min_wr_credits[c]);
+    std::printf("  %llu lines reached PC %d in %d cycles\n", (unsigned long long)bench.req_count[pc], pc, cycles);
+    print_worst("read", read, kOvertakeLimit);
+    print_worst("write", write, kOvertakeLimit);
+    std::printf("  longest wait at the head of a port's order for PC %d: %llu cycles, limit %llu\n", pc,
+                (unsigned long long)wait, (unsigned long long)wait_limit);
+    std::printf("  fewest write credits left at any PC: %d\n", spare);
+    bool within = read.count <= kOvertakeLimit && write.count <= kOvertakeLimit && wait <= wait_limit;
+    bool drained = drain(bench);
+    std::string name = "PC " + std::to_string(pc) + " with a host credit every " + std::to_string(interval) +
+                       " cycles takes each line within " + std::to_string(kOvertakeLimit) +
+                       " lines of other ports and " + std::to_string(wait_limit) + " cycles";
+    tally(name, reset_ok && within && spare > 0 && read.count >= 0 && write.count >= 0 && drained &&
+                    bench.errors == 0);
+  }
+}
+
+// One port's single write to PC 0 while other ports stream reads and writes to it and PC 0 returns a
+// write credit every 20 cycles
+void test_write_hold(uint64_t seed, const Tally& tally) {
+  struct Scenario {
+    int waiting;
+    std::vector<int> readers;
+    std::vector<int> writers;
+  };
+  const std::vector<Scenario> scenarios = {
+      {3, {1}, {2}},
+      {3, {0}, {1, 2, 4, 5, 6, 7}},
+      {6, {4}, {5, 7}},
+  };
+  const int pc = 0;
+  const int interval = 20;
+  const int warmup = 800;
+  const uint64_t wait_limit = uint64_t(kWriteOvertakeLimit + 1) * interval + 2 * kPcs;
+  for (const Scenario& scenario : scenarios) {
+    std::string readers;
+    std::string writers;
+    for (int port : scenario.readers) readers += (readers.empty() ? "" : ",") + std::to_string(port);
+    for (int port : scenario.writers) writers += (writers.empty() ? "" : ",") + std::to_string(port);
+    std::printf("test: port %d writes one line to PC %d, reads from port %s, writes from ports %s, a write credit "
+                "every %d cycles\n",
+                scenario.waiting, pc, readers.c_str(), writers.c_str(), interval);
+    Bench bench(seed + uint64_t(scenario.waiting));
+    bool reset_ok = bench.reset();
+    bench.set_credit_pattern(pc, nullptr, [interval](uint64_t n) { return n % uint64_t(interval) == 0; });
+
+    // Start the streams, then the single write once PC 0 is short of write credits
+    for (int i = 0; i < 4000; i++) {
+      for (int port : scenario.readers) bench.plan(port, pc, false);
+      for (int port : scenario.writers) bench.plan(port, pc, true);
+    }
+    for (int i = 0; i < warmup; i++) bench.step();
+    uint64_t start = bench.cycle;
+    bench.plan(scenario.waiting, pc, true);
+    while (bench.first_arrival(scenario.waiting, pc) == 0 && bench.cycle < start + 2 * wait_limit) bench.step();
+    uint64_t arrival = bench.first_arrival(scenario.waiting, pc);
+    int ahead = bench.first_taken_ahead(scenario.waiting, pc);
+    Overtake write = bench.open_worst(true);
+    Overtake read = bench.open_worst(false);
+    if (arrival)
+      std::printf("  write of port %d reached PC %d after %llu cycles, limit %llu, behind %d writes of other ports\n",
+                  scenario.waiting, pc, (unsigned long long)(arrival - start), (unsigned long long)wait_limit, ahead);
+    else
+      std::printf("  write of port %d has not reached PC %d after %llu cycles, limit %llu, %d writes of other ports "
+                  "taken meanwhile\n",
+                  scenario.waiting, pc, (unsigned long long)(bench.cycle - start), (unsigned long long)wait_limit,
+                  ahead);
+    std::printf("  fewest write credits left at PC %d: %d\n", pc, bench.min_wr_credits[pc]);
+    print_worst("write", write, kWriteOvertakeLimit);
+    print_worst("read", read, kOvertakeLimit);
+    bool within = arrival != 0 && arrival - start <= wait_limit && ahead <= kWriteOvertakeLimit &&
+                  write.count <= kWriteOvertakeLimit && read.count <= kOvertakeLimit;
+    bool drained = drain(bench);
+    tally("port " + std::to_string(scenario.waiting) + "'s write reaches PC " + std::to_string(pc) +
+              " past the writes of ports " + writers + " within " + std::to_string(kWriteOvertakeLimit) +
+              " writes of other ports and " + std::to_string(wait_limit) + " cycles",
+          reset_ok && within && bench.min_wr_credits[pc] == 0 && drained && bench.errors == 0);
+  }
+}
+
+// Random credit patterns on a few PCs, host and write credits apart, over several seeds
+void test_credit_mix(uint64_t seed, const Tally& tally) {
+  const int seeds = 16;
+  const int cycles = 4000;
+  for (int run = 0; run < seeds; run++) {
+    uint64_t run_seed = seed + 100 + uint64_t(run);
+    std::printf("test: random credit patterns, seed %llu\n", (unsigned long long)run_seed);
+    Bench bench(run_seed);
+    Rng draw(run_seed * 31 + 5);
+    bool reset_ok = bench.reset();
+    bench.gen_requests = true;
+    bench.write_percent = 20 + int(draw.below(50));
+
+    // Draw one to three PCs, then a pattern for each kind of credit of each of them. A host pattern is
+    // never left on the delay alone, and the other PCs keep their credits on it.
+    auto pattern = [&](int pc, bool write, std::string& text) -> CreditSlots {
+      uint64_t key = mix(run_seed * 64 + uint64_t(pc * 2 + write));
+      switch (write ? draw.below(4) : 1 + draw.below(3)) {
+        case 0:
+          text = "delay";
+          return nullptr;
+        case 1: {
+          uint64_t period = 2 + draw.below(write ? 24 : 11);
+          uint64_t phase = draw.below(uint32_t(period));
+          text = "every " + std::to_string(period);
+          return [period, phase](uint64_t n) { return n % period == phase; };
+        }
+        case 2: {
+          uint64_t percent = 5 + draw.below(40);
+          text = std::to_string(percent) + "%";
+          return [percent, key](uint64_t n) { return mix(key ^ n) % 100 < percent; };
+        }
+        default: {
+          uint64_t on = 1 + draw.below(6);
+          uint64_t off = 4 + draw.below(40);
+          text = std::to_string(on) + " on " + std::to_string(off) + " off";
+          return [on, off](uint64_t n) { return n % (on + off) < on; };
+        }
+      }
+    };
+    int patterned = 1 + int(draw.below(3));
+    bool chosen[kPcs] = {};
+    for (int i = 0; i < patterned; i++) {
+      int pc = int(draw.below(kPcs));
+      while (chosen[pc]) pc = (pc + 1) % kPcs;
+      chosen[pc] = true;
+      std::string host_text;
+      std::string write_text;
+      CreditSlots host = pattern(pc, false, host_text);
+      CreditSlots write = pattern(pc, true, write_text);
+      bench.pc_cap[pc] = 2 + int(draw.below(6));
+      std::printf("  PC %d: host credits %s, write credits %s, %d lines per port at most\n", pc, host_text.c_str(),
+                  write_text.c_str(), bench.pc_cap[pc]);
+      bench.set_credit_pattern(pc, std::move(host), std::move(write));
+    }
+    for (int i = 0; i < cycles; i++) bench.step();
+    Overtake read = bench.open_worst(false);
+    Overtake write = bench.open_worst(true);
+    print_worst("read", read, kOvertakeLimit);
+    print_worst("write", write, kWriteOvertakeLimit);
+    bool within = bench.open_within_limits();
+    bool drained = drain(bench);
+    tally("seed " + std::to_string(run_seed) + ": every line within " + std::to_string(kOvertakeLimit) +
+              " lines of other ports, a write within " + std::to_string(kWriteOvertakeLimit) + " writes",
+          reset_ok && within && read.count >= 0 && write.count >= 0 && drained && bench.errors == 0);
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -538,22 +908,41 @@ int main(int argc, char** argv) {
   keep_running_on_assertions();
   Verilated::assertOn(false);
 
-  // Select the run: every check but the descriptor wait, or the descriptor wait alone
-  bool wait_only = false;
+  // Select the run: every check but the descriptor wait, or one named group alone
+  std::string only;
   for (int arg = 1; arg < argc; arg++) {
-    if (!std::strcmp(argv[arg], "--only") && arg + 1 < argc) wait_only = !std::strcmp(argv[arg + 1], "wait");
+    if (!std::strcmp(argv[arg], "--only") && arg + 1 < argc) only = argv[arg + 1];
   }
+  bool wait_only = only == "wait";
 
   int passed = 0;
   int failed = 0;
-  auto tally = [&](const char* name, bool ok) {
-    std::printf("%s: %s\n", ok ? "PASS" : "FAIL", name);
+  Tally tally = [&](const std::string& name, bool ok) {
+    std::printf("%s: %s\n", ok ? "PASS" : "FAIL", name.c_str());
     (ok ? passed : failed)++;
     if (!ok) stop_here();
   };
   auto report = [&](const char* name, bool ok) {
     if (!wait_only) tally(name, ok);
   };
+
+  // Credit patterns against the fairness of the request switch
+  const std::vector<std::pair<std::string, std::function<void(uint64_t, const Tally&)>>> groups = {
+      {"credit-interval", test_credit_interval},
+      {"write-hold", test_write_hold},
+      {"credit-mix", test_credit_mix},
+  };
+  for (const auto& group : groups) {
+    if (only != group.first) continue;
+    group.second(test_seed(7), tally);
+    lk::write_coverage("front-xbar-" + only);
+    std::printf("%d passed, %d failed\n", passed, failed);
+    return failed == 0 ? 0 : 1;
+  }
+  if (!only.empty() && !wait_only) {
+    std::printf("unknown group %s\n", only.c_str());
+    return 1;
+  }
 
   Bench bench(test_seed(7));
   std::printf("test: reset\n");
@@ -726,6 +1115,8 @@ int main(int argc, char** argv) {
   report("every held line reaches its PC once, in order and intact",
          bench.quiet() && bench.watch_held == uint64_t(held_lines) && bench.errors == errors_before);
   bench.watch_port = -1;
+
+  for (const auto& group : groups) group.second(test_seed(7), tally);
 
   lk::write_coverage("front-xbar");
   std::printf("%d passed, %d failed\n", passed, failed);
