@@ -25,6 +25,7 @@ export OBJCACHE       := ccache
 export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_NOHASHDIR := 1
+export CCACHE_DEPEND := 1
 endif
 
 # Turn off the DFG peephole rule that removes a select from the right side of a concatenation. Verilator
@@ -37,6 +38,10 @@ VERILATOR_OPT := -fno-dfg-peephole-remove-sel-from-rhs-of-concat
 # Compile every generated file on its own instead of in Verilator's output groups, so that a mutant copy
 # finds in the compiler cache every file that its fault leaves unchanged.
 BENCH_CXX_OPT := --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# Convert the PC and scheduler benches without the DFG optimizer. It numbers its temporaries across the
+# whole model, so a one-line mutant changed nearly every generated file and missed the compiler cache.
+BENCH_STABLE_OPT ?= -fno-dfg
 
 # Run a command that needs several GB in one of HEAVY_JOBS lock slots. A waiting command polls the slots,
 # because flock waits on one file only.

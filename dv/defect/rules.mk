@@ -23,14 +23,20 @@ TEST_TARGETS += test-defect
 
 test-defect-build: $(foreach n,$(DEFECT_LIMITS),$(DEFECT_DIR)/fold$(n)/Vtb_defect_top)
 
+# Give the fold limit to the bench through a wrapper file, so that both builds compile every other file
+# with the same flags and the second finds them in the compiler cache
+$(DEFECT_DIR)/fold2/Vtb_defect_top: | $(DEFECT_DIR)/fold16/Vtb_defect_top
+
 $(DEFECT_DIR)/fold%/Vtb_defect_top: $(DEFECT_DEPS)
 	@mkdir -p $(@D)
 	@echo "defect: building the defect unit testbench with fold limit $* in $(@D)"
+	@printf '#define TB_FOLD_LIMIT %s\n#include "%s"\n' $* $(abspath dv/defect/tb_defect.cpp) > $(@D)/tb_defect_fold.cpp
 	@$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/common --top-module tb_defect_top -GNUM_PCS=2 \
 	  -GFOLD_LIMIT=$* -Mdir $(@D) -o Vtb_defect_top \
-	  $(BENCH_CXX_OPT) -CFLAGS "-std=c++17 -I$(CURDIR) -I$(CURDIR)/dv/model -DTB_FOLD_LIMIT=$*" \
-	  $(DEFECT_RTL) $(abspath $(DEFECT_CXX)) >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	  $(BENCH_CXX_OPT) -CFLAGS "-std=c++17 -I$(CURDIR) -I$(CURDIR)/dv/model" \
+	  $(DEFECT_RTL) $(abspath $(@D)/tb_defect_fold.cpp $(filter-out dv/defect/tb_defect.cpp,$(DEFECT_CXX))) \
+	  >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 # Run the short fold limit and the three parts of the spec's limit side by side, because the whole-region
 # boot alone simulates for several minutes, then add up their results

@@ -1,7 +1,7 @@
 # Pseudo-channel benches: refresh, power, PHY interface, timing, and the whole PC
 PC_SMOKE_BUILD := $(BUILD)/pc_smoke
 PC_SMOKE_VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal --x-assign unique --x-initial unique \
-  $(VERILATOR_OPT) +incdir+rtl/common +incdir+dv/pc_smoke $(BENCH_CXX_OPT)
+  $(VERILATOR_OPT) $(BENCH_STABLE_OPT) +incdir+rtl/common +incdir+dv/pc_smoke $(BENCH_CXX_OPT)
 PC_SMOKE_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7 $(if $(filter 1,$(LK_STOP_ON_FAIL)),+stop_on_fail)
 PC_SMOKE_BENCHES := refresh power phy_if pc timing
 

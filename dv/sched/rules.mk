@@ -17,7 +17,7 @@ $(SCHED_DIR)/Vtb_sched_top: $(SCHED_DEPS)
 	@mkdir -p $(@D)
 	@echo "sched: building the scheduler testbench in $(@D)"
 	@$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_OPT) +incdir+rtl/common --top-module tb_sched_top \
+	  -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_OPT) $(BENCH_STABLE_OPT) +incdir+rtl/common --top-module tb_sched_top \
 	  -Mdir $(@D) -o Vtb_sched_top $(BENCH_CXX_OPT) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/sched -I$(CURDIR)/dv/tb" \
 	  $(SCHED_RTL) $(abspath $(SCHED_CXX)) >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
