@@ -61,14 +61,17 @@ endif
 
 # Place the 2 x 2 switch's 4,642 pins on a 124 um die, whose perimeter they need, with the cells at about
 # a third of its core. The clock tree is built as for the PHY interface, because its latency decides the
-# hold delay on every input and that delay sits on the response path's setup.
-ifeq ($(DESIGN_NAME),lk_xbar)
+# hold delay on every input and that delay sits on the setup paths from the inputs. The 8 x 8 switch is
+# only synthesized, on a core sized by utilization.
+ifeq ($(DESIGN_NICKNAME),lk_xbar_NUMPORTS2_NUMPCS2)
 export CORE_UTILIZATION =
 export DIE_AREA             = 0 0 124 124
 export CORE_AREA            = 2 2 122 122
 export CTS_BUF_LIST         = BUFx12f_ASAP7_75t_R BUFx16f_ASAP7_75t_R
 export CTS_CLUSTER_SIZE     = 20
 export CTS_CLUSTER_DIAMETER = 20
+else ifeq ($(DESIGN_NAME),lk_xbar)
+export CORE_UTILIZATION = 14
 endif
 
 # Place the PHY interface's 2,540 pins on a 69 um die, whose perimeter they need, and its cells in a
