@@ -341,7 +341,7 @@ sub-units have been laid out in this state (see the results below).
 | `lk_timing` | 26,242 | whole | small enough | routed, misses setup by 30.7 ps at WC |
 | `lk_ras` | 111,353 | `lk_ras_migrate` (1,318), `lk_ras_suspect_pc` (9,452), `lk_ras_log`, `lk_ras_scrub` | too large | yes, all four |
 | `lk_axi_port` | 76,991 | `lk_axi_rd_split` (3,423), `lk_axi_wr_resp` (5,934), `lk_axi_rob` (27,742), `lk_axi_wr_data` (37,588) | too large | all four |
-| `lk_xbar` | 231,089 at 8 x 8 | 2 ports x 2 PCs (`NUM_PORTS=2 NUM_PCS=2`), as in the reduced build | too large at 8 x 8, the reduced size keeps the VOQ, spill and iSLIP logic | routed, misses setup by 100.0 ps at WC |
+| `lk_xbar` | 231,089 at 8 x 8 | 2 ports x 2 PCs (`NUM_PORTS=2 NUM_PCS=2`), as in the reduced build | too large at 8 x 8, the reduced size keeps the VOQ, spill and iSLIP logic | yes |
 | `lk_ols_codec` | 94,727 | `lk_ols_enc`, `lk_ols_dec`, `lk_ols_route_table` | too large | no |
 | `lk_cbcache` | 120,086 | `lk_cbcache_array`, and the rest, which has no module of its own | too large | no |
 | `lk_pc` glue | 173,879 | its `lk_pc_*` units | too large | no |
@@ -354,7 +354,7 @@ synth-<unit>`), the others from the synthesis results above.
 Each routed run is listed below as `syn/pnr_report.py --table` prints it, and is made by `make
 pnr-<run>`. Cells leave out fill, decap and tap cells and include the clock tree and the hold buffers.
 Slack is taken after detailed routing, skew is the setup skew of `clk_i` at WC, and the flow time is
-the wall time of the flow's steps on three cores of a machine shared with other builds. Every run below
+the wall time of the flow's steps on three cores (four for `lk_xbar`) of a machine shared with other builds. Every run below
 was made with the reset timed as above, on RTL equal to this state's for its unit (the runs before the
 column-low default differ from it only in `MAP_CFG_DEFAULT` of `lk_pkg`, which only `lk_csr` reads).
 
@@ -374,18 +374,19 @@ column-low default differ from it only in `MAP_CFG_DEFAULT` of `lk_pkg`, which o
 | lk_phy_if | 69 x 69 | 50% | 4,226 | 0 | 655 / 746 | 59 / 23 | 1054 / 1294 | 167 / 67 | 0 | 0 | 11.9 | 13 | yes |
 | lk_axi_rob | 123 x 123 | 45% | 32,253 | 8 | 1 / 483 | 81 / 35 | 576 / 1079 | 304 / 104 | 0 | 0 | 33.8 | 113 | yes |
 | lk_axi_wr_data | 138 x 138 | 44% | 41,376 | 9 | 18 / 462 | 66 / 28 | 842 / 1190 | 327 / 114 | 0 | 0 | 62.1 | 97 | yes |
-| lk_xbar_NUMPORTS2_NUMPCS2 | 179 x 179 | 19% | 36,687 | 4 | -100 / 471 | 61 / 25 | 645 / 1119 | 433 / 159 | 0 | 0 | 68.2 | 104 | no |
+| lk_xbar_NUMPORTS2_NUMPCS2 | 124 x 124 | 37% | 33,414 | 4 | 5 / 523 | 64 / 23 | 714 / 1126 | 250 / 87 | 0 | 0 | 49.9 | 125 | yes |
 
 `lk_addr_map` has no registers, so it has no clock skew and no asynchronous clear. `lk_timing` misses
 setup by 30.7 ps at WC on a path from `row_cmd_i` through the status compares to `status_q[0]`, of which
 the hold buffers that the repair at the clock tree put on the input take about 450 ps: the input's minimum
 delay of 0 ps has to cover the clock tree's latency of 184 ps at the registers, and the same input then
-starts the longest setup path. The 2 x 2 `lk_xbar` with its spill store (23,805 cells and 4 macros after
-synthesis) routes without DRC errors but misses setup by 100.0 ps at WC, from `pc_rsp_i` through the
-response select to `rsp_o`, of which about 1 ns are hold buffers: its die, sized by utilization for its
-4,642 pins, gives the clock tree about 310 ps of latency, and the hold repair puts that delay on the
-inputs and on the shared part of the response paths. Its detailed routing needs up to 18 GB (flow time
-counted over a resumed run). Utilization of `lk_phy_if` is that of its 35 um core, on a die of 69 um that
+starts the longest setup path. The 2 x 2 `lk_xbar` places its 4,642 pins on a 124 um die, with the
+cells at 37% of the core, and builds its clock tree from BUFx12f and BUFx16f in clusters of 20
+(`syn/config.mk`). Its worst path, from `req_i` through the match to the descriptor register of
+`pc_req_o`, still carries about 980 ps of hold buffers against the 221 ps of clock latency at that
+register, and closes with 5.4 ps to spare at WC. On a die sized by utilization (179 um) the clock tree's latency and the
+hold buffers it needed had left the unit 100.0 ps short. Its detailed routing peaked at 12.8 GB on
+four cores. Utilization of `lk_phy_if` is that of its 35 um core, on a die of 69 um that
 its 2,540 pins need. `lk_axi_rob` and `lk_axi_wr_data` use the hold settings of the other input-heavy
 units (`syn/config.mk`), because the stock hold repair reached its buffer limit at their clock tree; with
 them both close, with peak memory of 10.2 and 12.8 GB in detailed routing. The other units of the
@@ -402,8 +403,7 @@ partition table have not been laid out.
 | M37 has no proof | M37 (a generate loop in `lk_defect_score` that runs one pass past the end, whose pass writes one element past the end of `step` from reads past the end of `bad_one_i` and `bad_two_i`) is equivalent under the language rules, which drop a write past the end of an array, but no run here proves it. slang refuses the mutated file; with its index check relaxed (`-Wno-index-oob`) the cut proof passed in one work folder and failed in another, and two elaborations of the same mutated file in two folders were shown not equivalent to each other with the same SAT check, so the elaboration of that write is not defined and the earlier proof is withdrawn. `make equiv-M37` now fails at the mutant side's elaboration; listed in `dv/known_failures.txt`. |
 | Four formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10), `cbcache` (depth 14) and `xbar-spill` (depth 13) are bounded model checks, because their inductions stayed undecided for 600 s with yices, bitwuzla and ABC PDR, also with added invariants (sums of queued beats against held slots, list rules per slot), and ABC PDR ran out at 700 s on the spill store's order, ID and progress properties. Thirteen cycles cannot fill a 128-line spill store, so a full store is covered only by the unit bench and the random-stimulus run. Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). On a machine at a load of about 40, one `formal-cbcache` run timed out at 600 s, where it takes about 210 s otherwise. |
 | Four blocks miss 480 MHz in the full synthesis | In the whole `make synth` of this state (Measured results), the invalidate handshake that had left the top at -754.8 ps and the `lk_pc` glue at -128.3 ps no longer appears. The top misses by 54,645.7 ps on the paths from its reset synchronizer to the blocks' reset pins, which the timing models give the whole unbuffered load of each block's clears; no reset tree across the blocks has been built or timed, and the top is not laid out. Without those paths the top misses by 330.8 ps from `lk_ras` (`maint_req_o`, 1,067.1 ps after the clock) to `lk_pc` (1,346.7 ps after `maint_req_i`), because the port budgets of 625 ps do not add up to a cycle between two blocks that each use more than that; no block was changed for it. `lk_sched` misses by 56.2 ps from `block_bank_i` (the status of `lk_timing`) to `u_enq.grant_q` and by 51.5 ps from `cfg_i`, where `SCHED_CFG` takes effect in the cycle after its write by the register chapter, so a register at the scheduler's input would need `lk_csr` to present the next value, which was not done; the `lk_pc` glue misses by 51.5 ps on the same two inputs. `lk_defect` missed by 699.6 ps on the march engine's failing-column store. The second attempt writes a new column's tag a cycle after the allocation decision, which takes the store off the block's worst paths (+807.8 ps in `make synth-lk_defect_march_store`); the first attempt, writing every column's tag into the next free entry, had left -469.8 ps. The block still misses by 794.4 ps in the slot pools, where an unbuffered inverter drives the queue macros' read address from `head_q`. These are high-fanout nets that placement buffering may repair, which a layout run of the block must show. |
-| Most units are not yet laid out | With every unit's reset timed (recovery and removal at both corners), `make pnr` closed thirteen runs: `lk_csr`, `lk_power`, `lk_refresh`, `lk_phy_if`, `lk_addr_map`, `lk_ras_migrate`, `lk_ras_suspect_pc`, `lk_ras_log`, `lk_ras_scrub`, `lk_axi_rd_split`, `lk_axi_wr_resp`, `lk_axi_rob` and `lk_axi_wr_data` (Layout). `lk_timing` and the 2 x 2 `lk_xbar` route but miss setup (rows below). The other sub-units of the partition have not been laid out, the top has no layout, and no gate-level check has been run on the netlist of `lk_pc`. |
-| The 2 x 2 switch misses setup in layout | The routed `lk_xbar` (`make pnr-lk_xbar`, DRC 0, recovery and removal met) misses setup by 100.0 ps at WC from `pc_rsp_i` to `rsp_o`, about 1 ns of which are hold buffers against the 310 ps clock tree of its 179 um die. A second attempt placed the pins on a 124 um die with the cells at about 32% and built the clock tree from large buffers in clusters of 20, as for `lk_phy_if`; its setup slack after global routing was +44.5 ps, but its detailed routing was ended by the machine running out of memory, so it has no result and its settings are not in `syn/config.mk`. Every run of this unit needed 13 to 18 GB in detailed routing. |
+| Most units are not yet laid out | With every unit's reset timed (recovery and removal at both corners), `make pnr` closed fourteen runs: `lk_csr`, `lk_power`, `lk_refresh`, `lk_phy_if`, `lk_addr_map`, `lk_ras_migrate`, `lk_ras_suspect_pc`, `lk_ras_log`, `lk_ras_scrub`, `lk_axi_rd_split`, `lk_axi_wr_resp`, `lk_axi_rob`, `lk_axi_wr_data` and the 2 x 2 `lk_xbar` (Layout). `lk_timing` routes but misses setup (row below). The other sub-units of the partition have not been laid out, the top has no layout, and no gate-level check has been run on the netlist of `lk_pc`. |
 | `lk_timing` misses setup in layout | Two attempts: the layout before this state missed by 24.3 ps at WC from `row_cmd_i` to `status_q`, and with the status selected by the command late (+445.7 ps after synthesis, `make synth-lk_timing`) the routed unit misses by 30.7 ps at WC on the same kind of path (`make pnr-lk_timing`). About 450 ps of that path are hold buffers on the input, which the 0 ps minimum input delay needs against the clock tree's 184 ps of latency. Closing it needs fewer hold buffers on those inputs (a shorter clock tree) or less logic after them, and neither was tried. |
 | The scheduler is still the largest block | Decoding each entry's bank once (second attempt) cut `lk_sched_select` from 82,875 to 66,235 cells and `lk_sched_pick` from 44,447 to 28,420, with the same command choices in every test run. The pair compares of the 64 entries (about 12,200 cells) stay, because the group pick, the SID row pick and the maintenance hold mask by age. `lk_sched` as a whole fell from 227,378 to 199,872 cells in the whole `make synth`. `lk_cbcache` was not reworked. |
 | The closed-bank latency figure is a power-down wake | `tb-reduced-latency-s1` leaves power-down enabled (PD_IDLE 64), so each closed-bank sample finds the PC in power-down. The figure moved from 27 to 26 when the wake state ended a cycle earlier, from 26 to 28 when the scheduler staged the auxiliary request and registered `hold_i`, and back to 26 when `lk_power` presented PDX a cycle earlier and released the queue two cycles before tXP ends. An idle read to a closed bank of an active PC takes 7 + tRCD + 7 = 21 cycles by the microarchitecture chapter; that has not been measured. |
