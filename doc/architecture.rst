@@ -182,7 +182,12 @@ port reach each PC in the order in which the port sent them.
 
 Every cycle each PC grants one port and each port accepts one grant, round-robin on both sides, in two
 iSLIP iterations within the cycle. A PC is eligible only while it has a host credit, and for a write also
-a write credit. The switch starts with ``HOST_IN_DEPTH + HOST_SLOTS`` host credits and ``HOST_WR_SLOTS``
+a write credit. Only first-iteration accepts move the pointers past the matched port and PC. A PC whose
+first-iteration grant is declined moves its grant pointer onto the declining port instead, and it takes a
+second-iteration match only while it has a host credit to spare, and for a write a write credit to spare,
+so that it grants that port again in the next cycle. When a PC's write credits run out, it holds them for
+the write at the head of one port's VOQ, the ports in turn, and the writes of the other ports wait until
+that write is granted. Reads are not held. The switch starts with ``HOST_IN_DEPTH + HOST_SLOTS`` host credits and ``HOST_WR_SLOTS``
 write credits per PC, and a PC returns one credit of each kind per ``host_credit_o`` and ``wr_credit_o``
 pulse. A granted descriptor reaches the PC on ``pc_req_valid_o`` in the next cycle. For a write,
 ``wdb_rd_valid_o`` and ``wr_accept_valid_o`` are asserted to the port in that cycle as well, the port

@@ -190,7 +190,7 @@ Completion bound
 ~~~~~~~~~~~~~~~~
 
 When the manager keeps RREADY and BREADY high, every read burst returns its last beat and every write
-burst its B within the sum below, except in the four cases listed at the end of this section. The count
+burst its B within the sum below, except in the three cases listed at the end of this section. The count
 starts at the latest of the burst's address handshake, the completion of the older bursts that it must
 follow (same ID on the same port), and for a write its last W beat. A beat is outstanding from its burst's
 address handshake until it returns on R, or for a write until the burst's B. The burst's PCs are the PCs
@@ -235,10 +235,17 @@ beat, so a read may wait behind a burst of another ID that started after it. Tha
 and every such burst meets its own bound. B carries one beat per burst and holds no other burst.
 
 In the switch each PC grants the ports round robin, and only an accept in the first iSLIP iteration moves
-the pointers. A port that holds a PC's grant can decline it while it accepts other PCs, and a PC can match
-any port in the second iteration meanwhile. With every PC eligible in every cycle, up to ``NUM_PORTS`` x
-``NUM_PCS`` - 1 lines of other ports can reach a PC ahead of each line of the burst's port, hence the
-second count.
+the pointers past the matched port. A PC whose grant is declined moves its pointer onto the declining port
+and keeps a credit for it, so it grants that port again in the next cycle. A port that holds a grant accepts
+one in every cycle, round robin over the PCs that grant it, so it declines one PC at most ``NUM_PCS`` - 1
+times in a row. Once a line is the oldest of its port for its PC, each other port is therefore matched
+ahead of it at most once in the first iteration before the pointer reaches the line's port, and while the
+pointer rests on a port, that port declines at most ``NUM_PCS`` - 1 times, each time letting one line of
+another port through in the second iteration. That is at most ``NUM_PORTS`` x ``NUM_PCS`` - 1 lines of
+other ports ahead of each line of the burst's port, hence the second count. A write that finds its PC out
+of write credits waits for the PC to hold its credits for it, which the ports get in turn, and then for a
+credit to return. The writes that hold the credits are ahead of it and counted, and reads of other ports
+that pass it meanwhile are among the at most 63 entries that its PC can hold ahead of it on arrival.
 
 The PC's input queue is in order, and the oldest entry of its scheduler becomes urgent once it has been
 queued for ``SCHED_CFG.AGE_CAP`` (256) cycles. From then on every entry ahead of a request is served one
@@ -286,7 +293,7 @@ are driven by the PHY and timing applies by software, maintenance requests are s
 bursts ahead of a read on R are limited by the round robin, so a burst that keeps waiting while others are
 served exceeds the bound.
 
-The bound does not hold in four cases, in which the design lets a request wait for as long as other
+The bound does not hold in three cases, in which the design lets a request wait for as long as other
 traffic of the kind below keeps arriving, or longer than the terms above allow.
 
 .. list-table::
@@ -308,10 +315,6 @@ traffic of the kind below keeps arriving, or longer than the terms above allow.
      - The head is not urgent while its check column is not ready, and its younger fill has no age
        protection. The fill issues once its bank's refresh debt reaches 8, up to 8 x tREFI (14,976)
        cycles at the 1x rate
-   * - A PC's host credits return in a pattern that always meets its grant declined
-     - The second iSLIP iteration serves other ports without moving the grant pointer, so one port's line
-       can be passed over for as long as the pattern lasts. This was shown on the matcher with an imposed
-       credit pattern, not on the whole block
 
 A read that meets its PC in power-down or self-refresh has a tighter bound, stated against A. A is the
 latency, from the AR handshake to the last beat, of the same burst sent to a closed bank of an active PC
