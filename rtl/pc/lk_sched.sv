@@ -210,6 +210,8 @@ module lk_sched
       .complete_i    (complete),
       .buf_valid_i   (buf_ready_valid_i),
       .buf_idx_i     (buf_ready_idx_i),
+      .urgent_i      (urgent),
+      .urgent_idx_i  (urgent_idx),
       .resolve_o     (resolve),
       .resolve_idx_o (resolve_idx),
       .resolve_bank_o(resolve_bank),
