@@ -36,7 +36,8 @@ $(DEFECT_STAGES):
 # has is left to the whole run.
 SCHED_STREAMS := hazard_hot hazard_small_cap mixed_wide write_heavy retry_heavy aux_hold_power maint_age \
   dr2_partial_one_bank dr3_partial_under_stream perf_random_reads perf_stream_reads ccol_lines ccol_lines_wide \
-  ccol_writeback_wait freed_entry ccol_fill_full maint_read_urgent migrate_batch hold_sparse
+  ccol_writeback_wait freed_entry ccol_fill_full maint_read_urgent migrate_batch hold_sparse ccol_fill_under_hits \
+  ccol_stand_in_mix
 SCHED_STREAM_STAGES := $(addprefix test-sched-stream-,$(SCHED_STREAMS))
 MUTANT_STAGES_test-sched := $(SCHED_STREAM_STAGES) test-sched
 .PHONY: $(SCHED_STREAM_STAGES) $(addsuffix -build,$(SCHED_STREAM_STAGES))

@@ -164,7 +164,8 @@ struct Entry {
   }
 };
 
-enum class AddrMode { kHot, kWide, kUniform, kStream, kMixed };
+// kCcolBanks keeps one row open in each bank that holds a check column of the lines in use
+enum class AddrMode { kHot, kWide, kUniform, kStream, kMixed, kCcolBanks };
 enum class Pattern {
   kRandom,
   kDr2,
@@ -173,6 +174,7 @@ enum class Pattern {
   kPerfStream,
   kMaintAge,
   kFillFull,
+  kFillHits,
   kFreedEntry,
   kMaintRead,
   kMigrateBatch

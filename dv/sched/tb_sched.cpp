@@ -77,6 +77,8 @@ constexpr int kIdleLimit = 8;
 constexpr int kStarveLimit = 64;
 constexpr int kDrainWindow = 8;
 constexpr int kUrgentSettle = 4;
+// Cycles by which the stand-in for an oldest entry that waits on its line flag lags that flag
+constexpr int64_t kStandInLag = 8;
 constexpr int kStatusLag = 3;
 constexpr int64_t kResetCycles = 210;
 constexpr int64_t kDrainLimit = 30000;
@@ -203,6 +205,9 @@ struct CycleRecord {
   uint64_t read_ok = 0;
   uint64_t write_ok = 0;
   bool wb_wait = false;
+  // Banks in which an entry may stand in for the oldest entry, and the oldest such entry of each
+  uint64_t stand_banks = 0;
+  std::array<int64_t, kBanks> stand_first{};
 };
 
 struct Figures {
@@ -213,7 +218,7 @@ struct Figures {
   int64_t window_cycles = 0, window_columns = 0;
   int64_t unused_acts = 0, chained = 0, chained_forwards = 0, drain_cycles = 0, max_bound_use = 0;
   int64_t pinned = 0, pinned_reads = 0, pinned_writes = 0, held_replays = 0, fill_retries = 0, unpins = 0;
-  int64_t evictions = 0, wb_then_fill = 0, ok_waits = 0, fill_full = 0;
+  int64_t evictions = 0, wb_then_fill = 0, ok_waits = 0, fill_full = 0, head_flag_waits = 0;
   int64_t wb_waits = 0, wb_wait_cycles = 0, wb_forced = 0;
   int64_t freed_write = 0, freed_partial = 0, freed_read = 0;
   int64_t maint_reads = 0, max_maint_read = 0, max_batch_reads = 0, aux_retired = 0;
@@ -308,6 +313,9 @@ class Bench {
   void plan_wb_wait(int64_t t);
   bool older_urgent_in_bank(const Entry& e, int64_t t) const;
   bool maint_urgent(const Entry& e, int64_t t) const;
+  bool head_waits_on_flag(int64_t t) const;
+  bool may_stand_in(const Entry& x) const;
+  void plan_stand_in(int64_t t);
   void check_maint(int64_t t);
   void process_outputs(int64_t t, const Outputs& o);
   void process_row(int64_t t, const Outputs& o, bool aux);
@@ -443,6 +451,10 @@ class Bench {
   bool ff_hold_ = false;
   int64_t ff_released_ = -1;
   int64_t ff_taken_ = -1;
+  enum FillHitsStep { kFhIdle, kFhPartial, kFhEvict, kFhMaint, kFhRead };
+  int fh_step_ = kFhIdle;
+  int64_t fh_next_ = 0;
+  int fh_episodes_ = 0;
 
   int64_t checks_[kGroups] = {};
   int64_t fails_[kGroups] = {};
@@ -478,6 +490,10 @@ uint32_t Bench::pick_addr() {
     case AddrMode::kWide: {
       const int b = int(rng_.range(0, kBanks - 1));
       return make_addr(wide_rows_[b] + int(rng_.range(0, 3)), b, int(rng_.range(0, 15)));
+    }
+    case AddrMode::kCcolBanks: {
+      const int b = bank_of(line_addr(int(rng_.range(0, cfg_.ccol_lines - 1))));
+      return make_addr(wide_rows_[b], b, int(rng_.range(0, 15)));
     }
     case AddrMode::kStream: {
       // Follow the default map, with the group in L[3:0], the column in L[7:4] and the bank in L[9:8]
@@ -566,6 +582,19 @@ bool Bench::make_host(int64_t t, Request& r) {
       if (b == bank_of(dr3_line_)) b = (b + 1) % kBanks;
       r.addr = make_addr(wide_rows_[b], b, int(rng_.range(0, 15)));
     }
+  } else if (cfg_.pattern == Pattern::kFillHits) {
+    // Send row hits, mostly to the bank of line 0's check column, and now and then a partial write or a read
+    // that pins line 0, its data in that bank or in the other one
+    const int fill_bank = bank_of(line_addr(0)), other_bank = bank_of(line_addr(1));
+    r.kind = kHostRd;
+    if (fh_step_ == kFhPartial || fh_step_ == kFhRead) {
+      const int b = fh_episodes_ % 2 == 0 ? fill_bank : other_bank;
+      if (fh_step_ == kFhPartial) r.kind = kHostRmw;
+      r.addr = make_addr(wide_rows_[b] + 1, b, int(rng_.range(0, 15)));
+    } else {
+      const int b = rng_.chance(0.75) ? fill_bank : other_bank;
+      r.addr = make_addr(wide_rows_[b], b, int(rng_.range(0, 15)));
+    }
   } else if (cfg_.pattern == Pattern::kPerfRandom || cfg_.pattern == Pattern::kPerfStream ||
              cfg_.pattern == Pattern::kMaintAge || cfg_.pattern == Pattern::kFillFull ||
              cfg_.pattern == Pattern::kMaintRead || cfg_.pattern == Pattern::kMigrateBatch) {
@@ -592,6 +621,11 @@ bool Bench::make_host(int64_t t, Request& r) {
   if (cfg_.pattern == Pattern::kDr2 && r.kind == kHostRmw) dr2_left_--;
   if (cfg_.pattern == Pattern::kDr3 && dr3_step_ > 0) dr3_step_ = dr3_step_ == 1 ? 2 : 0;
   pin(t, r);
+  if (cfg_.pattern == Pattern::kFillHits && fh_step_ == kFhPartial) fh_step_ = kFhEvict;
+  if (cfg_.pattern == Pattern::kFillHits && fh_step_ == kFhRead) {
+    fh_step_ = kFhIdle;
+    fh_episodes_++;
+  }
   return true;
 }
 
@@ -626,6 +660,10 @@ bool Bench::make_maint(int64_t t, Request& r) {
     if (batch_left_ == 0) return false;
     r.kind = kMigrate;
   }
+  if (cfg_.pattern == Pattern::kFillHits) {
+    if (fh_step_ != kFhMaint) return false;
+    r.kind = kMaintRd;
+  }
   if (r.kind < 0) return false;
   const int slot = alloc_maint(t);
   if (slot < 0) return false;
@@ -635,6 +673,11 @@ bool Bench::make_maint(int64_t t, Request& r) {
     return false;
   }
   r.addr = pick_addr();
+  if (cfg_.pattern == Pattern::kFillHits) {
+    const int b = bank_of(line_addr(0));
+    r.addr = make_addr(wide_rows_[b] + 2, b, int(rng_.range(0, 15)));
+    fh_step_ = kFhRead;
+  }
   r.port = id / 64;
   r.tag = id % 64;
   r.buf = slot;
@@ -652,6 +695,8 @@ uint32_t Bench::line_addr(int line) const { return make_addr(16300 + line, (line
 void Bench::pin(int64_t t, Request& r) {
   if (cfg_.pattern == Pattern::kFillFull) {
     r.line = ff_line_;
+  } else if (cfg_.pattern == Pattern::kFillHits) {
+    r.line = r.source == kSrcHost && (fh_step_ == kFhPartial || fh_step_ == kFhRead) ? 0 : -1;
   } else if (cfg_.pin_rate > 0 && rng_.chance(cfg_.pin_rate)) {
     r.line = int(rng_.range(0, cfg_.ccol_lines - 1));
   }
@@ -754,6 +799,20 @@ void Bench::plan_sources(int64_t t) {
     dr3_line_ = make_addr(int(rng_.range(0, 16383)), b, int(rng_.range(0, 15)));
     dr3_step_ = 1;
     dr3_next_ = t + 700;
+  }
+
+  // Start an episode with line 0 out of the cache: a read alone, a read once a partial write has made the line
+  // dirty and it was evicted, so that the fill waits behind the writeback, or a read behind a maintenance read
+  // of the fill's bank
+  if (cfg_.pattern == Pattern::kFillHits) {
+    const CcolLine& l = lines_[0];
+    if (fh_step_ == kFhIdle && t >= fh_next_ && l.state == CcolLine::kAbsent && l.pins == 0 &&
+        !src_[kSrcHost].valid && !src_[kSrcMaint].valid) {
+      const int type = fh_episodes_ % 4;
+      fh_step_ = type == 2 ? kFhPartial : type == 3 ? kFhMaint : kFhRead;
+      fh_next_ = t + 1000;
+    }
+    if (fh_step_ == kFhEvict && l.state == CcolLine::kAbsent && l.pins == 0) fh_step_ = kFhRead;
   }
 
   if (cfg_.pattern == Pattern::kMigrateBatch && batch_left_ == 0 && batch_set_.empty() && t >= batch_next_) {
@@ -1253,6 +1312,8 @@ bool Bench::waited_on(const Entry& w, int64_t t) const {
 }
 
 bool Bench::older_urgent_in_bank(const Entry& e, int64_t t) const {
+  const CycleRecord& r = rec_[t];
+  if (bit(r.stand_banks, e.bank()) && r.stand_first[e.bank()] < e.seq) return true;
   for (int64_t q : live_) {
     if (q >= e.seq) break;
     const Entry& older = entries_[q];
@@ -1268,8 +1329,50 @@ bool Bench::maint_urgent(const Entry& e, int64_t t) const {
   return is_maint(e.req.kind) && e.need() == Need::kRead && t - e.enq >= cfg_.maint_age_cap - 8;
 }
 
+// Tell whether the oldest entry, near or past the age cap, found the flag of its next column low lately
+bool Bench::head_waits_on_flag(int64_t t) const {
+  if (live_.empty()) return false;
+  const Entry& o = entries_[live_.front()];
+  const Need n = o.need();
+  if (!o.req.pinned || (n != Need::kRead && n != Need::kWrite) || t - o.enq < cfg_.age_cap - kStandInLag) return false;
+  for (int64_t c = std::max<int64_t>(t - kStandInLag, 0); c <= t; c++) {
+    if (!ok_run(o, n, c, c)) return true;
+  }
+  return false;
+}
+
+// A fill or writeback can stand in for such an oldest entry, and so can any entry that one of them waits on
+bool Bench::may_stand_in(const Entry& x) const {
+  if (x.complete) return false;
+  if (x.req.kind == kCbFill || x.req.kind == kCbWb) return true;
+  const auto it = line_entries_.find(x.req.addr);
+  if (it == line_entries_.end()) return false;
+  for (int64_t s : it->second) {
+    const Entry& y = entries_[s];
+    if (s > x.seq && !y.complete && (y.req.kind == kCbFill || y.req.kind == kCbWb)) return true;
+  }
+  return false;
+}
+
+// Note the entries that may stand in, which hold back the younger entries of their bank and may force the turn
+void Bench::plan_stand_in(int64_t t) {
+  CycleRecord& r = rec_[t];
+  if (!head_waits_on_flag(t)) return;
+  fig_.head_flag_waits++;
+  for (int64_t s : live_) {
+    const Entry& x = entries_[s];
+    if (!may_stand_in(x)) continue;
+    const int b = x.bank();
+    if (!bit(r.stand_banks, b)) r.stand_first[b] = s;
+    r.stand_banks |= one(b);
+    r.urgent = true;
+    if (x.need() == Need::kWrite) r.urgent_write = true;
+  }
+}
+
 void Bench::compute_runs(int64_t t, const Outputs& o) {
   CycleRecord& r = rec_[t];
+  plan_stand_in(t);
   for (int64_t s : live_) {
     Entry& e = entries_[s];
     const Need n = e.need();
@@ -2565,6 +2668,20 @@ void Bench::final_checks() {
                   (long long)fig_.wb_waits);
     });
   }
+  if (cfg_.mode == AddrMode::kCcolBanks) {
+    expect(kBound, fig_.head_flag_waits > 0 && fig_.wb_then_fill > 0, t, [&] {
+      return text("expected an oldest entry past the cap to wait on its line flag and a fill behind a writeback, seen "
+                  "%lld cycles and %lld fills",
+                  (long long)fig_.head_flag_waits, (long long)fig_.wb_then_fill);
+    });
+  }
+  if (cfg_.pattern == Pattern::kFillHits) {
+    expect(kBound, fh_episodes_ >= 8 && fig_.head_flag_waits > 0 && fig_.wb_then_fill > 0, t, [&] {
+      return text("expected at least 8 reads that pin line 0, an oldest entry past the cap waiting on its line flag "
+                  "and a fill behind a writeback, seen %d reads, %lld cycles and %lld fills",
+                  fh_episodes_, (long long)fig_.head_flag_waits, (long long)fig_.wb_then_fill);
+    });
+  }
   if (cfg_.pattern == Pattern::kFillFull) {
     expect(kEnqueue, fig_.fill_full > 0, t,
            [&] { return std::string("expected a fill to enter behind 52 queued host entries, seen none"); });
@@ -2675,11 +2792,12 @@ void Bench::report() {
               (long long)fig_.drain_cycles, (long long)fig_.unused_acts, dr2_episodes_, dr3_pairs_);
   std::printf("  %s: %lld pinned entries (%lld reads and %lld writes issued), %lld cycles of pinned entries waiting on a "
               "line flag, %lld held replays, %lld repeated fills, %lld pin releases, %lld evictions, %lld fills behind "
-              "a writeback of their column, %lld fills entered behind a full host part\n",
+              "a writeback of their column, %lld fills entered behind a full host part, %lld cycles of an oldest entry past "
+              "the cap waiting on its line flag\n",
               cfg_.name.c_str(), (long long)fig_.pinned, (long long)fig_.pinned_reads, (long long)fig_.pinned_writes,
               (long long)fig_.ok_waits, (long long)fig_.held_replays, (long long)fig_.fill_retries,
               (long long)fig_.unpins, (long long)fig_.evictions, (long long)fig_.wb_then_fill,
-              (long long)fig_.fill_full);
+              (long long)fig_.fill_full, (long long)fig_.head_flag_waits);
   std::printf("  %s: %lld lookups waited for a writeback (%lld cycles, %lld writeback cycles that the wait forced), entries "
               "enqueued as the older entry of their line left: %lld writes behind writes, %lld reads behind partial "
               "writes, %lld reads behind reads\n",
@@ -2922,6 +3040,38 @@ std::vector<StreamConfig> streams(uint64_t seed) {
   sparse.cb_rate = 0;
   sparse.maint_rate = 0.01;
   sparse.hold_rate = 0.02;
+
+  // Row hits to the bank of a check column while a read waits for its fill, with refresh at a quarter of the
+  // usual rate. The maintenance source sends only the reads that the pattern asks for.
+  StreamConfig& fill_hits = add("ccol_fill_under_hits");
+  fill_hits.pattern = Pattern::kFillHits;
+  fill_hits.host_rate = 1.0;
+  fill_hits.cb_rate = 0;
+  fill_hits.maint_rate = 1.0;
+  fill_hits.evict_rate = 0.05;
+  fill_hits.ue_first = 0;
+  fill_hits.fill_ue = 0;
+  fill_hits.pool_delay_max = 4;
+  fill_hits.refpb_interval = 116;
+
+  // Reads, partial writes and maintenance to the banks of the check columns, so that fills behind writebacks,
+  // degraded partial writes and scrubs, and urgent maintenance reads meet the stand-in for an oldest entry
+  StreamConfig& stand_in = add("ccol_stand_in_mix");
+  stand_in.mode = AddrMode::kCcolBanks;
+  stand_in.host_rate = 1.0;
+  stand_in.w_host_rd = 8;
+  stand_in.w_host_wr = 0;
+  stand_in.w_host_rmw = 2;
+  stand_in.cycles = 40000;
+  stand_in.pin_rate = 0.02;
+  stand_in.ccol_lines = 4;
+  stand_in.evict_rate = 0.05;
+  stand_in.cb_rate = 0;
+  stand_in.maint_rate = 0.02;
+  stand_in.w_migrate = 0;
+  stand_in.ue_first = 0.02;
+  stand_in.fill_ue = 0.5;
+  stand_in.pool_delay_max = 4;
   return list;
 }
 

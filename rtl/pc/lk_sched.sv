@@ -239,6 +239,7 @@ module lk_sched
       .wr_high_i    (cfg_i.wr_high),
       .wr_low_i     (cfg_i.wr_low),
       .entry_i      (entry),
+      .older_i      (older),
       .write_ready_i(write_ready),
       .read_ready_i (read_ready),
       .maint_block_i(maint_block),

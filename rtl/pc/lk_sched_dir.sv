@@ -3,28 +3,38 @@ module lk_sched_dir
   import lk_pkg::*;
   import lk_sched_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic   [            5:0] wr_high_i,
-    input  logic   [            5:0] wr_low_i,
-    // Reads the rank, age, kind and bank fields of the entries
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic   [            5:0]                  wr_high_i,
+    input  logic   [            5:0]                  wr_low_i,
+    // Reads the rank, age, kind, state and bank fields of the entries
     /* verilator lint_off UNUSEDSIGNAL */
-    input  entry_t [SCHED_DEPTH-1:0] entry_i,
+    input  entry_t [SCHED_DEPTH-1:0]                  entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic   [SCHED_DEPTH-1:0] write_ready_i,
-    input  logic   [SCHED_DEPTH-1:0] read_ready_i,
-    input  logic   [SCHED_DEPTH-1:0] maint_block_i,
-    input  logic                     wb_wait_i,
-    output logic                     urgent_o,
-    output logic   [    ENTRY_W-1:0] urgent_idx_o,
-    output bank_t                    urgent_bank_o,
-    output logic                     write_mode_o
+    input  logic   [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] older_i,
+    input  logic   [SCHED_DEPTH-1:0]                  write_ready_i,
+    input  logic   [SCHED_DEPTH-1:0]                  read_ready_i,
+    input  logic   [SCHED_DEPTH-1:0]                  maint_block_i,
+    input  logic                                      wb_wait_i,
+    output logic                                      urgent_o,
+    output logic   [    ENTRY_W-1:0]                  urgent_idx_o,
+    output bank_t                                     urgent_bank_o,
+    output logic                                      write_mode_o
 );
   `include "lk_assert.svh"
 
   localparam int unsigned CNT_W = ENTRY_W + 1;
 
   logic [SCHED_DEPTH-1:0] rank0, rank1, rank2, head;
+  logic [SCHED_DEPTH-1:0] cb_open, cb_first;
+  logic [ENTRY_W-1:0] cb_first_idx;
+  logic head_waits;
+  logic stand_valid_d, stand_valid_q;
+  logic [ENTRY_W-1:0] stand_idx_d, stand_idx_q;
+  // Reads the state and bank fields of the stand-in
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t stand;
+  /* verilator lint_on UNUSEDSIGNAL */
   head_t head_d, head_q;
   logic [CNT_W-1:0] host_writes_d, host_writes_q;
   logic writes_d, writes_q;
@@ -48,8 +58,60 @@ module lk_sched_dir
     else head = rank2;
   end
 
-  // A head that waits for its check column is not urgent. Blocking its bank would also stop the fills
-  // queued there, and with them the entry that its own fill needs.
+  // Note a head past its cap whose next column waits for its check column
+  always_comb begin
+    head_waits = 1'b0;
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      if (head[i]) begin
+        head_waits = entry_i[i].aged
+            && ((entry_i[i].phase == PH_READ && !entry_i[i].ccol_read_ok)
+            || (entry_i[i].phase == PH_WRITE && !entry_i[i].ccol_write_ok));
+      end
+    end
+  end
+
+  // Find the oldest fill or writeback that still needs its column
+  always_comb begin
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      cb_open[i] = entry_i[i].valid && kind_cb(entry_i[i].kind) && entry_i[i].resolved &&
+          (entry_i[i].phase == PH_READ || entry_i[i].phase == PH_WRITE);
+    end
+    cb_first_idx = '0;
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      cb_first[i]  = cb_open[i] && !(|(cb_open & older_i[i]));
+      cb_first_idx = cb_first_idx | (ENTRY_W'(i) & {ENTRY_W{cb_first[i]}});
+    end
+  end
+
+  // A head that waits for its check column is not urgent itself, because blocking its bank would also stop
+  // the fills queued there. The oldest fill or writeback stands in for it instead, and the stand-in moves
+  // one step per cycle to the entry that it waits on, so that an urgent entry never waits on an entry of
+  // its own bank that it holds back. A stand-in is kept until it leaves the queue.
+  assign stand = entry_i[stand_idx_q];
+
+  always_comb begin
+    stand_valid_d = 1'b0;
+    stand_idx_d   = cb_first_idx;
+    if (head_waits && stand_valid_q && stand.valid) begin
+      stand_valid_d = 1'b1;
+      stand_idx_d   = stand.waits ? stand.dep : stand_idx_q;
+    end else if (head_waits) begin
+      stand_valid_d = |cb_first;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stand_valid_q <= 1'b0;
+      stand_idx_q   <= '0;
+    end else begin
+      stand_valid_q <= stand_valid_d;
+      stand_idx_q   <= stand_idx_d;
+    end
+  end
+
+  // Pick the urgent entry. A stand-in held back by an urgent maintenance read of its bank gives up its
+  // urgency, because that read is older and would otherwise wait for it.
   always_comb begin
     head_d = '0;
     for (int i = 0; i < SCHED_DEPTH; i++) begin
@@ -63,6 +125,16 @@ module lk_sched_dir
         head_d.write_ready = write_ready_i[i];
         head_d.read_ready = read_ready_i[i];
       end
+    end
+    if (head_waits && stand_valid_q) begin
+      head_d.valid = stand.valid;
+      head_d.idx = stand_idx_q;
+      head_d.bank = bank_of(stand.addr);
+      head_d.urgent = stand.valid && !stand.waits && !maint_block_i[stand_idx_q]
+          && ((stand.phase == PH_READ && stand.ccol_read_ok)
+          || (stand.phase == PH_WRITE && stand.ccol_write_ok));
+      head_d.write_ready = write_ready_i[stand_idx_q];
+      head_d.read_ready = read_ready_i[stand_idx_q];
     end
   end
 
@@ -78,8 +150,8 @@ module lk_sched_dir
       logic held;
       logic waited;
       logic counted;
-      held = (head_q.urgent && head_q.bank == bank_of(entry_i[i].addr) &&
-              head_q.idx != ENTRY_W'(i)) || maint_block_i[i];
+      held = (head_q.urgent && head_q.bank == bank_of(entry_i[i].addr) && older_i[i][head_q.idx]) ||
+          maint_block_i[i];
       waited = entry_i[i].blocking || (wb_wait_i && entry_i[i].kind == REQ_CB_WB);
       counted = kind_host(entry_i[i].kind) || entry_i[i].maint_aged;
       host_writes_d = host_writes_d + CNT_W'(write_ready_i[i] && counted);
@@ -159,4 +231,7 @@ module lk_sched_dir
   assign write_mode_o = mode_d;
 
   `LK_ASSERT(OneHead, $onehot0(head))
+  `LK_ASSERT(OneFirstRequest, $onehot0(cb_first))
+  `LK_ASSERT(UrgentNeverWaits,
+             urgent_o |-> !(entry_i[urgent_idx_o].valid && entry_i[urgent_idx_o].waits))
 endmodule

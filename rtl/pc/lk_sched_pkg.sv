@@ -83,7 +83,7 @@ package lk_sched_pkg;
     logic [NUM_BANKS-1:0] wr_ok;
   } bank_ready_t;
 
-  // Oldest entry and its urgency
+  // Urgent entry, the oldest or the one standing in for it
   typedef struct packed {
     logic               valid;
     logic [ENTRY_W-1:0] idx;

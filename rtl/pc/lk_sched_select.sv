@@ -40,8 +40,8 @@ module lk_sched_select
   logic [SCHED_DEPTH-1:0] fwd_set, access_set;
   logic [SCHED_DEPTH-1:0] col_sel_d, col_sel_q;
   logic [SCHED_DEPTH-1:0] row_sel_d, row_sel_q;
-  logic [SCHED_DEPTH-1:0][NUM_BANKS-1:0] bank_hot;
-  logic [NUM_BANKS-1:0][SCHED_DEPTH-1:0] bank_member;
+  logic [SCHED_DEPTH-1:0][  NUM_BANKS-1:0] bank_hot;
+  logic [  NUM_BANKS-1:0][SCHED_DEPTH-1:0] bank_member;
   logic [NUM_BANKS-1:0] eligible_d, eligible_q;
   logic [SCHED_DEPTH-1:0] shared_d, shared_q;
   logic [SCHED_DEPTH-1:0] maint_urgent;
@@ -75,8 +75,8 @@ module lk_sched_select
       write_ready = ready && entry_i[i].phase == PH_WRITE && data_ok && !entry_i[i].fwd_pending
           && entry_i[i].ccol_write_ok;
       read_mode = !write_mode_i || kind_any_dir(entry_i[i].kind);
-      urgent_block = (urgent_i && urgent_bank_i == bank_of(entry_i[i].addr)
-          && urgent_idx_i != ENTRY_W'(i)) || maint_block_q[i];
+      urgent_block = (urgent_i && urgent_bank_i == bank_of(entry_i[i].addr) &&
+                      older_i[i][urgent_idx_i]) || maint_block_q[i];
       maint_urgent[i] = read_pend && entry_i[i].maint_aged;
 
       // Column command ready now
@@ -192,7 +192,7 @@ module lk_sched_select
 
   // Check the per-bank flag against the pair terms of every entry
   for (genvar i = 0; i < SCHED_DEPTH; i++) begin : g_check
-    `LK_ASSERT(EligibleMatchesPairs, |(bank_hot[i] & eligible_d)
-        == (eligible_hit[i] || |(eligible_hit & same_bank[i])))
+    `LK_ASSERT(EligibleMatchesPairs,
+               |(bank_hot[i] & eligible_d) == (eligible_hit[i] || |(eligible_hit & same_bank[i])))
   end
 endmodule
