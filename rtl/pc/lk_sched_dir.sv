@@ -150,8 +150,8 @@ module lk_sched_dir
       logic held;
       logic waited;
       logic counted;
-      held = (head_q.urgent && head_q.bank == bank_of(entry_i[i].addr) && older_i[i][head_q.idx]) ||
-          maint_block_i[i];
+      held = (head_q.urgent && head_q.bank == bank_of(entry_i[i].addr) &&
+              entry_i[i].rank > entry_i[head_q.idx].rank) || maint_block_i[i];
       waited = entry_i[i].blocking || (wb_wait_i && entry_i[i].kind == REQ_CB_WB);
       counted = kind_host(entry_i[i].kind) || entry_i[i].maint_aged;
       host_writes_d = host_writes_d + CNT_W'(write_ready_i[i] && counted);
