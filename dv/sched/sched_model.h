@@ -175,7 +175,8 @@ enum class Pattern {
   kFillFull,
   kFreedEntry,
   kMaintRead,
-  kMigrateBatch
+  kMigrateBatch,
+  kUrgentTurn
 };
 
 struct StreamConfig {

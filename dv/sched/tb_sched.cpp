@@ -64,6 +64,12 @@ constexpr int64_t kTurnReads = 4;
 // then waits at most for the older hits of its bank, a PRE after tRAS, tRP, tRCD and the four-activate
 // window, and the three cycles in which its urgency reaches the registered candidates.
 constexpr int64_t kMaintReadBound = 64;
+// Cycles that an urgent read gives the forced turns to writes before it goes ahead of them. The bench sees
+// both sides up to two cycles before the scheduler's registered copies do, so the read's share is taken to
+// start that much early.
+constexpr int64_t kTurnYield = 32;
+constexpr int64_t kShareSlack = 2;
+constexpr int kTurnLines = 16;
 constexpr int kBatchSize = 6;
 constexpr int64_t kDr2Bound = 4096;
 constexpr int64_t kDr3Bound = 1024;
@@ -186,6 +192,8 @@ struct CycleRecord {
   bool urgent_write = false;
   bool urgent = false;
   bool maint_turn = false;
+  bool urgent_read = false;
+  bool share_wait = false;
   bool stall = false;
   bool hold = false;
   uint64_t block = 0;
@@ -217,6 +225,7 @@ struct Figures {
   int64_t wb_waits = 0, wb_wait_cycles = 0, wb_forced = 0;
   int64_t freed_write = 0, freed_partial = 0, freed_read = 0;
   int64_t maint_reads = 0, max_maint_read = 0, max_batch_reads = 0, aux_retired = 0;
+  int64_t share_reads = 0;
 };
 
 class Bench {
@@ -374,6 +383,12 @@ class Bench {
   int64_t batch_all_write_ = -1;
   int64_t batch_plain_reads_ = 0;
   int batches_ = 0;
+  int turn_bank_ = 0;
+  std::vector<uint32_t> turn_lines_;
+  int turn_next_ = 0;
+  bool turn_partial_ = false;
+  int64_t turn_read_ = -1;
+  int turn_reads_done_ = 0;
 
   // Cache lookup waiting for a writeback
   bool wb_wait_ = false;
@@ -427,6 +442,7 @@ class Bench {
   bool oldest_reported_ = false;
   int64_t urgent_seq_ = -1, urgent_since_ = -1;
   int64_t urgent_seq_prev_ = -1, urgent_since_prev_ = -1;
+  int64_t share_run_ = 0;
   int idle_run_ = 0;
   int64_t idle_seq_ = -1;
   int starve_run_ = 0;
@@ -467,6 +483,17 @@ void Bench::build_lines() {
   }
   for (int b = 0; b < kBanks; b++) wide_rows_.push_back(int(rng_.range(0, 16000)));
   dr2_bank_ = int(rng_.range(0, kBanks - 1));
+
+  // Choose the read bank and the streamed lines of the other banks
+  if (cfg_.pattern == Pattern::kUrgentTurn) {
+    turn_bank_ = int(rng_.range(0, kBanks - 1));
+    while (int(turn_lines_.size()) < kTurnLines) {
+      const int b = int(rng_.range(0, kBanks - 1));
+      const uint32_t addr = make_addr(wide_rows_[b], b, int(rng_.range(0, 15)));
+      if (b == turn_bank_ || std::find(turn_lines_.begin(), turn_lines_.end(), addr) != turn_lines_.end()) continue;
+      turn_lines_.push_back(addr);
+    }
+  }
 }
 
 uint32_t Bench::pick_addr() {
@@ -566,6 +593,15 @@ bool Bench::make_host(int64_t t, Request& r) {
       if (b == bank_of(dr3_line_)) b = (b + 1) % kBanks;
       r.addr = make_addr(wide_rows_[b], b, int(rng_.range(0, 15)));
     }
+  } else if (cfg_.pattern == Pattern::kUrgentTurn) {
+    // Keep one read of the read bank queued, and stream a full write and then a partial write of each line
+    if (turn_read_ < 0) {
+      r.kind = kHostRd;
+      r.addr = make_addr(int(rng_.range(0, 16383)), turn_bank_, int(rng_.range(0, 15)));
+    } else {
+      r.kind = turn_partial_ ? kHostRmw : kHostWr;
+      r.addr = turn_lines_[turn_next_];
+    }
   } else if (cfg_.pattern == Pattern::kPerfRandom || cfg_.pattern == Pattern::kPerfStream ||
              cfg_.pattern == Pattern::kMaintAge || cfg_.pattern == Pattern::kFillFull ||
              cfg_.pattern == Pattern::kMaintRead || cfg_.pattern == Pattern::kMigrateBatch) {
@@ -591,6 +627,10 @@ bool Bench::make_host(int64_t t, Request& r) {
   if (slot >= 0) buf_queue_.push({t + rng_.range(0, cfg_.data_delay_max), slot});
   if (cfg_.pattern == Pattern::kDr2 && r.kind == kHostRmw) dr2_left_--;
   if (cfg_.pattern == Pattern::kDr3 && dr3_step_ > 0) dr3_step_ = dr3_step_ == 1 ? 2 : 0;
+  if (cfg_.pattern == Pattern::kUrgentTurn && r.kind != kHostRd) {
+    if (turn_partial_) turn_next_ = (turn_next_ + 1) % kTurnLines;
+    turn_partial_ = !turn_partial_;
+  }
   pin(t, r);
   return true;
 }
@@ -1243,11 +1283,15 @@ bool Bench::row_eligible(const Entry& e, int64_t t) const {
 // Tell whether a read, fill or read phase waits on this entry
 bool Bench::waited_on(const Entry& w, int64_t t) const {
   if (w.req.kind == kCbWb && rec_[t].wb_wait) return true;
+  // A forwarding read does not take the line over, so an entry queued behind it waits on the write
+  const auto behind = [&](int64_t x) {
+    return x == w.seq || (x >= 0 && entries_[x].forward != Forward::kNo && entries_[x].forward_from == w.seq);
+  };
   for (int64_t s : live_) {
     const Entry& d = entries_[s];
     if (s <= w.seq || d.forward == Forward::kMust) continue;
     const bool reads = read_only(d.req.kind) ? d.reads_issued == 0 : read_then_write(d.req.kind) && d.reads_issued == 0;
-    if (reads && (d.target_near == w.seq || d.target_far == w.seq)) return true;
+    if (reads && (behind(d.target_near) || behind(d.target_far))) return true;
   }
   return false;
 }
@@ -1306,6 +1350,43 @@ void Bench::compute_runs(int64_t t, const Outputs& o) {
   }
 
   if (r.issuable_writes >= cfg_.wr_high + 1 && r.write_ready && !r.urgent) fig_.drain_cycles++;
+
+  // Count the cycles in which an urgent read waits beside a forced turn, holding the count while no write
+  // forces the turn. Both sides are taken loosely and short gaps are bridged, so that the count is never
+  // below the scheduler's own.
+  bool urgent_read = false;
+  for (int64_t s : live_) {
+    const Entry& e = entries_[s];
+    const bool aged = (s == live_.front() && t - e.enq >= cfg_.age_cap) ||
+                      (is_maint(e.req.kind) && t - e.enq >= cfg_.maint_age_cap);
+    urgent_read = urgent_read || (aged && e.need() == Need::kRead && !either_direction_read(e.req.kind) &&
+                                  deps_done(e, t, false));
+  }
+  // Leave out the writes that an urgent head surely holds back
+  bool forced = false;
+  const int64_t head = live_.empty() ? -1 : live_.front();
+  bool head_urgent = false;
+  if (head >= 0) {
+    const Entry& h = entries_[head];
+    const Need n = h.need();
+    head_urgent = t - h.enq >= cfg_.age_cap + 2 * kShareSlack && (n == Need::kRead || n == Need::kWrite) &&
+                  ok_run(h, n, t - kOkLag, t);
+  }
+  for (int64_t s : live_) {
+    const Entry& w = entries_[s];
+    if (w.need() != Need::kWrite || !eligible(w, Need::kWrite, t, false)) continue;
+    const bool held = head >= 0 && s != head && head_urgent && entries_[head].bank() == w.bank();
+    const bool maint_aged = is_maint(w.req.kind) && t - w.enq >= cfg_.maint_age_cap;
+    forced = forced || (!held && (waited_on(w, t) || maint_aged)) || (s == head && t - w.enq >= cfg_.age_cap);
+  }
+  r.urgent_read = urgent_read;
+  r.share_wait = urgent_read && forced;
+  bool recent_read = false, recent_wait = false;
+  for (int64_t c = std::max<int64_t>(t - kShareSlack, 0); c <= t; c++) {
+    recent_read = recent_read || rec_[c].urgent_read;
+    recent_wait = recent_wait || rec_[c].share_wait;
+  }
+  share_run_ = recent_read ? share_run_ + recent_wait : 0;
 
   // Track the oldest entry once past the age cap
   urgent_seq_prev_ = urgent_seq_;
@@ -1633,7 +1714,7 @@ void Bench::process_column(int64_t t, const Outputs& o) {
       fig_.max_maint_read = std::max(fig_.max_maint_read, e.read_wait);
     }
     if (cfg_.pattern == Pattern::kMigrateBatch && batch_all_write_ >= 0 && !either_direction_read(k)) {
-      batch_plain_reads_++;
+      batch_plain_reads_ = share_run_ >= kTurnYield - kShareSlack ? 0 : batch_plain_reads_ + 1;
     }
     e.reads_issued++;
     e.last_read_issue = t;
@@ -1832,6 +1913,12 @@ void Bench::check_pick(int64_t t, const Entry& e, const Outputs& o, bool read) {
 
 // A write that a read waits on forces a turn, so plain reads stop while it can issue
 void Bench::count_turn_reads(int64_t t) {
+  // Leave out the reads of an urgent read's share, and count again for every forcing write after it
+  if (share_run_ >= kTurnYield - kShareSlack) {
+    fig_.share_reads++;
+    for (int64_t w : turn_writers_) entries_[w].turn_count = 0;
+    return;
+  }
   for (int64_t w : turn_writers_) {
     Entry& e = entries_[w];
     if (e.complete) continue;
@@ -2070,6 +2157,7 @@ void Bench::enqueue(int64_t t, const Request& r) {
   }
   if (cfg_.pattern == Pattern::kDr3 && r.addr == dr3_line_ && r.kind == kHostRd) dr3_reads_.push_back(e.seq);
   if (cfg_.pattern == Pattern::kMigrateBatch && r.kind == kMigrate) batch_set_.push_back(e.seq);
+  if (cfg_.pattern == Pattern::kUrgentTurn && r.kind == kHostRd) turn_read_ = e.seq;
 }
 
 void Bench::complete(Entry& e, int64_t t, bool decoded) {
@@ -2107,18 +2195,20 @@ void Bench::complete(Entry& e, int64_t t, bool decoded) {
 // neither stalled nor held by an older urgent entry, and check that one turn to writes serves a batch of
 // migrations once each waits on its write
 void Bench::check_maint(int64_t t) {
-  if (cfg_.pattern == Pattern::kMaintRead) {
+  if (cfg_.pattern == Pattern::kMaintRead || cfg_.pattern == Pattern::kUrgentTurn) {
+    // Forced turns to writes may hold an urgent read for kTurnYield cycles before it goes ahead of them
+    const int64_t extra = cfg_.pattern == Pattern::kUrgentTurn ? kMaintReadBound + kTurnYield : kMaintReadBound;
     for (int64_t s : live_) {
       Entry& e = entries_[s];
       if (!is_maint(e.req.kind) || e.reads_issued > 0 || e.need() != Need::kRead) continue;
       if (!eligible(e, Need::kRead, t) || stall_bank(t, e.bank()) || older_urgent_in_bank(e, t)) continue;
       e.read_wait++;
-      const int64_t bound = cfg_.maint_age_cap + kMaintReadBound;
+      const int64_t bound = cfg_.maint_age_cap + extra;
       if (e.read_wait == bound + 1) {
         fail(kBound, t,
              text("expected the read of %s seq %lld (%s) within maint_age_cap %d + %lld cycles, seen it pending",
                   kind_name(e.req.kind), (long long)s, line_text(e.req.addr).c_str(), cfg_.maint_age_cap,
-                  (long long)kMaintReadBound));
+                  (long long)extra));
       }
     }
   }
@@ -2217,6 +2307,13 @@ void Bench::cycle_checks(int64_t t, const Outputs& o) {
   }
 
   check_maint(t);
+
+  // Count the reads of the read bank that completed while the writes streamed
+  if (cfg_.pattern == Pattern::kUrgentTurn && turn_read_ >= 0 && entries_[turn_read_].complete) {
+    pass(kBound);
+    if (t < kResetCycles + cfg_.cycles) turn_reads_done_++;
+    turn_read_ = -1;
+  }
 
   // Check the directed bounds
   if (cfg_.pattern == Pattern::kDr2 && !dr2_set_.empty()) {
@@ -2583,6 +2680,13 @@ void Bench::final_checks() {
   if (cfg_.pattern == Pattern::kDr3) {
     expect(kBound, dr3_pairs_ > 0, t, [&] { return std::string("expected a finished write-and-read pair, seen none"); });
   }
+  if (cfg_.pattern == Pattern::kUrgentTurn) {
+    expect(kBound, turn_reads_done_ >= 8 && fig_.maint_reads > 0, t, [&] {
+      return text("expected at least 8 reads of b%d and a maintenance read to complete under the write stream, seen %d "
+                  "and %lld",
+                  turn_bank_, turn_reads_done_, (long long)fig_.maint_reads);
+    });
+  }
 }
 
 void Bench::run() {
@@ -2696,9 +2800,11 @@ void Bench::report() {
               (long long)fig_.aux[kRowPre], (long long)fig_.aux[kRowRefpb], (long long)fig_.aux[kRowPrea],
               (long long)fig_.aux[kRowRefab], (long long)fig_.aux[kRowPde], (long long)fig_.aux[kRowSre]);
   std::printf("  %s: longest wait %lld cycles (%lld%% of its bound), oldest entry past the cap %lld cycles, %lld plain "
-              "reads past a waited-on write, maintenance wait %lld cycles, aux wait %lld cycles\n",
+              "reads past a waited-on write, %lld plain reads in an urgent read's share, maintenance wait %lld cycles, aux "
+              "wait %lld cycles\n",
               cfg_.name.c_str(), (long long)fig_.max_wait, (long long)fig_.max_bound_use, (long long)fig_.max_oldest,
-              (long long)fig_.max_turn, (long long)fig_.max_maint_wait, (long long)fig_.max_aux_wait);
+              (long long)fig_.max_turn, (long long)fig_.share_reads, (long long)fig_.max_maint_wait,
+              (long long)fig_.max_aux_wait);
   for (int g = 0; g < kGroups; g++) {
     const bool ok = checks_[g] > 0 && fails_[g] == 0;
     std::printf("  %s %-24s %s (%lld checks, %lld failures)\n", ok ? "PASS" : "FAIL", kGroupNames[g],
@@ -2922,6 +3028,23 @@ std::vector<StreamConfig> streams(uint64_t seed) {
   sparse.cb_rate = 0;
   sparse.maint_rate = 0.01;
   sparse.hold_rate = 0.02;
+
+  // One read at a time to one bank under a stream of partial writes to other banks, each behind a full write of
+  // its line, so that a write which a read waits on can always issue
+  StreamConfig& turn = add("urgent_read_forced_turns");
+  turn.pattern = Pattern::kUrgentTurn;
+  turn.cycles = 12000;
+  turn.host_rate = 1.0;
+  turn.cb_rate = 0;
+  turn.mode = AddrMode::kUniform;
+  turn.maint_rate = 0.01;
+  turn.w_scrub = 0;
+  turn.w_migrate = 0;
+  turn.w_maint_rd = 1;
+  turn.w_maint_wr = 0;
+  turn.w_raw_rd = 0;
+  turn.w_raw_wr = 0;
+  turn.ue_first = 0.02;
   return list;
 }
 

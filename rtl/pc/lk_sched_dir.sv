@@ -23,6 +23,8 @@ module lk_sched_dir
   `include "lk_assert.svh"
 
   localparam int unsigned CNT_W = ENTRY_W + 1;
+  localparam int unsigned SHARE_W = 8;
+  localparam int unsigned WRITE_SHARE_W = 5;
 
   logic [SCHED_DEPTH-1:0] rank0, rank1, rank2, head;
   head_t head_d, head_q;
@@ -34,6 +36,8 @@ module lk_sched_dir
   logic maint_read_d, maint_read_q;
   logic migrate_open_d, migrate_open_q;
   logic force_write, force_maint, urgent_write, urgent_read;
+  logic [SHARE_W-1:0] share_d, share_q;
+  logic read_share, force_turn;
   logic mode_d, mode_q;
 
   // Find the oldest entry; ranks lag completions by one cycle, so it holds rank 0, 1 or 2
@@ -106,23 +110,29 @@ module lk_sched_dir
 
   // An urgent write, a write that a read waits on, or a maintenance write past its cap once every
   // migration waits on a write turns to writes. An urgent read turns back, and the watermarks decide
-  // otherwise. The forced turn goes ahead of an urgent read, because the forcing write lies outside the
-  // urgent bank and the urgent read is served once it has issued. Holding the maintenance turn until
-  // every migration waits on a write lets one turn serve all of them.
+  // otherwise. Holding the maintenance turn until every migration waits on a write lets one turn serve
+  // all of them.
   assign urgent_write = head_q.urgent && head_q.write_ready;
   assign urgent_read  = (head_q.urgent && head_q.read_ready) || maint_read_q;
   assign force_maint  = maint_write_q && !migrate_open_q;
   assign force_write  = urgent_write || blocking_q || force_maint;
 
+  // Give forced turns the first 32 of the cycles in which they and an urgent read wait together, and the
+  // read the next 224, so that forcing writes that keep arriving in other banks cannot hold it off. The
+  // count holds across gaps between forcing writes and clears once no urgent read waits.
+  assign share_d    = urgent_read ? share_q + SHARE_W'(force_write) : '0;
+  assign read_share = urgent_read && |share_q[SHARE_W-1:WRITE_SHARE_W];
+  assign force_turn = force_write && !read_share;
+
   always_comb begin
     mode_d = mode_q;
     if (!mode_q) begin
-      if (writes_q && (force_write || (!urgent_read && (!reads_q
+      if (writes_q && (force_turn || (!urgent_read && (!reads_q
           || host_writes_q >= CNT_W'(wr_high_i))))) begin
         mode_d = 1'b1;
       end
     end else begin
-      if (!writes_q || (!force_write && (urgent_read
+      if (!writes_q || (!force_turn && (urgent_read
           || (reads_q && host_writes_q <= CNT_W'(wr_low_i))))) begin
         mode_d = 1'b0;
       end
@@ -139,6 +149,7 @@ module lk_sched_dir
       maint_write_q  <= 1'b0;
       maint_read_q   <= 1'b0;
       migrate_open_q <= 1'b0;
+      share_q        <= '0;
       mode_q         <= 1'b0;
     end else begin
       head_q         <= head_d;
@@ -149,6 +160,7 @@ module lk_sched_dir
       maint_write_q  <= maint_write_d;
       maint_read_q   <= maint_read_d;
       migrate_open_q <= migrate_open_d;
+      share_q        <= share_d;
       mode_q         <= mode_d;
     end
   end
@@ -159,4 +171,5 @@ module lk_sched_dir
   assign write_mode_o = mode_d;
 
   `LK_ASSERT(OneHead, $onehot0(head))
+  `LK_ASSERT(ReadShareReads, read_share |-> !mode_d)
 endmodule
