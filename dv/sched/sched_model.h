@@ -177,7 +177,8 @@ enum class Pattern {
   kFillHits,
   kFreedEntry,
   kMaintRead,
-  kMigrateBatch
+  kMigrateBatch,
+  kUrgentTurn
 };
 
 struct StreamConfig {
