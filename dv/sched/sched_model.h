@@ -175,7 +175,9 @@ enum class Pattern {
   kFillFull,
   kFreedEntry,
   kMaintRead,
-  kMigrateBatch
+  kMigrateBatch,
+  kPartialChain,
+  kForwardChain
 };
 
 struct StreamConfig {

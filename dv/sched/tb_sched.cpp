@@ -92,6 +92,35 @@ constexpr int64_t kFillEnterLimit = 4;
 constexpr int kCcolLines = 64;
 constexpr int64_t kNever = INT64_MAX / 4;
 
+// A full write and then a partial write of each line in turn, one pair per period, with a read of another
+// bank queued behind the first pair. The lines of a bank share one row or take a row each.
+struct ChainEpisode {
+  int lines;
+  int banks;
+  int period;
+  bool own_rows;
+  int64_t stream;
+};
+constexpr ChainEpisode kChainEpisodes[] = {{4, 1, 8, true, 3000},    {4, 4, 8, false, 3000},
+                                           {16, 4, 12, true, 12000},  {16, 16, 6, false, 3000},
+                                           {48, 3, 7, true, 3000},    {48, 16, 8, false, 3000},
+                                           {48, 48, 10, false, 3000}};
+
+// Reads of one line at a fixed interval behind a full write of that line, with a read of another row of its
+// bank queued once the write has passed the age cap
+struct ForwardEpisode {
+  int interval;
+  int64_t victim_at;
+  int64_t stream;
+};
+constexpr ForwardEpisode kForwardEpisodes[] = {{2, 1000, 12000}, {2, 3000, 8000}};
+constexpr int64_t kForwardEarlyAt = 2;
+
+// Once a request has reached the age cap, each entry ahead of it and then the request itself take at most
+// 512 cycles as the urgent head. The margin covers the entry register, the pick and the output register.
+constexpr int64_t kHeadBound = 512;
+constexpr int64_t kHeadMargin = 8;
+
 std::string text(const char* format, ...) __attribute__((format(printf, 1, 2)));
 std::string text(const char* format, ...) {
   char buf[640];
@@ -290,6 +319,14 @@ class Bench {
   void aux_accepted(int64_t t, const AuxRequest& req);
   void take_aux_answer(int64_t t, const Outputs& o);
   void check_stage(int64_t t, const Outputs& o);
+  int episode_count() const;
+  bool episodes_finished() const;
+  void plan_episode(int64_t t);
+  void start_episode(int64_t t);
+  void finish_episode(int64_t t);
+  std::string episode_text() const;
+  void victim_read(int64_t t, const Entry& e);
+  void check_victim(int64_t t);
 
   // DUT access
   Outputs sample();
@@ -374,6 +411,28 @@ class Bench {
   int64_t batch_all_write_ = -1;
   int64_t batch_plain_reads_ = 0;
   int batches_ = 0;
+
+  // Unbounded-wait episodes, with the read whose wait is bounded (the victim)
+  int episode_ = 0;
+  int episode_phase_ = 0;  // 0 idle, 1 streaming, 2 draining
+  int64_t episode_start_ = 0;
+  int64_t episode_stop_ = 0;
+  int64_t episode_step_ = 0;
+  int episodes_done_ = 0;
+  std::vector<uint32_t> chain_lines_;
+  int chain_banks_ = 0;
+  uint32_t victim_addr_ = 0;
+  bool victim_sent_ = false;
+  int64_t victim_seq_ = -1;
+  int64_t victim_bound_ = 0;
+  int64_t victim_rd_ = -1;
+  bool victim_reported_ = false;
+  uint32_t fwd_line_ = 0;
+  uint32_t fwd_early_addr_ = 0;
+  bool fwd_early_sent_ = false;
+  int64_t next_request_ = 0;
+  int64_t fwd_write_seq_ = -1;
+  std::vector<int64_t> fwd_reads_;
 
   // Cache lookup waiting for a writeback
   bool wb_wait_ = false;
@@ -537,6 +596,7 @@ int Bench::pick_kind(std::initializer_list<std::pair<int, int>> weights) {
 }
 
 bool Bench::make_host(int64_t t, Request& r) {
+  enum { kChoiceNone, kChoiceStream, kChoiceVictim, kChoiceEarly } choice = kChoiceNone;
   r = Request{};
   r.source = kSrcHost;
   r.created = t;
@@ -566,6 +626,37 @@ bool Bench::make_host(int64_t t, Request& r) {
       if (b == bank_of(dr3_line_)) b = (b + 1) % kBanks;
       r.addr = make_addr(wide_rows_[b], b, int(rng_.range(0, 15)));
     }
+  } else if (cfg_.pattern == Pattern::kPartialChain) {
+    if (episode_phase_ != 1) return false;
+    if (episode_step_ == 2 && !victim_sent_) {
+      r.kind = kHostRd;
+      r.addr = victim_addr_;
+      choice = kChoiceVictim;
+    } else {
+      if (episode_step_ % 2 == 0 && t < next_request_) return false;
+      r.kind = episode_step_ % 2 == 0 ? kHostWr : kHostRmw;
+      r.addr = chain_lines_[(episode_step_ / 2) % int64_t(chain_lines_.size())];
+      choice = kChoiceStream;
+    }
+  } else if (cfg_.pattern == Pattern::kForwardChain) {
+    if (episode_phase_ != 1) return false;
+    r.kind = kHostRd;
+    if (episode_step_ == 0) {
+      r.kind = kHostWr;
+      r.addr = fwd_line_;
+      choice = kChoiceStream;
+    } else if (!fwd_early_sent_ && t >= episode_start_ + kForwardEarlyAt) {
+      r.addr = fwd_early_addr_;
+      choice = kChoiceEarly;
+    } else if (!victim_sent_ && t >= episode_start_ + kForwardEpisodes[episode_].victim_at) {
+      r.addr = victim_addr_;
+      choice = kChoiceVictim;
+    } else if (t >= next_request_) {
+      r.addr = fwd_line_;
+      choice = kChoiceStream;
+    } else {
+      return false;
+    }
   } else if (cfg_.pattern == Pattern::kPerfRandom || cfg_.pattern == Pattern::kPerfStream ||
              cfg_.pattern == Pattern::kMaintAge || cfg_.pattern == Pattern::kFillFull ||
              cfg_.pattern == Pattern::kMaintRead || cfg_.pattern == Pattern::kMigrateBatch) {
@@ -591,6 +682,17 @@ bool Bench::make_host(int64_t t, Request& r) {
   if (slot >= 0) buf_queue_.push({t + rng_.range(0, cfg_.data_delay_max), slot});
   if (cfg_.pattern == Pattern::kDr2 && r.kind == kHostRmw) dr2_left_--;
   if (cfg_.pattern == Pattern::kDr3 && dr3_step_ > 0) dr3_step_ = dr3_step_ == 1 ? 2 : 0;
+
+  // Advance the episode past the request just made
+  if (choice == kChoiceStream) {
+    if (cfg_.pattern == Pattern::kPartialChain && episode_step_ % 2 == 0)
+      next_request_ = t + kChainEpisodes[episode_].period;
+    if (cfg_.pattern == Pattern::kForwardChain && episode_step_ > 0)
+      next_request_ = t + kForwardEpisodes[episode_].interval;
+    episode_step_++;
+  }
+  if (choice == kChoiceVictim) victim_sent_ = true;
+  if (choice == kChoiceEarly) fwd_early_sent_ = true;
   pin(t, r);
   return true;
 }
@@ -739,6 +841,7 @@ void Bench::plan_wb_wait(int64_t t) {
 
 void Bench::plan_sources(int64_t t) {
   // Start directed episodes
+  plan_episode(t);
   if (cfg_.pattern == Pattern::kDr2 && dr2_left_ == 0 && dr2_set_.empty()) {
     bool all_free = true;
     for (int s = 0; s < kWdsSlots; s++) all_free = all_free && !slot_busy_[s];
@@ -766,6 +869,161 @@ void Bench::plan_sources(int64_t t) {
   if (!src_[kSrcCb].valid && rng_.chance(cfg_.cb_rate)) src_[kSrcCb].valid = make_cb(t, src_[kSrcCb].req);
   if (!src_[kSrcMaint].valid && rng_.chance(cfg_.maint_rate))
     src_[kSrcMaint].valid = make_maint(t, src_[kSrcMaint].req);
+}
+
+int Bench::episode_count() const {
+  if (cfg_.pattern == Pattern::kPartialChain) return int(std::size(kChainEpisodes));
+  if (cfg_.pattern == Pattern::kForwardChain) return int(std::size(kForwardEpisodes));
+  return 0;
+}
+
+bool Bench::episodes_finished() const { return episode_count() > 0 && episode_ == episode_count(); }
+
+// Stop the stream of an episode at its end, close it once the queue has drained and start the next one
+void Bench::plan_episode(int64_t t) {
+  if (episode_count() == 0) return;
+  if (episode_phase_ == 1 && t >= episode_stop_) {
+    episode_phase_ = 2;
+    std::printf("  %s: episode %d: stream stopped in cycle %lld, the read of %s %s\n", cfg_.name.c_str(), episode_,
+                (long long)t, line_text(victim_addr_).c_str(),
+                victim_rd_ >= 0 ? text("issued in cycle %lld", (long long)victim_rd_).c_str() : "still waits");
+    std::fflush(stdout);
+  }
+  if (episode_phase_ == 2 && victim_rd_ >= 0 && live_.empty() && !src_[kSrcHost].valid) {
+    finish_episode(t);
+    episode_phase_ = 0;
+    episode_++;
+  }
+  if (episode_phase_ == 0 && !episodes_finished() && live_.empty() && !src_[kSrcHost].valid) start_episode(t);
+}
+
+void Bench::start_episode(int64_t t) {
+  episode_phase_ = 1;
+  episode_start_ = t;
+  episode_step_ = 0;
+  victim_sent_ = false;
+  victim_seq_ = -1;
+  victim_rd_ = -1;
+  victim_reported_ = false;
+  if (cfg_.pattern == Pattern::kPartialChain) {
+    const ChainEpisode& ep = kChainEpisodes[episode_];
+    episode_stop_ = t + ep.stream;
+    next_request_ = t;
+
+    // Choose a bank for the read and other banks for the lines
+    const int victim_bank = int(rng_.range(0, kBanks - 1));
+    std::vector<int> banks;
+    while (int(banks.size()) < ep.banks) {
+      const int b = int(rng_.range(0, kBanks - 1));
+      if (b != victim_bank && std::find(banks.begin(), banks.end(), b) == banks.end()) banks.push_back(b);
+    }
+    std::vector<int> rows;
+    for (int k = 0; k < ep.banks; k++) rows.push_back(int(rng_.range(0, 16000)));
+    chain_lines_.clear();
+    for (int i = 0; i < ep.lines; i++) {
+      const int k = i % ep.banks, n = i / ep.banks;
+      const uint32_t addr = ep.own_rows ? make_addr(rows[k] + n, banks[k], i % 16) : make_addr(rows[k], banks[k], n % 16);
+      chain_lines_.push_back(addr);
+    }
+    chain_banks_ = ep.banks;
+    victim_addr_ = make_addr(int(rng_.range(0, 16383)), victim_bank, int(rng_.range(0, 15)));
+    std::printf("  %s: episode %d from cycle %lld: a full and a partial write every %d cycles to %d lines on %d banks "
+                "in turn (%s) for %lld cycles, and a read of %s behind the first pair\n",
+                cfg_.name.c_str(), episode_, (long long)t, ep.period, ep.lines, ep.banks,
+                ep.own_rows ? "a row for each line" : "one row for each bank", (long long)ep.stream,
+                line_text(victim_addr_).c_str());
+  } else {
+    const ForwardEpisode& ep = kForwardEpisodes[episode_];
+    episode_stop_ = t + ep.stream;
+
+    // Use bank 5 row 100 first, then a random bank
+    const int bank = episode_ == 0 ? 5 : int(rng_.range(0, kBanks - 1));
+    const int row = episode_ == 0 ? 100 : int(rng_.range(0, 16000));
+    fwd_line_ = make_addr(row, bank, 3);
+    fwd_early_addr_ = make_addr(row + 100, bank, 3);
+    victim_addr_ = make_addr(row + 200, bank, 9);
+    fwd_early_sent_ = false;
+    next_request_ = t + kForwardEarlyAt;
+    fwd_write_seq_ = -1;
+    fwd_reads_.clear();
+    std::printf("  %s: episode %d from cycle %lld: a full write of %s, reads of that line every %d cycles for %lld "
+                "cycles, and a read of %s after %lld cycles\n",
+                cfg_.name.c_str(), episode_, (long long)t, line_text(fwd_line_).c_str(), ep.interval,
+                (long long)ep.stream, line_text(victim_addr_).c_str(), (long long)ep.victim_at);
+  }
+  std::fflush(stdout);
+}
+
+// Check that every read of the forwarding line returned the write's data, and count how it was answered
+void Bench::finish_episode(int64_t t) {
+  episodes_done_++;
+  if (cfg_.pattern != Pattern::kForwardChain) return;
+  expect(kOrder, fwd_write_seq_ >= 0 && !fwd_reads_.empty(), t, [&] {
+    return text("expected a full write of %s and reads of it in episode %d, seen %s write and %zu reads",
+                line_text(fwd_line_).c_str(), episode_, fwd_write_seq_ >= 0 ? "its" : "no", fwd_reads_.size());
+  });
+  if (fwd_write_seq_ < 0) return;
+  const int64_t version = entries_[fwd_write_seq_].new_version;
+  int64_t forwarded = 0, from_dram = 0, matched = 0;
+  for (int64_t s : fwd_reads_) {
+    const Entry& e = entries_[s];
+    if (e.reads_issued == 0) forwarded++;
+    else from_dram++;
+    const bool ok = e.complete && e.expect_version == version && e.observed == version;
+    if (ok) matched++;
+    expect(kOrder, ok, t, [&] {
+      return text("expected host read seq %lld of %s to return version %lld of write seq %lld, seen version %lld%s",
+                  (long long)s, line_text(e.req.addr).c_str(), (long long)version, (long long)fwd_write_seq_,
+                  (long long)e.observed, e.complete ? "" : " and the read still queued");
+    });
+  }
+  std::printf("  %s: episode %d: %zu reads of %s, %lld forwarded and %lld read from DRAM, %lld of them returned "
+              "version %lld of the write\n",
+              cfg_.name.c_str(), episode_, fwd_reads_.size(), line_text(fwd_line_).c_str(), (long long)forwarded,
+              (long long)from_dram, (long long)matched, (long long)version);
+  std::fflush(stdout);
+}
+
+std::string Bench::episode_text() const {
+  if (cfg_.pattern == Pattern::kPartialChain)
+    return text("partial writes of %zu lines on %d banks", chain_lines_.size(), chain_banks_);
+  return text("reads of %s every %d cycles", line_text(fwd_line_).c_str(), kForwardEpisodes[episode_].interval);
+}
+
+// Bound the victim's RD by the age cap and one urgent head's worst case for each entry ahead and its own
+void Bench::victim_read(int64_t t, const Entry& e) {
+  victim_rd_ = t;
+  const int64_t wait = t - e.enq;
+  const std::string when = episode_phase_ == 1 ? std::string("while the stream ran")
+                                               : text("%lld cycles after the stream stopped", (long long)(t - episode_stop_));
+  std::printf("  %s: episode %d: the read of %s (seq %lld, %d entries ahead) issued RD %lld cycles after its entry, "
+              "%s its bound of %lld, %s\n",
+              cfg_.name.c_str(), episode_, line_text(e.req.addr).c_str(), (long long)e.seq, e.older_at_enq,
+              (long long)wait, wait <= victim_bound_ ? "within" : "past", (long long)victim_bound_, when.c_str());
+  std::fflush(stdout);
+  if (wait <= victim_bound_) {
+    pass(kBound);
+  } else if (!victim_reported_) {
+    victim_reported_ = true;
+    fail(kBound, t,
+         text("expected the RD of host read seq %lld (%s) within %lld cycles of its entry, seen it after %lld cycles "
+              "behind %s",
+              (long long)e.seq, line_text(e.req.addr).c_str(), (long long)victim_bound_, (long long)wait,
+              episode_text().c_str()));
+  }
+}
+
+void Bench::check_victim(int64_t t) {
+  if (victim_seq_ < 0 || victim_rd_ >= 0 || victim_reported_) return;
+  const Entry& e = entries_[victim_seq_];
+  if (t - e.enq <= victim_bound_) return;
+  victim_reported_ = true;
+  fail(kBound, t,
+       text("expected the RD of host read seq %lld (%s, %d entries ahead at its entry) within age_cap %d + %lld x %d + "
+            "%lld = %lld cycles, seen it pending while %s %s",
+            (long long)e.seq, line_text(e.req.addr).c_str(), e.older_at_enq, cfg_.age_cap, (long long)kHeadBound,
+            e.older_at_enq + 1, (long long)kHeadMargin, (long long)victim_bound_, episode_text().c_str(),
+            episode_phase_ == 1 ? "go on" : "drain"));
 }
 
 // Present the fills and writebacks of the lines ahead of other check-column requests, also while the
@@ -1627,6 +1885,7 @@ void Bench::process_column(int64_t t, const Outputs& o) {
       pass(kRetry);
       fig_.repeats++;
     }
+    if (e.seq == victim_seq_ && e.reads_issued == 0) victim_read(t, e);
     if (is_maint(k) && e.reads_issued == 0) {
       e.first_read = t;
       fig_.maint_reads++;
@@ -2070,6 +2329,14 @@ void Bench::enqueue(int64_t t, const Request& r) {
   }
   if (cfg_.pattern == Pattern::kDr3 && r.addr == dr3_line_ && r.kind == kHostRd) dr3_reads_.push_back(e.seq);
   if (cfg_.pattern == Pattern::kMigrateBatch && r.kind == kMigrate) batch_set_.push_back(e.seq);
+  if (episode_count() > 0 && victim_sent_ && victim_seq_ < 0 && r.kind == kHostRd && r.addr == victim_addr_) {
+    victim_seq_ = e.seq;
+    victim_bound_ = cfg_.age_cap + kHeadBound * (e.older_at_enq + 1) + kHeadMargin;
+  }
+  if (cfg_.pattern == Pattern::kForwardChain && r.addr == fwd_line_ && episode_phase_ > 0) {
+    if (r.kind == kHostWr) fwd_write_seq_ = e.seq;
+    if (r.kind == kHostRd) fwd_reads_.push_back(e.seq);
+  }
 }
 
 void Bench::complete(Entry& e, int64_t t, bool decoded) {
@@ -2217,6 +2484,7 @@ void Bench::cycle_checks(int64_t t, const Outputs& o) {
   }
 
   check_maint(t);
+  check_victim(t);
 
   // Check the directed bounds
   if (cfg_.pattern == Pattern::kDr2 && !dr2_set_.empty()) {
@@ -2583,6 +2851,9 @@ void Bench::final_checks() {
   if (cfg_.pattern == Pattern::kDr3) {
     expect(kBound, dr3_pairs_ > 0, t, [&] { return std::string("expected a finished write-and-read pair, seen none"); });
   }
+  if (episode_count() > 0) {
+    expect(kBound, episodes_done_ > 0, t, [&] { return std::string("expected a finished episode, seen none"); });
+  }
 }
 
 void Bench::run() {
@@ -2626,7 +2897,7 @@ void Bench::run() {
 
   const int64_t end = kResetCycles + cfg_.cycles;
   int64_t next_progress = kResetCycles + 5000;
-  while (now_ < end) {
+  while (now_ < end && !episodes_finished()) {
     cycle(true);
     if (now_ >= next_progress) {
       std::printf("  %s: cycle %lld, %zu entries, %lld columns, %lld failures so far\n", cfg_.name.c_str(),
@@ -2922,6 +3193,32 @@ std::vector<StreamConfig> streams(uint64_t seed) {
   sparse.cb_rate = 0;
   sparse.maint_rate = 0.01;
   sparse.hold_rate = 0.02;
+
+  // A read of another bank passes the age cap while partial writes, each queued behind a full write of its
+  // line, keep the scheduler turned to writes
+  StreamConfig& partial = add("urgent_read_under_partial_write_stream");
+  partial.pattern = Pattern::kPartialChain;
+  partial.cycles = 40000;
+  partial.mode = AddrMode::kUniform;
+  partial.host_rate = 1.0;
+  partial.cb_rate = 0;
+  partial.maint_rate = 0;
+  partial.ue_first = 0;
+  partial.ue_second = 0;
+  partial.data_delay_max = 2;
+
+  // A read of another row waits behind a full write of its bank that a read of the write's line every two
+  // cycles keeps forwarding from
+  StreamConfig& forward = add("read_behind_forward_stream");
+  forward.pattern = Pattern::kForwardChain;
+  forward.cycles = 30000;
+  forward.mode = AddrMode::kUniform;
+  forward.host_rate = 1.0;
+  forward.cb_rate = 0;
+  forward.maint_rate = 0;
+  forward.ue_first = 0;
+  forward.ue_second = 0;
+  forward.data_delay_max = 2;
   return list;
 }
 
