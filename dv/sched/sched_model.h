@@ -178,7 +178,9 @@ enum class Pattern {
   kFreedEntry,
   kMaintRead,
   kMigrateBatch,
-  kUrgentTurn
+  kUrgentTurn,
+  kPartialChain,
+  kForwardChain
 };
 
 struct StreamConfig {
