@@ -316,7 +316,8 @@ Hazards and completion
 
 On entry, the line address is compared with every valid entry, and the new entry is resolved against the
 youngest older entry of the same line only. A host read behind a host write of the full line is answered
-from the WDS by a forward and never reaches DRAM. Any other request waits until that entry completes. A
+from the WDS by a forward and never reaches DRAM, unless that write is the urgent head in the read's
+handshake cycle (see Read and write direction). Any other request waits until that entry completes. A
 write or read-modify-write entry completes when its WR issues, and a host read completes when its data
 has decoded without an uncorrectable error or on its second attempt. A scrub that found nothing to
 correct completes when it decides not to write.
@@ -328,7 +329,8 @@ host read whose full write is picked (its WR on ``col_cmd_o`` one cycle later) i
 or in the cycle after therefore goes to DRAM after the write, which returns the same data. A full write
 picked later forwards to the read. Maintenance write data is written into the merge buffer in the cycle the
 request is accepted, so maintenance writes are ready at enqueue, and only host writes wait for
-``buf_ready``.
+``buf_ready``. A read that waits for an urgent full write becomes the tail, and later reads of the line wait
+for it.
 
 A scrub whose read is uncorrectable is read once more. When the second read is also uncorrectable the
 scrub completes without writing, because a later read returns SLVERR anyway and a transient fault must not
@@ -384,15 +386,24 @@ Read and write direction
 The scheduler is in read mode or in write mode. Read mode issues reads only. Write mode issues writes and
 the reads that may go in either direction, which are check-column fills and the read phases of partial
 writes, scrubs and migrations. A write counts as issuable when its entry is resolved, waits on no other
-entry, has finished any read phase, and for a host write holds its data and owes no forward. The oldest
-entry is urgent once its age reaches ``AGE_CAP``, whatever its kind. Maintenance entries have a shorter cap
-of their own as well (see Maintenance cap). The direction follows these rules in order:
+entry, has finished any read phase, and for a host write holds its data and owes no forward. The oldest entry
+is urgent once its age reaches ``AGE_CAP``, whatever its kind, unless its next column waits for its check
+column (see Check-column traffic), in which case an entry stands in for it as the urgent entry. Younger
+entries of the urgent entry's bank take no row or column command until it has issued. Maintenance entries
+have a shorter cap of their own as well (see Maintenance cap).
 
-#. An urgent write at the head of the queue, an issuable write that a read waits on, or an issuable
-   maintenance write past its cap while every migration entry waits on a write, turns the scheduler to
-   writes, and it stays on writes while such a write remains.
-#. Otherwise an urgent read at the head, or an issuable plain maintenance read past its cap, turns it to
-   reads.
+A host read whose handshake comes while a full write of its line is the urgent head is not forwarded. It
+waits for the WR and then reads DRAM, so the write owes only the forwards that it took before, and once
+they have issued it turns the scheduler to writes by rule 1.
+
+The direction follows these rules in order:
+
+#. An urgent write, an issuable write that a read waits on, or an issuable maintenance write past its cap
+   while every migration entry waits on a write, turns the scheduler to writes, and it stays on writes
+   while such a write remains. While an urgent read waits as well, this rule holds for the first 32 of the
+   cycles in which both wait, and rule 2 then holds for the next 224. The count restarts once no urgent
+   read waits.
+#. Otherwise an urgent read, or an issuable plain maintenance read past its cap, turns it to reads.
 #. Otherwise it turns to writes when no plain read can issue or when the issuable host writes and
    maintenance writes past their cap reach ``WR_HIGH``, and back to reads when no write can issue, or when
    a plain read can issue and those writes have fallen to ``WR_LOW``.
@@ -404,9 +415,10 @@ write held back by an urgent older entry of its own bank forces no turn.
 
 The direction turns in the third cycle after the waiting read's handshake, or in the cycle after the write
 becomes issuable, whichever is later, and the pick takes only write-mode candidates from the cycle after the
-turn. Counted from the later of those two events, at most four plain reads issue before the turn. The
-scheduler testbench checks this count for every forcing write, and restarts it when the write stops being
-issuable (for example while its bank is refreshed).
+turn. Counted from the later of those two events, at most four plain reads issue before the turn, leaving
+out those that issue while an urgent read holds the scheduler on reads. The scheduler testbench checks this count for every
+forcing write, and restarts it when the write stops being issuable (for example while its bank is
+refreshed).
 
 Maintenance cap
 ~~~~~~~~~~~~~~~
@@ -472,7 +484,12 @@ fill's final decode. A read that waits for ``read_ok`` is not waiting on an entr
 
 The oldest entry does not become urgent while the flag that its next column needs is low. Its urgency
 would stop the fills queued in its bank, and once those fills hold all 4 reserved entries, the fill that
-the oldest entry waits for could never enter.
+the oldest entry waits for could never enter. The oldest fill or writeback that still needs its column
+stands in for it instead, from the cycle after the oldest entry passes ``AGE_CAP``. Each cycle the stand-in
+moves on to the entry that it waits on, if any, so the urgent entry never waits on a younger entry of its
+own bank that it holds back, and it stays the stand-in until it leaves the queue. A stand-in that waits, or
+that an urgent maintenance read of its bank holds back, is not urgent. Only entries younger than the
+urgent entry are held back in its bank.
 
 The cycles below are counted from the scheduler's ports, with the column command on ``col_cmd_o`` in
 cycle t.

@@ -190,7 +190,7 @@ Completion bound
 ~~~~~~~~~~~~~~~~
 
 When the manager keeps RREADY and BREADY high, every read burst returns its last beat and every write
-burst its B within the sum below, except in the three cases listed at the end of this section. The count
+burst its B within the sum below. The count
 starts at the latest of the burst's address handshake, the completion of the older bursts that it must
 follow (same ID on the same port), and for a write its last W beat. A beat is outstanding from its burst's
 address handshake until it returns on R, or for a write until the burst's B. The burst's PCs are the PCs
@@ -248,7 +248,8 @@ credit to return. The writes that hold the credits are ahead of it and counted, 
 that pass it meanwhile are among the at most 63 entries that its PC can hold ahead of it on arrival.
 
 The PC's input queue is in order, and the oldest entry of its scheduler becomes urgent once it has been
-queued for ``SCHED_CFG.AGE_CAP`` (256) cycles. From then on every entry ahead of a request is served one
+queued for ``SCHED_CFG.AGE_CAP`` (256) cycles. An oldest entry that waits for its check column has its
+fill or writeback made urgent in its place. From then on every entry ahead of a request is served one
 after the other at worst, each as an urgent head, which takes at most the cycles below on its bank.
 
 .. list-table::
@@ -264,6 +265,10 @@ after the other at worst, each as an urgent head, which takes at most the cycles
      - 22
    * - Turn of direction (WL + 2 + tWTR_L)
      - 10
+   * - Forced turns to writes ahead of an urgent read (microarchitecture chapter, Read and write direction)
+     - 32
+   * - Forwards that a full write owes when it becomes urgent, one per cycle
+     - 63
    * - RD to its decode (RL and the capture and decode stages)
      - 16
    * - Write phase of a partial write after its decode
@@ -275,11 +280,11 @@ after the other at worst, each as an urgent head, which takes at most the cycles
    * - REFPB of its own bank (tRFCpb and a PRE)
      - 103
    * - Sum
-     - 348
+     - 443
 
 A SID has 16 banks, and the REFPBs of the other 15 delay row commands by tRREFD (4) each. At the 4x rate
-each bank is refreshed every tREFI / 4 (468) cycles, so they take 60 of every 468 cycles, and 348 cycles
-of work take at most 400, within the 512 of each beat ahead. The base covers the age cap, the path
+each bank is refreshed every tREFI / 4 (468) cycles, so they take 60 of every 468 cycles, and 443 cycles
+of work take at most 509, within the 512 of each beat ahead. The base covers the age cap, the path
 through the units, a bank that owes 8 refreshes, and the turn and pipeline stages at the start and end of
 the burst.
 
@@ -292,29 +297,6 @@ reaches its safe point within 4,096 cycles. Only the last four terms grow while 
 are driven by the PHY and timing applies by software, maintenance requests are spaced by the cap, and the
 bursts ahead of a read on R are limited by the round robin, so a burst that keeps waiting while others are
 served exceeds the bound.
-
-The bound does not hold in three cases, in which the design lets a request wait for as long as other
-traffic of the kind below keeps arriving, or longer than the terms above allow.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Why the request waits
-   * - Reads of one line arrive every two cycles or faster while a full write of that line is queued
-     - Each read forwards from the write, and the write cannot issue while a forward is owed. Once the write
-       is the urgent head, every younger request of its bank waits with it
-   * - Partial writes to other banks of the PC arrive in a steady stream, each queued behind an earlier
-       write of its own line
-     - A write that a request starting with a read waits on turns the PC to writes ahead of an urgent read
-       in another bank (microarchitecture chapter, Read and write direction). The partial writes' read
-       phases may issue in write mode, so nothing piles up and the turns go on. This was shown on the
-       scheduler alone; traffic from the ports has not reproduced it, because the PC then serves the writes
-       in batches and turns to reads between them
-   * - Row hits stream to the bank of a check-column fill that a degraded head waits for
-     - The head is not urgent while its check column is not ready, and its younger fill has no age
-       protection. The fill issues once its bank's refresh debt reaches 8, up to 8 x tREFI (14,976)
-       cycles at the 1x rate
 
 A read that meets its PC in power-down or self-refresh has a tighter bound, stated against A. A is the
 latency, from the AR handshake to the last beat, of the same burst sent to a closed bank of an active PC

@@ -19,6 +19,7 @@ Resolution at enqueue
 On entry the line address is compared with every valid entry, and the new entry is resolved against the youngest older entry of the same line only:
 
 * A read behind a full-line host write is answered from the write-data store and never reaches DRAM. It takes no entry and no pin.
+* A read whose handshake comes while that write is the oldest entry and urgent waits for its WR instead and then reads DRAM, so that reads of the line cannot hold the write back.
 * A read behind anything else waits until that entry completes.
 * A write, a partial write, a scrub or a migration entry waits until that entry completes.
 

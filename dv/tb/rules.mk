@@ -66,7 +66,7 @@ TB_FULL_TESTS += bound_one_bank_load:1 bound_wrap_update_stall:1 bound_behind_lo
 # Random probe of the completion bound
 TB_REDUCED_TESTS += bound_random:1
 TB_FULL_TESTS += bound_random:1
-# Exceptions of the completion bound, driven from the AXI ports
+# Completion bound under a forwarding stream, partial writes behind writes and row hits ahead of a fill
 TB_REDUCED_TESTS += bound_forward_chain:1 bound_partial_write_chain:1 bound_degraded_fill_stream:1
 
 tb_name = $(word 1,$(subst :, ,$(1)))

@@ -1,4 +1,4 @@
-// Completion-bound exception tests
+// Completion-bound tests under forwarding, partial-write and check-column fill streams
 #include <algorithm>
 #include <cstdio>
 #include <memory>

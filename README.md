@@ -300,7 +300,7 @@ Unit runs (default mapping, after floorplan) that the whole run does not show se
 | `lk_sched_select` | 82,875 / 66,235 | +642.0 ps / +479.9 ps | `make synth-lk_sched_select` |
 | `lk_sched_pick` | 44,447 / 28,420 | -162.4 ps / -156.4 ps, `entry_i` to `forward_done_o`, port to port | `syn/synth.sh lk_sched_pick` |
 | `lk_pc_host_in` | 25,175 / 4,747 (registers 4,287 / 501), macros 32 / 34 | | `make synth-lk_pc_host_in` |
-| `lk_xbar` with the spill store (2 x 2) | 12,363 / 23,805, 0 / 4 macros | +662.4 ps / +623.8 ps, +734.4 ps at BC | `syn/synth.sh lk_xbar NUM_PORTS=2 NUM_PCS=2` |
+| `lk_xbar` with the spill store and the declined-grant and write-credit rules (2 x 2) | 12,363 / 23,977, 0 / 4 macros | +662.4 ps / +653.3 ps, +745.1 ps at BC | `syn/synth.sh lk_xbar NUM_PORTS=2 NUM_PCS=2` |
 | `lk_ras_migrate` | 1,318 / 1,622 (the paced walk's lead counter) | +788 ps / +700.5 ps, `pace_i` to `lead_q` | `make synth-lk_ras_migrate` |
 | `lk_defect_march_store` | 29,125 / 26,196 | +102.5 ps / +807.8 ps | `make synth-lk_defect_march_store` |
 | `lk_defect_march` | 74,226 / 71,775 | +366.6 ps / +19.1 ps, `u_store.s1_match_q` to `u_store.s2_idx_q` | `make synth-lk_defect_march` |
@@ -410,7 +410,6 @@ partition table have not been laid out.
 | Files past the split size | `lk_ras.sv` (617 lines) and `lk_defect_core.sv` (610) are past 600 lines, but neither has more than 453 lines of logic, the second being mostly ports and instance wiring. `lk_pc.sv` has 715 lines, about 200 of them declarations. |
 | The defect unit carries its own check-column encoder and decoder | The maintenance path has no check-column mode, so `lk_defect_xfer` encodes and decodes the erasure lists itself. A check-column mode in the PC would save that area. |
 | The completion-bound check of the testbench is stricter in places | The harness checks each burst twice: from the interface chapter's start with the chapter's terms, and from a start that is never later (a read's AR handshake, and for a write the earlier of the chapter's start and the later of its AW handshake and last W beat), with the counts taken at that start. It counts maintenance requests from the reads and writes it sees at the PHY slots and cannot tell a host write whose beats arrived before its AW from a maintenance write, so such writes can loosen a bound by 64 cycles each. |
-| The completion bound has three exceptions, faults of the design | The interface chapter (Completion bound) derives its terms from the rules of the port, the switch and the scheduler, and lists three cases in which a request can wait without limit or past the terms, which a review of the RTL against that derivation found with directed probes of the scheduler alone. Reads of one line every two cycles keep forwarding from a queued full write, which cannot issue meanwhile and, as urgent head, holds its bank: `bound_forward_chain` (listed in `dv/known_failures.txt`) sends such reads for about 29,000 cycles, and a read of another row of that bank, handshake at cycle 1,085, completes after 29,084 cycles against its bound of 21,178, once the reads stop. A degraded head is not urgent while its check column is not ready, so row hits in its younger fill's bank hold the fill off until that bank's refresh debt reaches 8, up to 14,976 cycles at the 1x rate: in `bound_degraded_fill_stream` (listed) a single read of a degraded line takes 15,195 cycles against 13,056. Partial writes to other banks, each queued behind an earlier write of its line, kept the scheduler alone turned to writes ahead of an urgent read until the stream stopped (16 lines in turn), but `bound_partial_write_chain` has not reproduced it from the ports, with 4 to 48 lines on 1 to 16 banks: the PC serves the writes in batches and turns to reads between them, and the read waits at most 430 cycles. Each needs a change of the RTL, which was not made. The earlier example of the forced turn, partial writes each followed by a read of its line, is bounded: `bound_forced_turns` measured the urgent read at 303 to 346 cycles behind streams of 10,000 and 40,000 cycles. |
 | The completion bound is loose under load | The chapter's bound counts every beat outstanding at a burst's start on its PCs, and each beat of its own port once more for each of `NUM_PORTS` x `NUM_PCS` - 1 lines of other ports, because only first-iteration accepts move the switch's pointers. Under load the bounds reach hundreds of thousands to millions of cycles (20,094,901 in `update_stall_long_bursts`), so the check there finds only gross stalls. `bound_random` sends a few bursts to idle ports before flooding them to get bounds near 17,000 cycles; its highest share of a bound was 3.8% in the reduced build and 0.4% in the full build (seeds 1 to 8 and 1 to 2). |
 | Accepted bursts to other PCs wait on a stalled PC's lines in the port's buffers | The switch no longer holds a port's lines for one PC behind another PC's full VOQ (`update_stall_other_pcs`), but the port's 64 reorder-buffer slots and 64 write-data entries are shared by every PC, and R carries one burst at a time. The completion bound counts this wait: a burst's PCs include those of its port's other outstanding bursts in the same direction, with their PHY update requests. `update_stall_long_bursts` (reduced build, seed 1, listed in `dv/known_failures.txt`) keeps 64 reads and 32 writes of 2 to 64 lines outstanding per port while PC 0 takes 32 PHY updates back to back. No burst passes its bound (longest 45,709 cycles against 20,094,901), but the test's own progress check, 8 completions per port to PC 1 in each half of the stall, fails with 0 to 4, because the buffers are held by bursts to PC 0. An attempt that promised buffer space before ARREADY and AWREADY was not kept, because a 64-line burst then cannot be accepted while a stalled PC holds any entry and the progress check still failed. Meeting the check needs larger port buffers or read interleaving, which the Ordering section rules out. |
 | Two reduced tests run near the test time limit on a loaded machine | `ecc_reset_degraded` now runs the boot flow's zero fill after each reset, as the Inline ECC chapter asks, and takes about 1.57 million cycles; `order_reclaim_at_writeback` sweeps its delay in steps of one cycle and takes about 1.29 million. In the last clean-clone CI run, beside other builds, they took 1,692 s and 1,322 s of wall time (738 and 566 CPU seconds) against the 1,800 s limit per test run (`TB_RUN_LIMIT`). A time-out counts as a failure. |
