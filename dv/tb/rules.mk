@@ -1,7 +1,7 @@
 # Top-level testbench
 TB_CXX_SRC := $(addprefix dv/tb/,tb_main.cpp env.cpp tests.cpp tests_power.cpp tests_ecc.cpp tests_boot.cpp \
   tests_migrate.cpp tests_cache.cpp tests_perf.cpp tests_stall.cpp tests_bound.cpp tests_bound_random.cpp \
-  tests_bound_faults.cpp timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp fcov.cpp) \
+  tests_bound_faults.cpp tests_bound_switch.cpp timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp fcov.cpp) \
   dv/model/ols_codec.cpp \
   dv/model/ols_select.cpp dv/model/defect_map.cpp
 TB_MODEL_SRC := $(addprefix dv/tb/,selftest.cpp timing_check.cpp stack.cpp ref_model.cpp axi_master.cpp fcov.cpp) \
@@ -68,6 +68,9 @@ TB_REDUCED_TESTS += bound_random:1
 TB_FULL_TESTS += bound_random:1
 # Completion bound under a forwarding stream, partial writes behind writes and row hits ahead of a fill
 TB_REDUCED_TESTS += bound_forward_chain:1 bound_partial_write_chain:1 bound_degraded_fill_stream:1
+# Switch patterns from the ports: scarce write credits under other ports' reads and writes, declined grants
+TB_REDUCED_TESTS += bound_declined_grant:1
+TB_FULL_TESTS += bound_write_credit_sweep:1 bound_declined_grant:1
 
 tb_name = $(word 1,$(subst :, ,$(1)))
 tb_seed = $(word 2,$(subst :, ,$(1)))

@@ -263,7 +263,12 @@ random for classes 2 and 3. The activates that the fills add (a fill opens a car
 neighbouring bank group, and 4 activates fit in tFAW) set the bound that classes 2 and 3 now meet.
 
 Synthesis on ASAP7 at 480 MHz (`make synth`, full build, nested blocks with the ABC area script, after
-floorplan), run on the RTL of this state. Cells are counted per instance, and a block used eight times
+floorplan), run on the RTL of this state except `lk_xbar` and `lk_sched`, whose rows are from the RTL
+before the switch's declined-grant and write-credit rules and the scheduler's forwarding, stand-in and
+forced-turn rules. The whole run was not repeated for them. Unit runs of `lk_xbar` at 8 x 8 with the
+default mapping (`syn/synth.sh lk_xbar`) give 238,624 cells and +119.1 ps at WC (+552.7 ps at BC) for this
+state, against 237,133 cells and +124.4 ps (+565.8 ps) for the RTL before those rules, on the path from
+`req_i` to `wr_credit_q`. Cells are counted per instance, and a block used eight times
 counts eight times in the whole. Hold slack is taken before clock-tree synthesis with ideal clocks and
 unbuffered inputs, and is repaired at placement. Recovery and removal are timed on every asynchronous
 clear.
@@ -297,7 +302,7 @@ Unit runs (default mapping, after floorplan) that the whole run does not show se
 
 | Unit | Cells before / after | Setup WNS at WC, before / after | Source |
 | --- | --- | --- | --- |
-| `lk_sched_select` | 82,875 / 66,235 | +642.0 ps / +479.9 ps | `make synth-lk_sched_select` |
+| `lk_sched_select` | 82,875 / 65,439 | +642.0 ps / +462.5 ps, `urgent_idx_i` to `col_sel_o` | `make synth-lk_sched_select` |
 | `lk_sched_pick` | 44,447 / 28,420 | -162.4 ps / -156.4 ps, `entry_i` to `forward_done_o`, port to port | `syn/synth.sh lk_sched_pick` |
 | `lk_pc_host_in` | 25,175 / 4,747 (registers 4,287 / 501), macros 32 / 34 | | `make synth-lk_pc_host_in` |
 | `lk_xbar` with the spill store and the declined-grant and write-credit rules (2 x 2) | 12,363 / 23,977, 0 / 4 macros | +662.4 ps / +653.3 ps, +745.1 ps at BC | `syn/synth.sh lk_xbar NUM_PORTS=2 NUM_PCS=2` |
@@ -410,7 +415,7 @@ partition table have not been laid out.
 | Files past the split size | `lk_ras.sv` (617 lines) and `lk_defect_core.sv` (610) are past 600 lines, but neither has more than 453 lines of logic, the second being mostly ports and instance wiring. `lk_pc.sv` has 715 lines, about 200 of them declarations. |
 | The defect unit carries its own check-column encoder and decoder | The maintenance path has no check-column mode, so `lk_defect_xfer` encodes and decodes the erasure lists itself. A check-column mode in the PC would save that area. |
 | The completion-bound check of the testbench is stricter in places | The harness checks each burst twice: from the interface chapter's start with the chapter's terms, and from a start that is never later (a read's AR handshake, and for a write the earlier of the chapter's start and the later of its AW handshake and last W beat), with the counts taken at that start. It counts maintenance requests from the reads and writes it sees at the PHY slots and cannot tell a host write whose beats arrived before its AW from a maintenance write, so such writes can loosen a bound by 64 cycles each. |
-| The completion bound is loose under load | The chapter's bound counts every beat outstanding at a burst's start on its PCs, and each beat of its own port once more for each of `NUM_PORTS` x `NUM_PCS` - 1 lines of other ports, because only first-iteration accepts move the switch's pointers. Under load the bounds reach hundreds of thousands to millions of cycles (20,094,901 in `update_stall_long_bursts`), so the check there finds only gross stalls. `bound_random` sends a few bursts to idle ports before flooding them to get bounds near 17,000 cycles; its highest share of a bound was 3.8% in the reduced build and 0.4% in the full build (seeds 1 to 8 and 1 to 2). |
+| The completion bound is loose under load | The chapter's bound counts every beat outstanding at a burst's start on its PCs, and each beat of its own port once more for each of `NUM_PORTS` x `NUM_PCS` - 1 lines of other ports, which the switch can let through ahead of each line of a port while grants to it are declined (interface chapter, Completion bound). Under load the bounds reach hundreds of thousands to millions of cycles (20,094,901 in `update_stall_long_bursts`), so the check there finds only gross stalls. `bound_random` sends a few bursts to idle ports before flooding them to get bounds near 17,000 cycles; its highest share of a bound was 3.8% in the reduced build and 0.4% in the full build (seeds 1 to 8 and 1 to 2). |
 | Accepted bursts to other PCs wait on a stalled PC's lines in the port's buffers | The switch no longer holds a port's lines for one PC behind another PC's full VOQ (`update_stall_other_pcs`), but the port's 64 reorder-buffer slots and 64 write-data entries are shared by every PC, and R carries one burst at a time. The completion bound counts this wait: a burst's PCs include those of its port's other outstanding bursts in the same direction, with their PHY update requests. `update_stall_long_bursts` (reduced build, seed 1, listed in `dv/known_failures.txt`) keeps 64 reads and 32 writes of 2 to 64 lines outstanding per port while PC 0 takes 32 PHY updates back to back. No burst passes its bound (longest 45,709 cycles against 20,094,901), but the test's own progress check, 8 completions per port to PC 1 in each half of the stall, fails with 0 to 4, because the buffers are held by bursts to PC 0. An attempt that promised buffer space before ARREADY and AWREADY was not kept, because a 64-line burst then cannot be accepted while a stalled PC holds any entry and the progress check still failed. Meeting the check needs larger port buffers or read interleaving, which the Ordering section rules out. |
 | Two reduced tests run near the test time limit on a loaded machine | `ecc_reset_degraded` now runs the boot flow's zero fill after each reset, as the Inline ECC chapter asks, and takes about 1.57 million cycles; `order_reclaim_at_writeback` sweeps its delay in steps of one cycle and takes about 1.29 million. In the last clean-clone CI run, beside other builds, they took 1,692 s and 1,322 s of wall time (738 and 566 CPU seconds) against the 1,800 s limit per test run (`TB_RUN_LIMIT`). A time-out counts as a failure. |
 | The switch bench's wait check from entry fails | `test-front-xbar-wait` keeps the switch bench's check that no line waits more than 2 x ports x PCs (128) cycles from the cycle the switch takes it to its grant under uniform saturation, and measures 613 cycles. The limit assumed at most 8 lines ahead of a line, the depth of a VOQ. With the spill store a port can hold up to 127 lines in the switch, so a line waits there behind its port's older lines for the same PC, where it used to wait at the port's output and hold every younger line of the port. `test-front-xbar` checks instead that a line waits at most the same 128 cycles from the cycle it becomes the oldest of its port for its PC (16 measured). Listed in `dv/known_failures.txt`. |
