@@ -88,6 +88,7 @@ module lk_sched
   logic  [NUM_BANKS-1:0][ROW_W-1:0] bank_row;
   logic                             urgent;
   logic  [  ENTRY_W-1:0]            urgent_idx;
+  logic  [  ENTRY_W-1:0]            urgent_rank;
   bank_t                            urgent_bank;
   logic                             write_mode;
 
@@ -246,6 +247,7 @@ module lk_sched
       .wb_wait_i    (cb_wb_wait_i),
       .urgent_o     (urgent),
       .urgent_idx_o (urgent_idx),
+      .urgent_rank_o(urgent_rank),
       .urgent_bank_o(urgent_bank),
       .write_mode_o (write_mode)
   );
@@ -267,6 +269,7 @@ module lk_sched
       .credit_i     (credit_q != '0),
       .urgent_i     (urgent),
       .urgent_idx_i (urgent_idx),
+      .urgent_rank_i(urgent_rank),
       .urgent_bank_i(urgent_bank),
       .bank_hot_o   (bank_hot),
       .col_sel_o    (col_sel),

@@ -18,6 +18,7 @@ module lk_sched_dir
     input  logic                                      wb_wait_i,
     output logic                                      urgent_o,
     output logic   [    ENTRY_W-1:0]                  urgent_idx_o,
+    output logic   [    ENTRY_W-1:0]                  urgent_rank_o,
     output bank_t                                     urgent_bank_o,
     output logic                                      write_mode_o
 );
@@ -151,7 +152,7 @@ module lk_sched_dir
       logic waited;
       logic counted;
       held = (head_q.urgent && head_q.bank == bank_of(entry_i[i].addr) &&
-              entry_i[i].rank > entry_i[head_q.idx].rank) || maint_block_i[i];
+              entry_i[i].rank > urgent_rank_o) || maint_block_i[i];
       waited = entry_i[i].blocking || (wb_wait_i && entry_i[i].kind == REQ_CB_WB);
       counted = kind_host(entry_i[i].kind) || entry_i[i].maint_aged;
       host_writes_d = host_writes_d + CNT_W'(write_ready_i[i] && counted);
@@ -227,6 +228,8 @@ module lk_sched_dir
 
   assign urgent_o = head_q.valid && head_q.urgent;
   assign urgent_idx_o = head_q.idx;
+  // Give the urgent entry's rank, so that each entry tells by one compare whether it is younger
+  assign urgent_rank_o = entry_i[head_q.idx].rank;
   assign urgent_bank_o = head_q.bank;
   assign write_mode_o = mode_d;
 

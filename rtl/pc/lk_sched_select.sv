@@ -21,6 +21,7 @@ module lk_sched_select
     input  logic                                      credit_i,
     input  logic                                      urgent_i,
     input  logic   [    ENTRY_W-1:0]                  urgent_idx_i,
+    input  logic   [    ENTRY_W-1:0]                  urgent_rank_i,
     input  bank_t                                     urgent_bank_i,
     output logic   [SCHED_DEPTH-1:0][  NUM_BANKS-1:0] bank_hot_o,
     output logic   [SCHED_DEPTH-1:0]                  col_sel_o,
@@ -49,7 +50,6 @@ module lk_sched_select
   logic [SCHED_DEPTH-1:0] maint_urgent_q;
   logic [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] same_sid, same_group, same_bank;
   logic [NUM_BANKS-1:0] rd_ready, wr_ready, row_ready;
-  logic [ENTRY_W-1:0] urgent_rank;
 
   // Combine the bank flags first, so that each entry looks up three of them. A bank is precharged
   // only while it held no eligible hit in the previous cycle.
@@ -66,9 +66,6 @@ module lk_sched_select
     end
   end
 
-  // Look up the urgent entry's rank once, so that each entry tells by one compare whether it is younger
-  assign urgent_rank = entry_i[urgent_idx_i].rank;
-
   // Classify every entry against its bank
   always_comb begin
     for (int i = 0; i < SCHED_DEPTH; i++) begin
@@ -80,7 +77,7 @@ module lk_sched_select
           && entry_i[i].ccol_write_ok;
       read_mode = !write_mode_i || kind_any_dir(entry_i[i].kind);
       urgent_block = (urgent_i && urgent_bank_i == bank_of(entry_i[i].addr) &&
-                      entry_i[i].rank > urgent_rank) || maint_block_q[i];
+                      entry_i[i].rank > urgent_rank_i) || maint_block_q[i];
       maint_urgent[i] = read_pend && entry_i[i].maint_aged;
 
       // Column command ready now
@@ -200,6 +197,6 @@ module lk_sched_select
                |(bank_hot[i] & eligible_d) == (eligible_hit[i] || |(eligible_hit & same_bank[i])))
     `LK_ASSERT(UrgentRankMatchesAge,
                urgent_i && entry_i[i].valid && entry_i[urgent_idx_i].valid && urgent_idx_i != ENTRY_W'(i)
-               |-> (entry_i[i].rank > urgent_rank) == older_i[i][urgent_idx_i])
+               |-> (entry_i[i].rank > urgent_rank_i) == older_i[i][urgent_idx_i])
   end
 endmodule
