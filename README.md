@@ -112,7 +112,7 @@ the Python package `galois` and runs `make ci`.
 | Column slots used, uniform random reads over all banks, same load | at least 65% | 84.7% (worst PC), 85.6% mean | `make test` (`tb-full-perf-random-s1`) |
 | Idle read to a closed bank, AR to first R beat, PHY latency excluded | at most 30 cycles | 26 (both builds; a power-down wake, see the known issues) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
 | Idle row-conflict read, same measure | at most 30 cycles | 29 (both builds) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
-| Switch throughput per PC, uniform random saturation, 8 x 8 | at least 90% | 90.8% requests, 94.4% responses (worst PC) | `make test` (`test-front-xbar`) |
+| Switch throughput per PC, uniform random saturation, 8 x 8 | at least 90% | 96.5% requests, 95.0% responses (worst PC) | `make test` (`test-front-xbar`) |
 | One million reads with injected errors against the C++ codec, profiles 0 to 7 | every response and word as the codec gives, and every part passes | met: 1,000,000 reads, 0 mismatches, 861,535 OKAY and 138,465 SLVERR, all eight parts pass | `make tb-million-parts` |
 | Re-profiling a 1 MiB region under the random-read load (64 reads outstanding per port, writes mixed in), reduced build, class-1 destination, reset pace | within 960,000 cycles, at most 10% of the whole build's host bandwidth | met: 817,152 cycles (49.9 cycles per line), 3.94% (86.46 against 90.01 host bytes per cycle) | `make test` (`tb-reduced-migrate-reprofile-class1-s1`), also `make tb-reprofile` |
 | Same, class-3 destination | same | met: 817,152 cycles (49.9 cycles per line), 5.91% (84.69 against 90.01 bytes per cycle) | `make test` (`tb-reduced-migrate-reprofile-class3-s1`), also `make tb-reprofile` |
@@ -302,7 +302,7 @@ Unit runs (default mapping, after floorplan) that the whole run does not show se
 
 | Unit | Cells before / after | Setup WNS at WC, before / after | Source |
 | --- | --- | --- | --- |
-| `lk_sched_select` | 82,875 / 65,439 | +642.0 ps / +462.5 ps, `urgent_idx_i` to `col_sel_o` | `make synth-lk_sched_select` |
+| `lk_sched_select` | 82,875 / 66,174 | +642.0 ps / +475.5 ps | `make synth-lk_sched_select` |
 | `lk_sched_pick` | 44,447 / 28,420 | -162.4 ps / -156.4 ps, `entry_i` to `forward_done_o`, port to port | `syn/synth.sh lk_sched_pick` |
 | `lk_pc_host_in` | 25,175 / 4,747 (registers 4,287 / 501), macros 32 / 34 | | `make synth-lk_pc_host_in` |
 | `lk_xbar` with the spill store and the declined-grant and write-credit rules (2 x 2) | 12,363 / 23,977, 0 / 4 macros | +662.4 ps / +653.3 ps, +745.1 ps at BC | `syn/synth.sh lk_xbar NUM_PORTS=2 NUM_PCS=2` |
@@ -418,5 +418,6 @@ partition table have not been laid out.
 | The completion bound is loose under load | The chapter's bound counts every beat outstanding at a burst's start on its PCs, and each beat of its own port once more for each of `NUM_PORTS` x `NUM_PCS` - 1 lines of other ports, which the switch can let through ahead of each line of a port while grants to it are declined (interface chapter, Completion bound). Under load the bounds reach hundreds of thousands to millions of cycles (20,094,901 in `update_stall_long_bursts`), so the check there finds only gross stalls. `bound_random` sends a few bursts to idle ports before flooding them to get bounds near 17,000 cycles; its highest share of a bound was 3.8% in the reduced build and 0.4% in the full build (seeds 1 to 8 and 1 to 2). |
 | Accepted bursts to other PCs wait on a stalled PC's lines in the port's buffers | The switch no longer holds a port's lines for one PC behind another PC's full VOQ (`update_stall_other_pcs`), but the port's 64 reorder-buffer slots and 64 write-data entries are shared by every PC, and R carries one burst at a time. The completion bound counts this wait: a burst's PCs include those of its port's other outstanding bursts in the same direction, with their PHY update requests. `update_stall_long_bursts` (reduced build, seed 1, listed in `dv/known_failures.txt`) keeps 64 reads and 32 writes of 2 to 64 lines outstanding per port while PC 0 takes 32 PHY updates back to back. No burst passes its bound (longest 45,709 cycles against 20,094,901), but the test's own progress check, 8 completions per port to PC 1 in each half of the stall, fails with 0 to 4, because the buffers are held by bursts to PC 0. An attempt that promised buffer space before ARREADY and AWREADY was not kept, because a 64-line burst then cannot be accepted while a stalled PC holds any entry and the progress check still failed. Meeting the check needs larger port buffers or read interleaving, which the Ordering section rules out. |
 | Two reduced tests run near the test time limit on a loaded machine | `ecc_reset_degraded` now runs the boot flow's zero fill after each reset, as the Inline ECC chapter asks, and takes about 1.57 million cycles; `order_reclaim_at_writeback` sweeps its delay in steps of one cycle and takes about 1.29 million. In the last clean-clone CI run, beside other builds, they took 1,692 s and 1,322 s of wall time (738 and 566 CPU seconds) against the 1,800 s limit per test run (`TB_RUN_LIMIT`). A time-out counts as a failure. |
-| The switch bench's wait check from entry fails | `test-front-xbar-wait` keeps the switch bench's check that no line waits more than 2 x ports x PCs (128) cycles from the cycle the switch takes it to its grant under uniform saturation, and measures 613 cycles. The limit assumed at most 8 lines ahead of a line, the depth of a VOQ. With the spill store a port can hold up to 127 lines in the switch, so a line waits there behind its port's older lines for the same PC, where it used to wait at the port's output and hold every younger line of the port. `test-front-xbar` checks instead that a line waits at most the same 128 cycles from the cycle it becomes the oldest of its port for its PC (16 measured). Listed in `dv/known_failures.txt`. |
+| The switch bench's wait check from entry fails | `test-front-xbar-wait` keeps the switch bench's check that no line waits more than 2 x ports x PCs (128) cycles from the cycle the switch takes it to its grant under uniform saturation, and measures 559 cycles. The limit assumed at most 8 lines ahead of a line, the depth of a VOQ. With the spill store a port can hold up to 127 lines in the switch, so a line waits there behind its port's older lines for the same PC, where it used to wait at the port's output and hold every younger line of the port. `test-front-xbar` checks instead that a line waits at most the same 128 cycles from the cycle it becomes the oldest of its port for its PC (12 measured). Listed in `dv/known_failures.txt`. |
+| The completion-bound repairs cost a few picoseconds in synthesis | In unit runs after floorplan, `lk_sched_select` went from +479.9 ps to +475.5 ps at WC (66,235 to 66,174 cells, `make synth-lk_sched_select`) and the 8 x 8 `lk_xbar` from +124.4 ps to +119.1 ps (237,133 to 238,624 cells, `syn/synth.sh lk_xbar`, both states run here), and the 2 x 2 `lk_xbar` grew from 23,805 to 23,977 cells while its slack rose. Both still meet 480 MHz. The whole `make synth` was not run again, so its `lk_sched` and `lk_xbar` rows are from the RTL before the repairs. The routed 2 x 2 switch closes (Layout); against its earlier run, which missed setup, its removal slack fell from 433 to 250 ps at WC and its hold slack at BC from 25 to 23 ps. |
 | A word with three or more errors can be miscorrected at a bit-error rate of 10^-3 | This is a property of profile 0 (t = 1). The reference model treats such a line as unknown until rewritten. |
