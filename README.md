@@ -122,8 +122,8 @@ the Python package `galois` and runs `make ci`.
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
 | March C- and erasure scan of one 1 MiB region, port always ready | none stated | 229,435 cycles (478 us) | `make test` (`test-march`) |
-| CI wall time, clean clone, eight cores | at most 30 minutes | not met: 2,379 s with eight jobs beside other builds, 15,445 CPU seconds (tests 9,779, mutants 5,035, lint 244, formal 275, elaboration 109), 1,035 passed, 0 failed and 6 known failures; the summary's replay of that run estimates 2,169 s on eight cores | `.ci/run` |
-| CI, the summary's estimate on two cores | under 5,000 s | not met: 7,734 s | `.ci/run` |
+| CI wall time, clean clone, eight cores | at most 30 minutes | not met: 5,139 s on a machine about half as fast per core as before, beside other builds, 32,549 CPU seconds, 1,123 passed and 4 failed (two time-outs and the two merges they break, now listed as known); the summary's replay estimates 4,523 s on eight cores | `.ci/run` |
+| CI, the summary's estimate on two cores | under 5,000 s | not met: 16,289 s | `.ci/run` |
 
 The latency figures leave out samples whose SID was refreshing, which the test prints separately.
 
