@@ -62,6 +62,8 @@ module lk_sched
   entry_t     [SCHED_DEPTH-1:0]                  entry;
   logic       [SCHED_DEPTH-1:0]                  entry_valid;
   logic       [SCHED_DEPTH-1:0]                  entry_complete;
+  logic       [SCHED_DEPTH-1:0]                  issue_complete;
+  logic       [SCHED_DEPTH-1:0]                  read_complete;
   bank_t      [SCHED_DEPTH-1:0]                  entry_bank;
   logic       [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] older;
   logic       [SCHED_DEPTH-1:0][SCHED_DEPTH-1:0] order;
@@ -93,7 +95,8 @@ module lk_sched
   logic                             write_mode;
 
   logic [SCHED_DEPTH-1:0] issue, forward_done, rd_hit;
-  logic credit_take, read_issue;
+  logic [SCHED_DEPTH-1:0] col_winner, depart_go;
+  logic col_go, credit_take, read_issue;
   bank_event_t               bank_event;
   logic        [ENTRY_W-1:0] payload_idx;
   payload_t payload_wdata, payload_rdata;
@@ -115,8 +118,8 @@ module lk_sched
   logic [ENTRY_W:0] inflight_d, inflight_q;
   logic ue_return;
   logic [SCHED_DEPTH-1:0] entry_pinned;
-  logic [1:0] unpin_d, unpin_q;
-  logic [1:0][CCOL_LINE_W-1:0] unpin_line_d, unpin_line_q;
+  logic [1:0] unpin_d, unpin_q, unpin_go, unpin_idle;
+  logic [1:0][CCOL_LINE_W-1:0] unpin_line_d, unpin_line_q, unpin_line_go, unpin_line_idle;
 
   // Allocation and occupancy
   lk_sched_enq u_enq (
@@ -181,8 +184,10 @@ module lk_sched
         .bank_event_i   (bank_event),
         .ccol_read_ok_i (ccol_read_ok_i),
         .ccol_write_ok_i(ccol_write_ok_i),
-        .entry_o        (entry[i]),
-        .complete_o     (entry_complete[i])
+        .entry_o         (entry[i]),
+        .complete_o      (entry_complete[i]),
+        .issue_complete_o(issue_complete[i]),
+        .read_complete_o (read_complete[i])
     );
     assign entry_valid[i]  = entry[i].valid;
     assign entry_bank[i]   = bank_of(entry[i].addr);
@@ -316,6 +321,8 @@ module lk_sched
       .col_addr_o       (col_addr),
       .payload_idx_o    (payload_idx),
       .issue_o          (issue),
+      .col_winner_o     (col_winner),
+      .col_go_o         (col_go),
       .forward_done_o   (forward_done),
       .credit_take_o    (credit_take),
       .read_issue_o     (read_issue),
@@ -358,10 +365,18 @@ module lk_sched
           ccol: payload_rdata.ccol
       };
 
+  // Split the departures on the column go bit, which arrives late from the bank status. Without it
+  // no entry issues and an entry leaves only on its read data.
+  assign depart_go = (col_winner & issue_complete) | (~col_winner & read_complete);
+
   // Entries that leave the queue this cycle: by column issue or forward, and by read data
   always_comb begin
-    complete[0]      = '{valid: |(entry_complete & issue), idx: payload_idx};
-    complete[1]      = '{valid: |(entry_complete & rd_hit), idx: rd_done_i.entry};
+    logic issue_leave, read_leave_go, read_leave_idle;
+    issue_leave      = |(col_winner & issue_complete);
+    read_leave_go    = |(depart_go & rd_hit);
+    read_leave_idle  = |(read_complete & rd_hit);
+    complete[0]      = '{valid: col_go && issue_leave, idx: payload_idx};
+    complete[1]      = '{valid: col_go ? read_leave_go : read_leave_idle, idx: rd_done_i.entry};
     complete_kind[0] = entry[payload_idx].kind;
     complete_kind[1] = entry[rd_done_i.entry].kind;
     complete_buf[0]  = entry[payload_idx].buf_idx;
@@ -370,7 +385,7 @@ module lk_sched
 
   // Entries that stop holding their bank; a forward stopped when it was resolved
   always_comb begin
-    leave[0]      = complete[0].valid && entry[payload_idx].phase != PH_FORWARD;
+    leave[0]      = col_go && |(col_winner & issue_complete) && entry[payload_idx].phase != PH_FORWARD;
     leave[1]      = complete[1].valid;
     leave_bank[0] = entry_bank[payload_idx];
     leave_bank[1] = entry_bank[rd_done_i.entry];
@@ -404,10 +419,20 @@ module lk_sched
   // Return-pool credits, given back by a host read that is read again
   assign ue_return = rd_done_valid_i && entry[rd_done_i.entry].kind == REQ_HOST_RD
       && (rd_done_i.held || (rd_done_i.ue && !entry[rd_done_i.entry].retried));
-  assign credit_d = credit_q - CREDIT_W'(credit_take) + CREDIT_W'(pool_free_i) + CREDIT_W'(ue_return);
+
+  // Take the late credit use after the sums
+  always_comb begin
+    logic [CREDIT_W-1:0] credit_kept;
+    credit_kept = credit_q + CREDIT_W'(pool_free_i) + CREDIT_W'(ue_return);
+    credit_d    = credit_take ? credit_kept - 1'b1 : credit_kept;
+  end
 
   // Reads on the way to the PHY and back
-  assign inflight_d = inflight_q + (ENTRY_W + 1)'(read_issue) - (ENTRY_W + 1)'(rd_done_valid_i);
+  always_comb begin
+    logic [ENTRY_W:0] inflight_kept;
+    inflight_kept = inflight_q - (ENTRY_W + 1)'(rd_done_valid_i);
+    inflight_d    = read_issue ? inflight_kept + 1'b1 : inflight_kept;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -424,21 +449,29 @@ module lk_sched
   assign empty_o = !(|entry_valid);
 
   // Release the pins of departing entries, a column completion beside its command and a decode
-  // completion one cycle after rd_done. The one-hot issue and decode vectors select the line, so the
-  // release adds no decoder after the pick.
+  // completion one cycle after rd_done. The one-hot winner and decode vectors select the line, so the
+  // release adds no decoder after the pick, and the go bit chooses between the two outcomes last.
   always_comb begin
-    unpin_d      = '0;
-    unpin_line_d = '0;
+    unpin_go        = '0;
+    unpin_idle      = '0;
+    unpin_line_go   = '0;
+    unpin_line_idle = '0;
     for (int i = 0; i < SCHED_DEPTH; i++) begin
-      if (entry_complete[i] && entry_pinned[i] && issue[i]) begin
-        unpin_d[0]      = 1'b1;
-        unpin_line_d[0] = unpin_line_d[0] | entry[i].ccol_line;
+      if (issue_complete[i] && entry_pinned[i] && col_winner[i]) begin
+        unpin_go[0]      = 1'b1;
+        unpin_line_go[0] = unpin_line_go[0] | entry[i].ccol_line;
       end
-      if (entry_complete[i] && entry_pinned[i] && rd_hit[i]) begin
-        unpin_d[1]      = 1'b1;
-        unpin_line_d[1] = unpin_line_d[1] | entry[i].ccol_line;
+      if (depart_go[i] && entry_pinned[i] && rd_hit[i]) begin
+        unpin_go[1]      = 1'b1;
+        unpin_line_go[1] = unpin_line_go[1] | entry[i].ccol_line;
+      end
+      if (read_complete[i] && entry_pinned[i] && rd_hit[i]) begin
+        unpin_idle[1]      = 1'b1;
+        unpin_line_idle[1] = unpin_line_idle[1] | entry[i].ccol_line;
       end
     end
+    unpin_d      = col_go ? unpin_go : unpin_idle;
+    unpin_line_d = col_go ? unpin_line_go : unpin_line_idle;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -33,7 +33,9 @@ module lk_sched_entry
     input  logic        [ CCOL_LINES-1:0] ccol_read_ok_i,
     input  logic        [ CCOL_LINES-1:0] ccol_write_ok_i,
     output entry_t                        entry_o,
-    output logic                          complete_o
+    output logic                          complete_o,
+    output logic                          issue_complete_o,
+    output logic                          read_complete_o
 );
   `include "lk_assert.svh"
 
@@ -60,6 +62,7 @@ module lk_sched_entry
   logic line_read_ok_d, line_read_ok_q;
   logic line_write_ok_d, line_write_ok_q;
   logic                complete;
+  logic                read_complete;
   logic                read_again;
   logic                read_retry;
   logic                read_write;
@@ -77,7 +80,8 @@ module lk_sched_entry
     read_retry = !rd_held_i && rd_ue_i && !retried_q && kind_retry(kind_q);
     read_write = !rd_held_i && !read_retry && kind_rmw(kind_q) &&
         !(kind_q == REQ_SCRUB && (rd_ue_i || !rd_ce_i));
-    complete = (issue_i && phase_q != PH_READ) || (rd_done_i && !read_again && !read_retry && !read_write);
+    read_complete = rd_done_i && !read_again && !read_retry && !read_write;
+    complete = (issue_i && phase_q != PH_READ) || read_complete;
   end
 
   // Count older entries that left last cycle
@@ -286,6 +290,10 @@ module lk_sched_entry
       };
 
   assign complete_o = valid_q && complete;
+
+  // Completion with and without a column issue, which the queue selects by the late go bit
+  assign issue_complete_o = valid_q && (phase_q != PH_READ || read_complete);
+  assign read_complete_o = valid_q && read_complete;
 
   `LK_ASSERT(AllocFree, alloc_i |-> !valid_q)
   `LK_ASSERT(IssueReady, issue_i |-> valid_q && resolved_q && !waits_q && phase_q != PH_READ_WAIT)

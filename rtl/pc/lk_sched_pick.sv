@@ -38,6 +38,8 @@ module lk_sched_pick
     output pc_addr_t                                       col_addr_o,
     output logic        [    ENTRY_W-1:0]                  payload_idx_o,
     output logic        [SCHED_DEPTH-1:0]                  issue_o,
+    output logic        [SCHED_DEPTH-1:0]                  col_winner_o,
+    output logic                                           col_go_o,
     output logic        [SCHED_DEPTH-1:0]                  forward_done_o,
     output logic                                           credit_take_o,
     output logic                                           read_issue_o,
@@ -73,8 +75,6 @@ module lk_sched_pick
   logic aux_stop, aux_bank_kind, aux_conflict, aux_fire;
   logic [SCHED_DEPTH-1:0] col_live, col_win;
   logic [SCHED_DEPTH-1:0] row_live, row_win;
-  logic [SCHED_DEPTH-1:0] col_ready;
-  logic [NUM_BANKS-1:0] rd_now, wr_now;
   logic ccd_s_1_d, ccd_s_2_d, ccd_l_2_d, wtr_s_1_d, wtr_s_2_d, wtr_l_2_d, rtw_1_d, rtw_2_d;
   logic ccd_s_1, ccd_s_2, ccd_l_2, wtr_s_1, wtr_s_2, wtr_l_2, rtw_1, rtw_2;
 
@@ -85,14 +85,16 @@ module lk_sched_pick
   logic      [MERGE_W-1:0] win_buf;
   logic [ENTRY_W-1:0] win_idx, win_dep;
   bank_t win_bank;
-  logic col_go, auto_pre;
+  logic [NUM_BANKS-1:0] win_read_banks, win_write_banks, win_ready_banks;
+  logic col_bank_go, col_go, auto_pre;
 
   // Winner of the row pick
   logic     rwin_any;
   pc_addr_t rwin_addr;
   bank_t    rwin_bank;
-  logic row_pre, row_go, bypass_act, bypass_pre;
+  logic row_pre, row_go, row_col_clash, bypass_act, bypass_pre;
   bank_t alloc_bank;
+  logic [NUM_BANKS-1:0] alloc_hot;
 
   function automatic logic row_stop(input row_cmd_e cmd);
     return !(cmd inside {ROW_NOP, ROW_ACT, ROW_PRE, ROW_REFPB});
@@ -202,9 +204,6 @@ module lk_sched_pick
       && !aux_conflict;
   assign aux_ready_o = aux_ack_q;
 
-  assign rd_now = tim_i.rd_ok & ~block_bank_i;
-  assign wr_now = tim_i.wr_ok & ~block_bank_i;
-
   // Mask the column candidates that this cycle's commands have made illegal
   always_comb begin
     for (int i = 0; i < SCHED_DEPTH; i++) begin
@@ -232,11 +231,6 @@ module lk_sched_pick
             || (is_read && entry_i[i].kind == REQ_HOST_RD && !credit_i);
       end
       col_live[i] = col_sel_i[i] && entry_i[i].valid && (is_read || is_write || is_forward) && !masked;
-
-      // Look up the bank status before the pick, not after it
-      if (is_forward) col_ready[i] = 1'b1;
-      else if (entry_i[i].phase == PH_READ) col_ready[i] = |(bank_hot_i[i] & rd_now);
-      else col_ready[i] = |(bank_hot_i[i] & wr_now);
     end
   end
 
@@ -274,9 +268,26 @@ module lk_sched_pick
     end
   end
 
-  // Recheck the winner against the current status, which includes the command of the previous cycle
+  // Collect the winner's bank by the command it needs
+  always_comb begin
+    win_read_banks  = '0;
+    win_write_banks = '0;
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      if (col_win[i] && entry_i[i].phase == PH_READ) begin
+        win_read_banks = win_read_banks | bank_hot_i[i];
+      end else if (col_win[i] && entry_i[i].phase != PH_FORWARD) begin
+        win_write_banks = win_write_banks | bank_hot_i[i];
+      end
+    end
+  end
+
+  // Recheck the winner against the current status, which includes the command of the previous cycle.
+  // The bank status and block_bank_i arrive late, so they meet the winner's banks in a single AND-OR,
+  // with the block last. A forward needs no bank and goes at once.
   assign win_bank = bank_of(win_addr);
-  assign col_go   = |(col_win & col_ready);
+  assign win_ready_banks = (win_read_banks & tim_i.rd_ok) | (win_write_banks & tim_i.wr_ok);
+  assign col_bank_go = |(win_ready_banks & ~block_bank_i);
+  assign col_go = win_forward || col_bank_go;
 
   // Close the row with the access when nothing else queued wants it
   assign auto_pre = !(|(col_win & shared_i)) && !(win_read && kind_rmw(win_kind));
@@ -327,14 +338,16 @@ module lk_sched_pick
   // Precharge an open bank, activate a closed one; yield to a column command on the same bank
   assign rwin_bank = bank_of(rwin_addr);
   assign row_pre   = open_i[rwin_bank];
+  assign row_col_clash = !win_forward && win_bank == rwin_bank;
   always_comb begin
     if (row_pre) row_go = tim_i.pre_ok[rwin_bank] && open_row_i[rwin_bank] != rwin_addr.row;
     else row_go = tim_i.act_ok[rwin_bank] && !block_bank_i[rwin_bank];
-    row_go = row_go && rwin_any && !(col_go && !win_forward && win_bank == rwin_bank);
+    row_go = row_go && rwin_any && !(col_bank_go && row_col_clash);
   end
 
   // Activate or precharge at once for a request that finds the queue empty
   assign alloc_bank = bank_of(alloc_addr_i);
+  assign alloc_hot  = NUM_BANKS'(1) << alloc_bank;
   always_comb begin
     logic clear;
     clear = empty_i && alloc_i && !hold_q && !aux_valid_q && !row_stop_now
@@ -342,8 +355,7 @@ module lk_sched_pick
         && row_q.bank[BANK_W-1-:SID_W] == alloc_addr_i.sid)
         && !(row_q.cmd != ROW_NOP && row_q.bank == alloc_bank)
         && !(col_now && col_q.bank == alloc_bank);
-    bypass_act = clear && !open_i[alloc_bank] && tim_i.act_ok[alloc_bank]
-        && !block_bank_i[alloc_bank];
+    bypass_act = clear && !open_i[alloc_bank] && |(alloc_hot & tim_i.act_ok & ~block_bank_i);
     bypass_pre = clear && open_i[alloc_bank] && open_row_i[alloc_bank] != alloc_addr_i.row
         && tim_i.pre_ok[alloc_bank];
   end
@@ -392,7 +404,7 @@ module lk_sched_pick
       prev_col_write_q <= col_write_q;
       prev_group_q     <= col_group_q;
       prev_stop_q      <= row_stop_now;
-      forward_q        <= col_go && win_forward;
+      forward_q        <= win_forward;
       kind_q           <= kind_d;
       entry_q          <= entry_d;
       buf_q            <= buf_d;
@@ -414,13 +426,16 @@ module lk_sched_pick
   assign col_addr_o = addr_q;
   assign payload_idx_o = win_idx;
 
-  // Report this edge's issue to the queue
+  // Report this edge's issue to the queue. A forward winner always goes, so its reports skip the late
+  // go bit.
   assign issue_o = col_go ? col_win : '0;
+  assign col_winner_o = col_win;
+  assign col_go_o = col_go;
   always_comb begin
     forward_done_o = '0;
-    if (col_go && win_forward) forward_done_o[win_dep] = 1'b1;
+    if (win_forward) forward_done_o[win_dep] = 1'b1;
   end
-  assign credit_take_o = col_go && (win_forward || (win_read && win_kind == REQ_HOST_RD));
+  assign credit_take_o = win_forward || (col_go && win_read && win_kind == REQ_HOST_RD);
   assign read_issue_o = col_go && win_read;
 
   // Report the bank changes of the commands issued a cycle ago, so that the entries' row compares
