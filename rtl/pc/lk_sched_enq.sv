@@ -38,22 +38,26 @@ module lk_sched_enq
   localparam int unsigned CREDIT_W = AGE_W + $clog2(MAINT_SLOTS) + 1;
 
   grant_e grant_d, grant_q;
+  grant_e grant_s[2];
   logic [CNT_W-1:0] host_cnt_d, host_cnt_q;
   logic [CNT_W-1:0] host_wr_cnt_d, host_wr_cnt_q;
   logic [CNT_W-1:0] cb_cnt_d, cb_cnt_q;
   logic [CNT_W-1:0] maint_cnt_d, maint_cnt_q;
   logic [CNT_W-1:0] valid_cnt_d, valid_cnt_q;
   logic [CNT_W-1:0] held_credit_d, held_credit_q;
-  logic [CNT_W-1:0] lent_cnt, lent_cnt_next;
+  logic [CNT_W-1:0] lent_cnt;
+  logic [1:0][CNT_W-1:0] host_cnt_s, host_wr_cnt_s, cb_cnt_s, maint_cnt_s, valid_cnt_s, held_credit_s;
   logic [CREDIT_W-1:0] maint_credit_d, maint_credit_q;
   logic [CREDIT_W-1:0] credit_step, credit_full;
   logic grant_aged_d, grant_aged_q;
+  logic [1:0] grant_aged_s;
   logic [1:0] host_free_d, host_free_q;
+  logic [1:0][1:0] host_free_s;
   logic free_any;
   logic [ENTRY_W-1:0] free_idx;
   logic host_fire, cb_fire, maint_fire;
-  logic loan_room, loan_wanted, withhold, give_back;
-  logic [1:0] done_host, done_host_wr, done_cb, done_maint;
+  logic loan_room;
+  logic read_host, read_host_wr, read_cb, read_maint;
 
   // Pick the lowest free slot
   always_comb begin
@@ -69,7 +73,6 @@ module lk_sched_enq
 
   // Count the check-column entries held beyond the reserve
   assign lent_cnt = cb_cnt_q > CNT_W'(CB_SLOTS) ? cb_cnt_q - CNT_W'(CB_SLOTS) : '0;
-  assign lent_cnt_next = cb_cnt_d > CNT_W'(CB_SLOTS) ? cb_cnt_d - CNT_W'(CB_SLOTS) : '0;
 
   // Lend a host entry only against a withheld host credit, and only while the host share has room
   assign loan_room = held_credit_q > lent_cnt && host_cnt_q + lent_cnt < CNT_W'(HOST_SLOTS);
@@ -93,38 +96,11 @@ module lk_sched_enq
     if (maint_fire) alloc_req_o = maint_req_i;
   end
 
-  // Sort completions by class
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      done_host[k]    = complete_i[k].valid && kind_host(complete_kind_i[k]);
-      done_host_wr[k] = complete_i[k].valid && kind_wds(complete_kind_i[k]);
-      done_cb[k]      = complete_i[k].valid && kind_cb(complete_kind_i[k]);
-      done_maint[k]   = complete_i[k].valid && kind_maint(complete_kind_i[k]);
-    end
-  end
-
-  // Update occupancy
-  always_comb begin
-    host_cnt_d = host_cnt_q + CNT_W'(host_fire) - CNT_W'(done_host[0]) - CNT_W'(done_host[1]);
-    host_wr_cnt_d = host_wr_cnt_q + CNT_W'(host_fire && kind_wds(host_req_i.kind)) -
-        CNT_W'(done_host_wr[0]) - CNT_W'(done_host_wr[1]);
-    cb_cnt_d = cb_cnt_q + CNT_W'(cb_fire) - CNT_W'(done_cb[0]) - CNT_W'(done_cb[1]);
-    maint_cnt_d = maint_cnt_q + CNT_W'(maint_fire) - CNT_W'(done_maint[0]) - CNT_W'(done_maint[1]);
-    valid_cnt_d = valid_cnt_q + CNT_W'(alloc_o) - CNT_W'(complete_i[0].valid)
-        - CNT_W'(complete_i[1].valid);
-  end
-
-  // Keep back one host credit at a time while a check-column request waits beyond its reserve, and
-  // return the spare ones once none waits. The switch then never holds a credit for a lent entry.
-  assign loan_wanted = cb_valid_i && cb_cnt_d >= CNT_W'(CB_SLOTS);
-  assign withhold = loan_wanted && (done_host[0] || done_host[1]) && held_credit_q <= lent_cnt_next &&
-      held_credit_q < CNT_W'(CB_LOAN_SLOTS);
-  assign give_back = !loan_wanted && held_credit_q > lent_cnt_next && !(done_host[0] && done_host[1]);
-
-  always_comb begin
-    held_credit_d = held_credit_q + CNT_W'(withhold) - CNT_W'(give_back);
-    host_free_d = 2'(done_host[0]) + 2'(done_host[1]) - 2'(withhold) + 2'(give_back);
-  end
+  // Sort the read-data completions by class
+  assign read_host    = complete_i[1].valid && kind_host(complete_kind_i[1]);
+  assign read_host_wr = complete_i[1].valid && kind_wds(complete_kind_i[1]);
+  assign read_cb      = complete_i[1].valid && kind_cb(complete_kind_i[1]);
+  assign read_maint   = complete_i[1].valid && kind_maint(complete_kind_i[1]);
 
   // Earn maintenance credit at one per cycle up to one cap per maintenance entry, and spend one cap on
   // each entry taken ahead of host requests. Waiting maintenance therefore enters within a cap, and
@@ -141,23 +117,75 @@ module lk_sched_enq
     end
   end
 
-  // Grant the next cycle: maintenance with credit, then check-column traffic, then host, then maintenance
-  always_comb begin
-    logic want_cb, want_maint;
-    want_cb = cb_valid_i && !cb_fire && (cb_cnt_d < CNT_W'(CB_SLOTS) ||
-        (held_credit_d > lent_cnt_next && host_cnt_d + lent_cnt_next < CNT_W'(HOST_SLOTS)));
-    want_maint = maint_valid_i && !maint_fire && maint_cnt_d < CNT_W'(MAINT_SLOTS);
-    grant_d = GRANT_HOST;
-    grant_aged_d = 1'b0;
-    if (want_maint && maint_credit_q >= credit_step) begin
-      grant_d = GRANT_MAINT;
-      grant_aged_d = 1'b1;
-    end else if (want_cb) begin
-      grant_d = GRANT_CB;
-    end else if (want_maint && !host_valid_i) begin
-      grant_d = GRANT_MAINT;
+  // Split on the column issue, which arrives late from the bank status. Every count, credit and grant
+  // below is formed for both values of complete_i[0].valid, and the issue only selects between them.
+  for (genvar issue = 0; issue < 2; issue++) begin : g_issue
+    logic issue_host, issue_host_wr, issue_cb, issue_maint;
+    logic [CNT_W-1:0] lent_next;
+    logic loan_wanted, withhold, give_back, want_cb, want_maint;
+    grant_e grant;
+    logic grant_aged;
+
+    // Sort the column issue by class
+    assign issue_host    = issue != 0 && kind_host(complete_kind_i[0]);
+    assign issue_host_wr = issue != 0 && kind_wds(complete_kind_i[0]);
+    assign issue_cb      = issue != 0 && kind_cb(complete_kind_i[0]);
+    assign issue_maint   = issue != 0 && kind_maint(complete_kind_i[0]);
+
+    // Update occupancy
+    assign host_cnt_s[issue] = host_cnt_q + CNT_W'(host_fire) - CNT_W'(issue_host) - CNT_W'(read_host);
+    assign host_wr_cnt_s[issue] = host_wr_cnt_q + CNT_W'(host_fire && kind_wds(host_req_i.kind)) -
+        CNT_W'(issue_host_wr) - CNT_W'(read_host_wr);
+    assign cb_cnt_s[issue] = cb_cnt_q + CNT_W'(cb_fire) - CNT_W'(issue_cb) - CNT_W'(read_cb);
+    assign maint_cnt_s[issue] = maint_cnt_q + CNT_W'(maint_fire) - CNT_W'(issue_maint) -
+        CNT_W'(read_maint);
+    assign valid_cnt_s[issue] = valid_cnt_q + CNT_W'(alloc_o) - CNT_W'(issue != 0) -
+        CNT_W'(complete_i[1].valid);
+
+    assign lent_next = cb_cnt_s[issue] > CNT_W'(CB_SLOTS) ? cb_cnt_s[issue] - CNT_W'(CB_SLOTS) : '0;
+
+    // Keep back one host credit at a time while a check-column request waits beyond its reserve, and
+    // return the spare ones once none waits. The switch then never holds a credit for a lent entry.
+    assign loan_wanted = cb_valid_i && cb_cnt_s[issue] >= CNT_W'(CB_SLOTS);
+    assign withhold = loan_wanted && (issue_host || read_host) && held_credit_q <= lent_next &&
+        held_credit_q < CNT_W'(CB_LOAN_SLOTS);
+    assign give_back = !loan_wanted && held_credit_q > lent_next && !(issue_host && read_host);
+
+    assign held_credit_s[issue] = held_credit_q + CNT_W'(withhold) - CNT_W'(give_back);
+    assign host_free_s[issue] = 2'(issue_host) + 2'(read_host) - 2'(withhold) + 2'(give_back);
+
+    // Grant the next cycle: maintenance with credit, check-column traffic, host, then maintenance
+    assign want_cb = cb_valid_i && !cb_fire && (cb_cnt_s[issue] < CNT_W'(CB_SLOTS) ||
+        (held_credit_s[issue] > lent_next && host_cnt_s[issue] + lent_next < CNT_W'(HOST_SLOTS)));
+    assign want_maint = maint_valid_i && !maint_fire && maint_cnt_s[issue] < CNT_W'(MAINT_SLOTS);
+
+    always_comb begin
+      grant = GRANT_HOST;
+      grant_aged = 1'b0;
+      if (want_maint && maint_credit_q >= credit_step) begin
+        grant = GRANT_MAINT;
+        grant_aged = 1'b1;
+      end else if (want_cb) begin
+        grant = GRANT_CB;
+      end else if (want_maint && !host_valid_i) begin
+        grant = GRANT_MAINT;
+      end
     end
+
+    assign grant_s[issue] = grant;
+    assign grant_aged_s[issue] = grant_aged;
   end
+
+  // Select with the column issue
+  assign host_cnt_d = complete_i[0].valid ? host_cnt_s[1] : host_cnt_s[0];
+  assign host_wr_cnt_d = complete_i[0].valid ? host_wr_cnt_s[1] : host_wr_cnt_s[0];
+  assign cb_cnt_d = complete_i[0].valid ? cb_cnt_s[1] : cb_cnt_s[0];
+  assign maint_cnt_d = complete_i[0].valid ? maint_cnt_s[1] : maint_cnt_s[0];
+  assign valid_cnt_d = complete_i[0].valid ? valid_cnt_s[1] : valid_cnt_s[0];
+  assign held_credit_d = complete_i[0].valid ? held_credit_s[1] : held_credit_s[0];
+  assign host_free_d = complete_i[0].valid ? host_free_s[1] : host_free_s[0];
+  assign grant_d = complete_i[0].valid ? grant_s[1] : grant_s[0];
+  assign grant_aged_d = complete_i[0].valid ? grant_aged_s[1] : grant_aged_s[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
