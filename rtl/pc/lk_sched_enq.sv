@@ -38,7 +38,7 @@ module lk_sched_enq
   localparam int unsigned CREDIT_W = AGE_W + $clog2(MAINT_SLOTS) + 1;
 
   grant_e grant_d, grant_q;
-  grant_e grant_s[2];
+  grant_e grant_s[4];
   logic [CNT_W-1:0] host_cnt_d, host_cnt_q;
   logic [CNT_W-1:0] host_wr_cnt_d, host_wr_cnt_q;
   logic [CNT_W-1:0] cb_cnt_d, cb_cnt_q;
@@ -46,18 +46,18 @@ module lk_sched_enq
   logic [CNT_W-1:0] valid_cnt_d, valid_cnt_q;
   logic [CNT_W-1:0] held_credit_d, held_credit_q;
   logic [CNT_W-1:0] lent_cnt;
-  logic [1:0][CNT_W-1:0] host_cnt_s, host_wr_cnt_s, cb_cnt_s, maint_cnt_s, valid_cnt_s, held_credit_s;
+  logic [3:0][CNT_W-1:0] host_cnt_s, host_wr_cnt_s, cb_cnt_s, maint_cnt_s, valid_cnt_s, held_credit_s;
   logic [CREDIT_W-1:0] maint_credit_d, maint_credit_q;
   logic [CREDIT_W-1:0] credit_step, credit_full;
   logic grant_aged_d, grant_aged_q;
-  logic [1:0] grant_aged_s;
+  logic [3:0] grant_aged_s;
   logic [1:0] host_free_d, host_free_q;
-  logic [1:0][1:0] host_free_s;
+  logic [3:0][1:0] host_free_s;
   logic free_any;
   logic [ENTRY_W-1:0] free_idx;
   logic host_fire, cb_fire, maint_fire;
   logic loan_room;
-  logic read_host, read_host_wr, read_cb, read_maint;
+  logic [1:0] done;
 
   // Pick the lowest free slot
   always_comb begin
@@ -96,12 +96,6 @@ module lk_sched_enq
     if (maint_fire) alloc_req_o = maint_req_i;
   end
 
-  // Sort the read-data completions by class
-  assign read_host    = complete_i[1].valid && kind_host(complete_kind_i[1]);
-  assign read_host_wr = complete_i[1].valid && kind_wds(complete_kind_i[1]);
-  assign read_cb      = complete_i[1].valid && kind_cb(complete_kind_i[1]);
-  assign read_maint   = complete_i[1].valid && kind_maint(complete_kind_i[1]);
-
   // Earn maintenance credit at one per cycle up to one cap per maintenance entry, and spend one cap on
   // each entry taken ahead of host requests. Waiting maintenance therefore enters within a cap, and
   // after a quiet spell a batch of up to MAINT_SLOTS requests enters at once.
@@ -117,47 +111,55 @@ module lk_sched_enq
     end
   end
 
-  // Split on the column issue, which arrives late from the bank status. Every count, credit and grant
-  // below is formed for both values of complete_i[0].valid, and the issue only selects between them.
-  for (genvar issue = 0; issue < 2; issue++) begin : g_issue
+  // Split on both completions, which arrive late from the bank status. The column issue comes straight
+  // from the pick, and the read-data completion through each entry's completion, which also covers the
+  // issue. Every count, credit and grant below is formed for the four values of the pair, and the pair
+  // only selects.
+  for (genvar late = 0; late < 4; late++) begin : g_late
+    localparam bit ISSUE = late % 2 != 0;
+    localparam bit READ = late / 2 != 0;
     logic issue_host, issue_host_wr, issue_cb, issue_maint;
+    logic read_host, read_host_wr, read_cb, read_maint;
     logic [CNT_W-1:0] lent_next;
     logic loan_wanted, withhold, give_back, want_cb, want_maint;
     grant_e grant;
     logic grant_aged;
 
-    // Sort the column issue by class
-    assign issue_host    = issue != 0 && kind_host(complete_kind_i[0]);
-    assign issue_host_wr = issue != 0 && kind_wds(complete_kind_i[0]);
-    assign issue_cb      = issue != 0 && kind_cb(complete_kind_i[0]);
-    assign issue_maint   = issue != 0 && kind_maint(complete_kind_i[0]);
+    // Sort the completions by class
+    assign issue_host    = ISSUE && kind_host(complete_kind_i[0]);
+    assign issue_host_wr = ISSUE && kind_wds(complete_kind_i[0]);
+    assign issue_cb      = ISSUE && kind_cb(complete_kind_i[0]);
+    assign issue_maint   = ISSUE && kind_maint(complete_kind_i[0]);
+    assign read_host     = READ && kind_host(complete_kind_i[1]);
+    assign read_host_wr  = READ && kind_wds(complete_kind_i[1]);
+    assign read_cb       = READ && kind_cb(complete_kind_i[1]);
+    assign read_maint    = READ && kind_maint(complete_kind_i[1]);
 
     // Update occupancy
-    assign host_cnt_s[issue] = host_cnt_q + CNT_W'(host_fire) - CNT_W'(issue_host) - CNT_W'(read_host);
-    assign host_wr_cnt_s[issue] = host_wr_cnt_q + CNT_W'(host_fire && kind_wds(host_req_i.kind)) -
+    assign host_cnt_s[late] = host_cnt_q + CNT_W'(host_fire) - CNT_W'(issue_host) - CNT_W'(read_host);
+    assign host_wr_cnt_s[late] = host_wr_cnt_q + CNT_W'(host_fire && kind_wds(host_req_i.kind)) -
         CNT_W'(issue_host_wr) - CNT_W'(read_host_wr);
-    assign cb_cnt_s[issue] = cb_cnt_q + CNT_W'(cb_fire) - CNT_W'(issue_cb) - CNT_W'(read_cb);
-    assign maint_cnt_s[issue] = maint_cnt_q + CNT_W'(maint_fire) - CNT_W'(issue_maint) -
+    assign cb_cnt_s[late] = cb_cnt_q + CNT_W'(cb_fire) - CNT_W'(issue_cb) - CNT_W'(read_cb);
+    assign maint_cnt_s[late] = maint_cnt_q + CNT_W'(maint_fire) - CNT_W'(issue_maint) -
         CNT_W'(read_maint);
-    assign valid_cnt_s[issue] = valid_cnt_q + CNT_W'(alloc_o) - CNT_W'(issue != 0) -
-        CNT_W'(complete_i[1].valid);
+    assign valid_cnt_s[late] = valid_cnt_q + CNT_W'(alloc_o) - CNT_W'(ISSUE) - CNT_W'(READ);
 
-    assign lent_next = cb_cnt_s[issue] > CNT_W'(CB_SLOTS) ? cb_cnt_s[issue] - CNT_W'(CB_SLOTS) : '0;
+    assign lent_next = cb_cnt_s[late] > CNT_W'(CB_SLOTS) ? cb_cnt_s[late] - CNT_W'(CB_SLOTS) : '0;
 
     // Keep back one host credit at a time while a check-column request waits beyond its reserve, and
     // return the spare ones once none waits. The switch then never holds a credit for a lent entry.
-    assign loan_wanted = cb_valid_i && cb_cnt_s[issue] >= CNT_W'(CB_SLOTS);
+    assign loan_wanted = cb_valid_i && cb_cnt_s[late] >= CNT_W'(CB_SLOTS);
     assign withhold = loan_wanted && (issue_host || read_host) && held_credit_q <= lent_next &&
         held_credit_q < CNT_W'(CB_LOAN_SLOTS);
     assign give_back = !loan_wanted && held_credit_q > lent_next && !(issue_host && read_host);
 
-    assign held_credit_s[issue] = held_credit_q + CNT_W'(withhold) - CNT_W'(give_back);
-    assign host_free_s[issue] = 2'(issue_host) + 2'(read_host) - 2'(withhold) + 2'(give_back);
+    assign held_credit_s[late] = held_credit_q + CNT_W'(withhold) - CNT_W'(give_back);
+    assign host_free_s[late] = 2'(issue_host) + 2'(read_host) - 2'(withhold) + 2'(give_back);
 
     // Grant the next cycle: maintenance with credit, check-column traffic, host, then maintenance
-    assign want_cb = cb_valid_i && !cb_fire && (cb_cnt_s[issue] < CNT_W'(CB_SLOTS) ||
-        (held_credit_s[issue] > lent_next && host_cnt_s[issue] + lent_next < CNT_W'(HOST_SLOTS)));
-    assign want_maint = maint_valid_i && !maint_fire && maint_cnt_s[issue] < CNT_W'(MAINT_SLOTS);
+    assign want_cb = cb_valid_i && !cb_fire && (cb_cnt_s[late] < CNT_W'(CB_SLOTS) ||
+        (held_credit_s[late] > lent_next && host_cnt_s[late] + lent_next < CNT_W'(HOST_SLOTS)));
+    assign want_maint = maint_valid_i && !maint_fire && maint_cnt_s[late] < CNT_W'(MAINT_SLOTS);
 
     always_comb begin
       grant = GRANT_HOST;
@@ -172,20 +174,21 @@ module lk_sched_enq
       end
     end
 
-    assign grant_s[issue] = grant;
-    assign grant_aged_s[issue] = grant_aged;
+    assign grant_s[late] = grant;
+    assign grant_aged_s[late] = grant_aged;
   end
 
-  // Select with the column issue
-  assign host_cnt_d = complete_i[0].valid ? host_cnt_s[1] : host_cnt_s[0];
-  assign host_wr_cnt_d = complete_i[0].valid ? host_wr_cnt_s[1] : host_wr_cnt_s[0];
-  assign cb_cnt_d = complete_i[0].valid ? cb_cnt_s[1] : cb_cnt_s[0];
-  assign maint_cnt_d = complete_i[0].valid ? maint_cnt_s[1] : maint_cnt_s[0];
-  assign valid_cnt_d = complete_i[0].valid ? valid_cnt_s[1] : valid_cnt_s[0];
-  assign held_credit_d = complete_i[0].valid ? held_credit_s[1] : held_credit_s[0];
-  assign host_free_d = complete_i[0].valid ? host_free_s[1] : host_free_s[0];
-  assign grant_d = complete_i[0].valid ? grant_s[1] : grant_s[0];
-  assign grant_aged_d = complete_i[0].valid ? grant_aged_s[1] : grant_aged_s[0];
+  // Select with the completions
+  assign done = {complete_i[1].valid, complete_i[0].valid};
+  assign host_cnt_d = host_cnt_s[done];
+  assign host_wr_cnt_d = host_wr_cnt_s[done];
+  assign cb_cnt_d = cb_cnt_s[done];
+  assign maint_cnt_d = maint_cnt_s[done];
+  assign valid_cnt_d = valid_cnt_s[done];
+  assign held_credit_d = held_credit_s[done];
+  assign host_free_d = host_free_s[done];
+  assign grant_d = grant_s[done];
+  assign grant_aged_d = grant_aged_s[done];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
