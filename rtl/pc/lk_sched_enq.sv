@@ -49,6 +49,7 @@ module lk_sched_enq
   logic [3:0][CNT_W-1:0] host_cnt_s, host_wr_cnt_s, cb_cnt_s, maint_cnt_s, valid_cnt_s, held_credit_s;
   logic [CREDIT_W-1:0] maint_credit_d, maint_credit_q;
   logic [CREDIT_W-1:0] credit_step, credit_full;
+  logic credit_earn;
   logic grant_aged_d, grant_aged_q;
   logic [3:0] grant_aged_s;
   logic [1:0] host_free_d, host_free_q;
@@ -102,12 +103,18 @@ module lk_sched_enq
   assign credit_step = CREDIT_W'(maint_age_cap_i);
   assign credit_full = CREDIT_W'(maint_age_cap_i) * CREDIT_W'(MAINT_SLOTS);
 
+  // Form the spend from the earned credit and from the full credit side by side, which keeps the path
+  // from the cap short. A credit at or above the full credit is held at it.
+  assign credit_earn = maint_credit_q < credit_full;
+
   always_comb begin
-    maint_credit_d = maint_credit_q;
-    if (maint_credit_d < credit_full) maint_credit_d = maint_credit_d + 1'b1;
-    if (maint_credit_d > credit_full) maint_credit_d = credit_full;
+    maint_credit_d = credit_earn ? maint_credit_q + 1'b1 : credit_full;
     if (maint_fire && grant_aged_q) begin
-      maint_credit_d = (maint_credit_d > credit_step) ? maint_credit_d - credit_step : '0;
+      if (credit_earn) begin
+        maint_credit_d = (maint_credit_q >= credit_step) ? maint_credit_q + 1'b1 - credit_step : '0;
+      end else begin
+        maint_credit_d = (credit_full > credit_step) ? credit_full - credit_step : '0;
+      end
     end
   end
 
