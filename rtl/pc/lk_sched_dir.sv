@@ -28,15 +28,28 @@ module lk_sched_dir
   localparam int unsigned SHARE_W = 8;
   localparam int unsigned WRITE_SHARE_W = 5;
 
+  // Form an entry's readiness as lk_sched_select does
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic write_ready_of(input entry_t entry);
+    return entry.valid && entry.resolved && !entry.waits && entry.phase == PH_WRITE
+        && (!kind_wds(entry.kind) || entry.data_ready) && !entry.fwd_pending && entry.ccol_write_ok;
+  endfunction
+
+  function automatic logic read_ready_of(input entry_t entry);
+    return entry.valid && entry.resolved && !entry.waits && entry.phase == PH_READ
+        && entry.ccol_read_ok && !kind_any_dir(entry.kind);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic [SCHED_DEPTH-1:0] rank0, rank1, rank2, head;
   logic [SCHED_DEPTH-1:0] cb_open, cb_first;
   logic [ENTRY_W-1:0] cb_first_idx;
   logic head_waits;
   logic stand_valid_d, stand_valid_q;
   logic [ENTRY_W-1:0] stand_idx_d, stand_idx_q;
-  // Reads the state and bank fields of the stand-in
+  // Reads the state and bank fields of the oldest entry and of the stand-in
   /* verilator lint_off UNUSEDSIGNAL */
-  entry_t stand;
+  entry_t oldest, stand;
   /* verilator lint_on UNUSEDSIGNAL */
   head_t head_d, head_q;
   logic [CNT_W-1:0] host_writes_d, host_writes_q;
@@ -116,20 +129,25 @@ module lk_sched_dir
   end
 
   // Pick the urgent entry. A stand-in held back by an urgent maintenance read of its bank gives up its
-  // urgency, because that read is older and would otherwise wait for it.
+  // urgency, because that read is older and would otherwise wait for it. Readiness is formed from the
+  // selected entry's own registers rather than selected from the ready nets, to keep load off those nets.
   always_comb begin
     head_d = '0;
+    oldest = '0;
     for (int i = 0; i < SCHED_DEPTH; i++) begin
       if (head[i]) begin
         head_d.valid = 1'b1;
         head_d.idx = ENTRY_W'(i);
-        head_d.bank = bank_of(entry_i[i].addr);
-        head_d.urgent      = entry_i[i].aged
-            && ((entry_i[i].phase == PH_READ && entry_i[i].ccol_read_ok)
-            || (entry_i[i].phase == PH_WRITE && entry_i[i].ccol_write_ok));
-        head_d.write_ready = write_ready_i[i];
-        head_d.read_ready = read_ready_i[i];
+        oldest = entry_i[i];
       end
+    end
+    if (head_d.valid) begin
+      head_d.bank = bank_of(oldest.addr);
+      head_d.urgent      = oldest.aged
+          && ((oldest.phase == PH_READ && oldest.ccol_read_ok)
+          || (oldest.phase == PH_WRITE && oldest.ccol_write_ok));
+      head_d.write_ready = write_ready_of(oldest);
+      head_d.read_ready = read_ready_of(oldest);
     end
     if (head_waits && stand_valid_q) begin
       head_d.valid = stand.valid;
@@ -138,8 +156,8 @@ module lk_sched_dir
       head_d.urgent = stand.valid && !stand.waits && !maint_block_i[stand_idx_q]
           && ((stand.phase == PH_READ && stand.ccol_read_ok)
           || (stand.phase == PH_WRITE && stand.ccol_write_ok));
-      head_d.write_ready = write_ready_i[stand_idx_q];
-      head_d.read_ready = read_ready_i[stand_idx_q];
+      head_d.write_ready = write_ready_of(stand);
+      head_d.read_ready = read_ready_of(stand);
     end
   end
 
