@@ -106,10 +106,10 @@ the Python package `galois` and runs `make ci`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Column slots used, streaming 64-byte reads (each port reads consecutive 64-byte lines from its own base, the bases drawn at random), 8 ports, 64 reads outstanding each, refresh on | at least 85% | 99.2% (worst PC), 99.3% mean | `make test` (`tb-full-perf-stream-s1`) |
-| Same, bases fixed at lines 0x22C61E7, 0x2EDF0C, 0x1623BB7, 0x32A180D, 0x9AE15A, 0x1452314, 0xD78FB2 and 0x747F49, 12,000 cycles after 1,500 of warm-up | at least 85% | 99.0% (worst PC), 99.1% mean (84.7% with the group-low map) | `make test` (`tb-full-perf-stream-bases-s1`) |
+| Column slots used, streaming 64-byte reads (each port reads consecutive 64-byte lines from its own base, the bases drawn at random), 8 ports, 64 reads outstanding each, refresh on | at least 85% | 99.5% (worst PC), 99.6% mean | `make test` (`tb-full-perf-stream-s1`) |
+| Same, bases fixed at lines 0x22C61E7, 0x2EDF0C, 0x1623BB7, 0x32A180D, 0x9AE15A, 0x1452314, 0xD78FB2 and 0x747F49, 12,000 cycles after 1,500 of warm-up | at least 85% | 99.5% (worst PC), 99.5% mean (84.7% with the group-low map) | `make test` (`tb-full-perf-stream-bases-s1`) |
 | Same, 16 draws of the bases, measured in turn | at least 85% on every draw | every draw met, worst 94.0%, on the RTL before the switch and `lk_timing` changes of this state | `make tb-perf-sweep` |
-| Column slots used, uniform random reads over all banks, same load | at least 65% | 84.7% (worst PC), 85.6% mean | `make test` (`tb-full-perf-random-s1`) |
+| Column slots used, uniform random reads over all banks, same load | at least 65% | 84.7% (worst PC), 85.5% mean | `make test` (`tb-full-perf-random-s1`) |
 | Idle read to a closed bank, AR to first R beat, PHY latency excluded | at most 30 cycles | 26 (both builds; a power-down wake, see the known issues) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
 | Idle row-conflict read, same measure | at most 30 cycles | 29 (both builds) | `make test` (`tb-full-latency-s1`, `tb-reduced-latency-s1`) |
 | Switch throughput per PC, uniform random saturation, 8 x 8 | at least 90% | 96.5% requests, 95.0% responses (worst PC) | `make test` (`test-front-xbar`) |
@@ -263,37 +263,32 @@ random for classes 2 and 3. The activates that the fills add (a fill opens a car
 neighbouring bank group, and 4 activates fit in tFAW) set the bound that classes 2 and 3 now meet.
 
 Synthesis on ASAP7 at 480 MHz (`make synth`, full build, nested blocks with the ABC area script, after
-floorplan), run on the RTL of this state except `lk_xbar` and `lk_sched`, whose rows are from the RTL
-before the switch's declined-grant and write-credit rules and the scheduler's forwarding, stand-in and
-forced-turn rules. The whole run was not repeated for them. Unit runs of `lk_xbar` at 8 x 8 with the
-default mapping (`syn/synth.sh lk_xbar`) give 238,624 cells and +119.1 ps at WC (+552.7 ps at BC) for this
-state, against 237,133 cells and +124.4 ps (+565.8 ps) for the RTL before those rules, on the path from
-`req_i` to `wr_credit_q`. Cells are counted per instance, and a block used eight times
+floorplan), run on the RTL of this state. Cells are counted per instance, and a block used eight times
 counts eight times in the whole. Hold slack is taken before clock-tree synthesis with ideal clocks and
 unbuffered inputs, and is repaired at placement. Recovery and removal are timed on every asynchronous
 clear.
 
 | Block | Cells | Register-file macros | Setup WNS, WC / BC | Hold WNS, WC / BC | Recovery / removal WNS at WC | Worst data path at WC |
 | --- | --- | --- | --- | --- | --- | --- |
-| Top glue (`lk_hbmc`) | 4,012 | 0 | -54,645.7 ps / -26,512.0 ps | -50.0 ps / -50.0 ps | -54,645.7 ps / +33,224.2 ps | reset net, see below; without it -330.8 ps / +368.3 ps, `u_ras/maint_req_o` to `g_pc[5].u_pc/maint_req_i` |
-| `lk_pc` glue (x 8) | 173,879 | 67 | -51.5 ps / +648.8 ps | -50.0 ps / -50.0 ps | +1,470.5 ps / -42.8 ps | `sched_cfg_i` to `u_sched/cfg_i`, and `u_timing/status_o` to `u_sched/block_bank_i` (-51.2 ps) |
-| `lk_sched` (x 8) | 199,872 | 0 | -56.2 ps / +719.9 ps | -42.8 ps / -25.8 ps | +1,470.5 ps / -42.8 ps | `block_bank_i` to `u_enq.grant_q`, and `cfg_i` to `u_dir.host_writes_q` (-51.5 ps) |
+| Top glue (`lk_hbmc`) | 4,012 | 0 | -54,919.4 ps / -26,649.9 ps | -50.0 ps / -50.0 ps | -54,919.4 ps / +33,384.5 ps | reset net, see below; without it -330.7 ps / +368.3 ps, `u_ras/maint_req_o` to `g_pc[5].u_pc/maint_req_i` |
+| `lk_pc` glue (x 8) | 173,879 | 67 | -3.0 ps / +494.8 ps | -50.0 ps / -50.0 ps | +1,470.5 ps / -42.8 ps | `sched_cfg_i` to `u_sched/cfg_i` |
+| `lk_sched` (x 8) | 214,169 | 0 | -3.0 ps / +754.2 ps | -42.8 ps / -25.8 ps | +1,470.5 ps / -42.8 ps | `cfg_i` to `u_dir.host_writes_q`, and `u_pick.aux_q` to `u_enq.grant_q` (-0.8 ps) |
 | `lk_ols_codec` (x 8) | 94,727 | 0 | +65.4 ps / +790.2 ps | -28.2 ps / -16.9 ps | +1,473.8 ps / -28.2 ps | `dec_profile_i` to `u_dec.corrected_q` |
 | `lk_timing` (x 8) | 26,242 | 0 | +267.4 ps / +1,067.8 ps | -42.8 ps / -25.8 ps | +1,470.5 ps / -42.8 ps | `prior_q` to `grow_q` |
-| `lk_xbar` | 231,089 | 16 | +173.7 ps / +601.8 ps | -50.0 ps / -50.0 ps | +1,470.5 ps / -42.8 ps | `req_i` to `wr_credit_q` |
+| `lk_xbar` | 236,430 | 16 | +155.4 ps / +569.7 ps | -50.0 ps / -50.0 ps | +1,470.5 ps / -42.8 ps | `req_i` to `g_port_in[6].g_voq[6].u_voq.count_o` |
 | `lk_axi_port` (x 8) | 76,991 | 19 | +180.8 ps / +770.8 ps | -50.0 ps / -50.0 ps | +1,470.5 ps / -42.8 ps | `arsize_i` to `u_rob.extra_q` |
 | `lk_ras` | 111,353 | 0 | +376.3 ps / +613.8 ps | -42.8 ps / -25.8 ps | +1,470.5 ps / -42.8 ps | `defect_req_pc_i` to `maint_req_o` |
 | `lk_defect` | 284,891 | 205 | -794.4 ps / +701.2 ps | -42.8 ps / -25.8 ps | +1,470.5 ps / -42.8 ps | `u_core.g_pool[0].u_pool.head_q` to itself, through the slot pool's queue macros |
-| Whole build | 5,205,033 | 909 | | | | |
+| Whole build | 5,324,750 | 909 | | | | |
 
 Inside each block the reset meets recovery with the 625 ps input budget, and removal fails by the
 library's removal time because the reset net is not yet buffered (the unit layouts close it, see Layout).
 At the top, the synchronizer's output drives the reset pins of the 27 block instances directly, and each
-block's timing model gives its `rst_ni` pin the whole unbuffered load of its clears (11,214.7 fF for
+block's timing model gives its `rst_ni` pin the whole unbuffered load of its clears (11,269.3 fF for
 `lk_pc` at WC), so the top's recovery and setup figures to those pins measure an unbuffered net of
 about 100 pF, not a reset tree. The top is not laid out, and neither a buffered nor a pipelined reset
 tree across the blocks has been built or timed. With the paths from the synchronizer set aside, the
-top misses by 330.8 ps at WC between blocks: `lk_ras` presents `maint_req_o` 1,067.1 ps after the clock
+top misses by 330.7 ps at WC between blocks: `lk_ras` presents `maint_req_o` 1,067.1 ps after the clock
 and `lk_pc` needs 1,346.7 ps after its `maint_req_i`, so the two blocks use more of the cycle than
 their port budgets of 625 ps give the path between them. The top's worst hold paths are the AXI inputs
 (`s_araddr_i` to `g_port[0].u_port/araddr_i`, -50.0 ps at both corners), which placement repairs.
@@ -346,11 +341,11 @@ sub-units have been laid out in this state (see the results below).
 | `lk_timing` | 26,242 | whole | small enough | routed, misses setup by 30.7 ps at WC |
 | `lk_ras` | 111,353 | `lk_ras_migrate` (1,318), `lk_ras_suspect_pc` (9,452), `lk_ras_log`, `lk_ras_scrub` | too large | yes, all four |
 | `lk_axi_port` | 76,991 | `lk_axi_rd_split` (3,423), `lk_axi_wr_resp` (5,934), `lk_axi_rob` (27,742), `lk_axi_wr_data` (37,588) | too large | all four |
-| `lk_xbar` | 231,089 at 8 x 8 | 2 ports x 2 PCs (`NUM_PORTS=2 NUM_PCS=2`), as in the reduced build | too large at 8 x 8, the reduced size keeps the VOQ, spill and iSLIP logic | yes |
+| `lk_xbar` | 236,430 at 8 x 8 | 2 ports x 2 PCs (`NUM_PORTS=2 NUM_PCS=2`), as in the reduced build | too large at 8 x 8, the reduced size keeps the VOQ, spill and iSLIP logic | yes |
 | `lk_ols_codec` | 94,727 | `lk_ols_enc`, `lk_ols_dec`, `lk_ols_route_table` | too large | no |
 | `lk_cbcache` | 120,086 | `lk_cbcache_array`, and the rest, which has no module of its own | too large | no |
 | `lk_pc` glue | 173,879 | its `lk_pc_*` units | too large | no |
-| `lk_sched` | 199,872 | its `lk_sched_*` units | too large | no |
+| `lk_sched` | 214,169 | its `lk_sched_*` units | too large | no |
 | `lk_defect` | 284,891 | `lk_defect_regs` and the units of `lk_defect_core` | too large | no |
 
 The sub-unit counts of `lk_axi_port` are from synthesis with the flow's default mapping (`make
@@ -407,10 +402,10 @@ partition table have not been laid out.
 | Two mutant rows are not killed | M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) is not equivalent to the original, but no bench sees it. Verilator reads zero there, which leaves every profile's row count unchanged. Under the language rules the whole sum is X, and with every undefined bit free in each cycle the cut check (`EQUIV_METHOD=cut EQUIV_UNDEF=anyseq dv/mutants/prove_equiv.sh M68`) fails on the next value of `mask_rows_q` and on nothing else: a value that changes between the cycles that capture two profiles' counts can change the choice. A bench would need a simulator that models that read, and the defect bench runs only in Verilator (Icarus refuses the package's struct assignment patterns). Listed in `dv/known_failures.txt`. M36 is proved equivalent (`make equiv-M36`, a guard check), and the PHY-interface bench kills M65 by timing the end of the init sequence. |
 | M37 has no proof | M37 (a generate loop in `lk_defect_score` that runs one pass past the end, whose pass writes one element past the end of `step` from reads past the end of `bad_one_i` and `bad_two_i`) is equivalent under the language rules, which drop a write past the end of an array, but no run here proves it. slang refuses the mutated file; with its index check relaxed (`-Wno-index-oob`) the cut proof passed in one work folder and failed in another, and two elaborations of the same mutated file in two folders were shown not equivalent to each other with the same SAT check, so the elaboration of that write is not defined and the earlier proof is withdrawn. `make equiv-M37` now fails at the mutant side's elaboration; listed in `dv/known_failures.txt`. |
 | Four formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10), `cbcache` (depth 14) and `xbar-spill` (depth 13) are bounded model checks, because their inductions stayed undecided for 600 s with yices, bitwuzla and ABC PDR, also with added invariants (sums of queued beats against held slots, list rules per slot), and ABC PDR ran out at 700 s on the spill store's order, ID and progress properties. Thirteen cycles cannot fill a 128-line spill store, so a full store is covered only by the unit bench and the random-stimulus run. Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). On a machine at a load of about 40, one `formal-cbcache` run timed out at 600 s, where it takes about 210 s otherwise. |
-| Four blocks miss 480 MHz in the full synthesis | In the whole `make synth` of this state (Measured results), the invalidate handshake that had left the top at -754.8 ps and the `lk_pc` glue at -128.3 ps no longer appears. The top misses by 54,645.7 ps on the paths from its reset synchronizer to the blocks' reset pins, which the timing models give the whole unbuffered load of each block's clears; no reset tree across the blocks has been built or timed, and the top is not laid out. Without those paths the top misses by 330.8 ps from `lk_ras` (`maint_req_o`, 1,067.1 ps after the clock) to `lk_pc` (1,346.7 ps after `maint_req_i`), because the port budgets of 625 ps do not add up to a cycle between two blocks that each use more than that; no block was changed for it. `lk_sched` misses by 56.2 ps from `block_bank_i` (the status of `lk_timing`) to `u_enq.grant_q` and by 51.5 ps from `cfg_i`, where `SCHED_CFG` takes effect in the cycle after its write by the register chapter, so a register at the scheduler's input would need `lk_csr` to present the next value, which was not done; the `lk_pc` glue misses by 51.5 ps on the same two inputs. `lk_defect` missed by 699.6 ps on the march engine's failing-column store. The second attempt writes a new column's tag a cycle after the allocation decision, which takes the store off the block's worst paths (+807.8 ps in `make synth-lk_defect_march_store`); the first attempt, writing every column's tag into the next free entry, had left -469.8 ps. The block still misses by 794.4 ps in the slot pools, where an unbuffered inverter drives the queue macros' read address from `head_q`. These are high-fanout nets that placement buffering may repair, which a layout run of the block must show. |
+| Four blocks miss 480 MHz in the full synthesis | In the whole `make synth` of this state (Measured results), the invalidate handshake that had left the top at -754.8 ps and the `lk_pc` glue at -128.3 ps no longer appears. The top misses by 54,919.4 ps on the paths from its reset synchronizer to the blocks' reset pins, which the timing models give the whole unbuffered load of each block's clears; no reset tree across the blocks has been built or timed, and the top is not laid out. Without those paths the top misses by 330.7 ps from `lk_ras` (`maint_req_o`, 1,067.1 ps after the clock) to `lk_pc` (1,346.7 ps after `maint_req_i`), because the port budgets of 625 ps do not add up to a cycle between two blocks that each use more than that; no block was changed for it. `lk_sched` misses by 3.0 ps from `cfg_i` (the maintenance age cap, through each entry's aged flag into the direction unit's count of issuable writes) and by 0.8 ps from `u_pick.aux_q` to `u_enq.grant_q`. `SCHED_CFG` takes effect in the cycle after its write by the register chapter, so a register at the scheduler's input would need `lk_csr` to present the next value, which was not done. The `lk_pc` glue misses by 3.0 ps on `sched_cfg_i`, the same path. Of two attempts on the scheduler, the first (kept) brings the bank status, the column issue and the read-data completion into the pick, the queue's departures and the allocator's counts and grant last. The second also registered the count of issuable writes in parts, which took the `cfg_i` path off the worst list but left -25.5 ps on the grant path in its run, so it was not kept. `lk_defect` missed by 699.6 ps on the march engine's failing-column store. The second attempt writes a new column's tag a cycle after the allocation decision, which takes the store off the block's worst paths (+807.8 ps in `make synth-lk_defect_march_store`); the first attempt, writing every column's tag into the next free entry, had left -469.8 ps. The block still misses by 794.4 ps in the slot pools, where an unbuffered inverter drives the queue macros' read address from `head_q`. These are high-fanout nets that placement buffering may repair, which a layout run of the block must show. |
 | Most units are not yet laid out | With every unit's reset timed (recovery and removal at both corners), `make pnr` closed fourteen runs: `lk_csr`, `lk_power`, `lk_refresh`, `lk_phy_if`, `lk_addr_map`, `lk_ras_migrate`, `lk_ras_suspect_pc`, `lk_ras_log`, `lk_ras_scrub`, `lk_axi_rd_split`, `lk_axi_wr_resp`, `lk_axi_rob`, `lk_axi_wr_data` and the 2 x 2 `lk_xbar` (Layout). `lk_timing` routes but misses setup (row below). The other sub-units of the partition have not been laid out, the top has no layout, and no gate-level check has been run on the netlist of `lk_pc`. |
 | `lk_timing` misses setup in layout | Two attempts: the layout before this state missed by 24.3 ps at WC from `row_cmd_i` to `status_q`, and with the status selected by the command late (+445.7 ps after synthesis, `make synth-lk_timing`) the routed unit misses by 30.7 ps at WC on the same kind of path (`make pnr-lk_timing`). About 450 ps of that path are hold buffers on the input, which the 0 ps minimum input delay needs against the clock tree's 184 ps of latency. Closing it needs fewer hold buffers on those inputs (a shorter clock tree) or less logic after them, and neither was tried. |
-| The scheduler is still the largest block | Decoding each entry's bank once (second attempt) cut `lk_sched_select` from 82,875 to 66,235 cells and `lk_sched_pick` from 44,447 to 28,420, with the same command choices in every test run. The pair compares of the 64 entries (about 12,200 cells) stay, because the group pick, the SID row pick and the maintenance hold mask by age. `lk_sched` as a whole fell from 227,378 to 199,872 cells in the whole `make synth`. `lk_cbcache` was not reworked. |
+| The scheduler is still the largest block | Decoding each entry's bank once (second attempt) cut `lk_sched_select` from 82,875 to 66,235 cells and `lk_sched_pick` from 44,447 to 28,420, with the same command choices in every test run. The pair compares of the 64 entries (about 12,200 cells) stay, because the group pick, the SID row pick and the maintenance hold mask by age. `lk_sched` as a whole has 214,169 cells in the whole `make synth`. `lk_cbcache` was not reworked. |
 | The closed-bank latency figure is a power-down wake | `tb-reduced-latency-s1` leaves power-down enabled (PD_IDLE 64), so each closed-bank sample finds the PC in power-down. The figure moved from 27 to 26 when the wake state ended a cycle earlier, from 26 to 28 when the scheduler staged the auxiliary request and registered `hold_i`, and back to 26 when `lk_power` presented PDX a cycle earlier and released the queue two cycles before tXP ends. An idle read to a closed bank of an active PC takes 7 + tRCD + 7 = 21 cycles by the microarchitecture chapter; that has not been measured. |
 | Files past the split size | `lk_ras.sv` (617 lines) and `lk_defect_core.sv` (610) are past 600 lines, but neither has more than 453 lines of logic, the second being mostly ports and instance wiring. `lk_pc.sv` has 715 lines, about 200 of them declarations. |
 | The defect unit carries its own check-column encoder and decoder | The maintenance path has no check-column mode, so `lk_defect_xfer` encodes and decodes the erasure lists itself. A check-column mode in the PC would save that area. |
@@ -419,5 +414,5 @@ partition table have not been laid out.
 | Accepted bursts to other PCs wait on a stalled PC's lines in the port's buffers | The switch no longer holds a port's lines for one PC behind another PC's full VOQ (`update_stall_other_pcs`), but the port's 64 reorder-buffer slots and 64 write-data entries are shared by every PC, and R carries one burst at a time. The completion bound counts this wait: a burst's PCs include those of its port's other outstanding bursts in the same direction, with their PHY update requests. `update_stall_long_bursts` (reduced build, seed 1, listed in `dv/known_failures.txt`) keeps 64 reads and 32 writes of 2 to 64 lines outstanding per port while PC 0 takes 32 PHY updates back to back. No burst passes its bound (longest 45,709 cycles against 20,094,901), but the test's own progress check, 8 completions per port to PC 1 in each half of the stall, fails with 0 to 4, because the buffers are held by bursts to PC 0. An attempt that promised buffer space before ARREADY and AWREADY was not kept, because a 64-line burst then cannot be accepted while a stalled PC holds any entry and the progress check still failed. Meeting the check needs larger port buffers or read interleaving, which the Ordering section rules out. |
 | Three reduced tests can exceed the test time limit on a slower machine | The clean-clone `.ci/run` of this state ran on a machine about half as fast per core as before (lint alone took 498 CPU seconds against 244): 5,139 s, 32,549 CPU seconds, 1,123 passed and 4 failed, estimates 4,523 s on eight cores and 16,289 s on two, both targets missed. `ecc_reset_degraded` and `ecc_reset_degraded_spans` timed out at the 1,800 s limit per test (1,428 and 1,377 CPU seconds) and `order_reclaim_at_writeback` took 1,553 s, and the coverage and bin merges then failed for the two missing runs. The five targets are listed in `dv/known_failures.txt` so that such a time-out does not fail CI, which also means a coverage or bin merge that fails once for another reason is not counted. With them listed, the same results summarize to 1,014 passed, 0 failed and 4 known. The limit was not changed. |
 | The switch bench's wait check from entry fails | `test-front-xbar-wait` keeps the switch bench's check that no line waits more than 2 x ports x PCs (128) cycles from the cycle the switch takes it to its grant under uniform saturation, and measures 559 cycles. The limit assumed at most 8 lines ahead of a line, the depth of a VOQ. With the spill store a port can hold up to 127 lines in the switch, so a line waits there behind its port's older lines for the same PC, where it used to wait at the port's output and hold every younger line of the port. `test-front-xbar` checks instead that a line waits at most the same 128 cycles from the cycle it becomes the oldest of its port for its PC (12 measured). Listed in `dv/known_failures.txt`. |
-| The completion-bound repairs cost a few picoseconds in synthesis | In unit runs after floorplan, `lk_sched_select` went from +479.9 ps to +475.5 ps at WC (66,235 to 66,174 cells, `make synth-lk_sched_select`) and the 8 x 8 `lk_xbar` from +124.4 ps to +119.1 ps (237,133 to 238,624 cells, `syn/synth.sh lk_xbar`, both states run here), and the 2 x 2 `lk_xbar` grew from 23,805 to 23,977 cells while its slack rose. Both still meet 480 MHz. The whole `make synth` was not run again, so its `lk_sched` and `lk_xbar` rows are from the RTL before the repairs. The routed 2 x 2 switch closes (Layout); against its earlier run, which missed setup, its removal slack fell from 433 to 250 ps at WC and its hold slack at BC from 25 to 23 ps. |
+| The completion-bound rules cost cells in synthesis | In the whole `make synth`, `lk_sched` has 214,169 cells against 199,872 for the RTL before the scheduler's forwarding, stand-in and forced-turn rules (114,376 more in the whole build), and `lk_xbar` has 236,430 against 231,089 before the switch's declined-grant and write-credit rules, with +155.4 ps of setup slack at WC against +173.7 ps. The scheduler's slack is better than before those rules (-3.0 against -56.2 ps), because its late inputs now enter last. The 2 x 2 `lk_xbar` grew from 23,805 to 23,977 cells, and against its earlier layout, which missed setup, the routed switch's removal slack fell from 433 to 250 ps at WC and its hold slack at BC from 25 to 23 ps (Layout). |
 | A word with three or more errors can be miscorrected at a bit-error rate of 10^-3 | This is a property of profile 0 (t = 1). The reference model treats such a line as unknown until rewritten. |
