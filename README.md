@@ -122,8 +122,8 @@ the Python package `galois` and runs `make ci`.
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
 | March C- and erasure scan of one 1 MiB region, port always ready | none stated | 229,435 cycles (478 us) | `make test` (`test-march`) |
-| CI wall time, clean clone, eight cores | at most 30 minutes | not met: 5,139 s on a machine about half as fast per core as before, beside other builds, 32,549 CPU seconds, 1,123 passed and 4 failed (two time-outs and the two merges they break, now listed as known); the summary's replay estimates 4,523 s on eight cores | `.ci/run` |
-| CI, the summary's estimate on two cores | under 5,000 s | not met: 16,289 s | `.ci/run` |
+| CI wall time, clean clone, eight cores | at most 30 minutes | not met: 2,872 s with eight jobs beside a unit synthesis, 17,285 CPU seconds (tests 11,773, mutants 4,716, formal 337, lint 320, elaboration 135), 1,127 passed, 0 failed and 4 known failures; the summary's replay estimates 2,444 s on eight cores | `.ci/run` |
+| CI, the summary's estimate on two cores | under 5,000 s | not met: 8,644 s | `.ci/run` |
 
 The latency figures leave out samples whose SID was refreshing, which the test prints separately.
 
@@ -158,22 +158,23 @@ built.
 | common | 3 / 3, 100.0% | 6 / 6, 100.0% |
 | csr | 262 / 262, 100.0% | 97 / 97, 100.0% |
 | defect | 722 / 732, 98.6% | 614 / 627, 97.9% |
-| front | 376 / 376, 100.0% | 346 / 348, 99.4% |
+| front | 390 / 390, 100.0% | 361 / 363, 99.4% |
 | march | 126 / 126, 100.0% | 111 / 112, 99.1% |
 | pc | 383 / 383, 100.0% | 490 / 492, 99.6% |
 | ras | 374 / 376, 99.5% | 302 / 310, 97.4% |
-| sched | 581 / 581, 100.0% | 276 / 278, 99.3% |
-| all RTL | 3,081 / 3,093, 99.6% | 2,382 / 2,410, 98.8% |
+| sched | 607 / 607, 100.0% | 301 / 305, 98.7% |
+| all RTL | 3,121 / 3,133, 99.6% | 2,422 / 2,452, 98.8% |
 
-These figures are from the last clean-clone CI run, which merged 158 files. The register port reached every line once its
+These figures are from the last clean-clone CI run, which merged 164 files. The register port reached every line once its
 reset-value and write-mask functions assigned one result instead of returning from each case arm, which
 Verilator counts no coverage on.
 
-Functional coverage (`make fcov`, in CI): the merge of the 116 top-level results of the last run hits 219 of
-230 bins, and the 11 missed bins are listed with their reasons in `dv/coverage/fcov_unhit.csv`: eight
+Functional coverage (`make fcov`, in CI): the merge of the 119 top-level results of the last run hits 220 of
+230 bins, and the 10 missed bins are listed with their reasons in `dv/coverage/fcov_unhit.csv`: eight
 timing rules that the refresh and power units can only approach one or two cycles past their bound,
 because they present their commands from flops, the check-column reclaim, which leaves no trace at the
-PHY, and refresh at 8 owed, which only the highest banks reach as a whole debt of 8.
+PHY, and all-bank refresh at 8 owed, which only the highest banks reach as a whole debt of 8. The listed
+per-bank bin at 8 owed was hit in that run (28 times) and is still listed.
 
 Formal proofs (`make formal`, in CI, 600 s per proof; `dv/formal/README.rst`):
 
@@ -396,7 +397,7 @@ partition table have not been laid out.
 
 | Item | Reason |
 | --- | --- |
-| CI needs more than 30 minutes on eight cores and 5,000 s on two | The last clean-clone run of `.ci/run` ran with eight jobs beside other builds and took 2,379 s and 15,445 CPU seconds; the summary's replay estimates 2,169 s on eight cores and 7,734 s on two. The run before this state measured 13,115 CPU seconds (estimates 1,894 s and 6,569 s). The growth is mostly in three reduced tests whose faults were mended: `ecc_reset_degraded` and `ecc_reset_degraded_spans` now zero-fill the degraded regions after each reset (729 and 733 CPU seconds) and `order_reclaim_at_writeback` sweeps its delay cycle by cycle (577), and in the new completion-bound tests (about 300). Earlier attempts took M37's proof from 763 to 8 CPU seconds, ended every bench at its first failure in mutant runs, and cut the top-level testbench's own work a few percent; compiling the PC bench's generated code at -O0 halved its compile but made its run twelve times longer, so it was not kept. The longest remaining costs are the mutant rows (about 5,000 CPU seconds, mostly the conversion and compile of each copy), the top-level testbenches' builds (about 1,230), the re-profiling runs (about 1,420) and `test-pc-smoke` (about 560). |
+| CI needs more than 30 minutes on eight cores and 5,000 s on two | The last clean-clone run of `.ci/run` ran with eight jobs beside a unit synthesis and took 2,872 s and 17,285 CPU seconds; the summary's replay estimates 2,444 s on eight cores and 8,644 s on two. The growth is mostly in three reduced tests whose faults were mended: `ecc_reset_degraded` and `ecc_reset_degraded_spans` now zero-fill the degraded regions after each reset (729 and 733 CPU seconds) and `order_reclaim_at_writeback` sweeps its delay cycle by cycle (577), and in the new completion-bound tests (about 300). Earlier attempts took M37's proof from 763 to 8 CPU seconds, ended every bench at its first failure in mutant runs, and cut the top-level testbench's own work a few percent; compiling the PC bench's generated code at -O0 halved its compile but made its run twelve times longer, so it was not kept. The longest remaining costs are the mutant rows (about 5,000 CPU seconds, mostly the conversion and compile of each copy), the top-level testbenches' builds (about 1,230), the re-profiling runs (about 1,420) and `test-pc-smoke` (about 560). |
 | Degraded-region slot use is below its earlier figures | With the column-low default map, `make tb-ecc-bandwidth` measures 85.8% random and 93.7% streaming on a class-1 region and 87.3% and 94.7% on profile 0 (worst PC), against 89.1% and 99.8%, and 90.3% and 100.0%, with the group-low map. Before the map change, two attempts at class-1 random (the pipelined lookup, then the two-entry lookup window) had left it at 89.6% against 90.7% before the lookup acceptance was registered. The test's read IDs and refresh account for most of the new drop (Measured results); the test was not changed. |
 | Class-2 and class-3 streams stay below the data share of an uncached stream | Lending up to 8 host entries to fills (second attempt) lifted classes 2 and 3 to 73.6% and 55.6% of the slots streaming, all commands counted, near the bounds of 75% and 59% that the fills' activates set. Their data reads take about 49% and 28% of the slots, against 67% and 50% if every fill were free. What is left is the carve-out row that each fill opens in the neighbouring bank group. |
 | Two mutant rows are not killed | M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) is not equivalent to the original, but no bench sees it. Verilator reads zero there, which leaves every profile's row count unchanged. Under the language rules the whole sum is X, and with every undefined bit free in each cycle the cut check (`EQUIV_METHOD=cut EQUIV_UNDEF=anyseq dv/mutants/prove_equiv.sh M68`) fails on the next value of `mask_rows_q` and on nothing else: a value that changes between the cycles that capture two profiles' counts can change the choice. A bench would need a simulator that models that read, and the defect bench runs only in Verilator (Icarus refuses the package's struct assignment patterns). Listed in `dv/known_failures.txt`. M36 is proved equivalent (`make equiv-M36`, a guard check), and the PHY-interface bench kills M65 by timing the end of the init sequence. |
@@ -412,7 +413,7 @@ partition table have not been laid out.
 | The completion-bound check of the testbench is stricter in places | The harness checks each burst twice: from the interface chapter's start with the chapter's terms, and from a start that is never later (a read's AR handshake, and for a write the earlier of the chapter's start and the later of its AW handshake and last W beat), with the counts taken at that start. It counts maintenance requests from the reads and writes it sees at the PHY slots and cannot tell a host write whose beats arrived before its AW from a maintenance write, so such writes can loosen a bound by 64 cycles each. |
 | The completion bound is loose under load | The chapter's bound counts every beat outstanding at a burst's start on its PCs, and each beat of its own port once more for each of `NUM_PORTS` x `NUM_PCS` - 1 lines of other ports, which the switch can let through ahead of each line of a port while grants to it are declined (interface chapter, Completion bound). Under load the bounds reach hundreds of thousands to millions of cycles (20,094,901 in `update_stall_long_bursts`), so the check there finds only gross stalls. `bound_random` sends a few bursts to idle ports before flooding them to get bounds near 17,000 cycles; its highest share of a bound was 3.8% in the reduced build and 0.4% in the full build (seeds 1 to 8 and 1 to 2). |
 | Accepted bursts to other PCs wait on a stalled PC's lines in the port's buffers | The switch no longer holds a port's lines for one PC behind another PC's full VOQ (`update_stall_other_pcs`), but the port's 64 reorder-buffer slots and 64 write-data entries are shared by every PC, and R carries one burst at a time. The completion bound counts this wait: a burst's PCs include those of its port's other outstanding bursts in the same direction, with their PHY update requests. `update_stall_long_bursts` (reduced build, seed 1, listed in `dv/known_failures.txt`) keeps 64 reads and 32 writes of 2 to 64 lines outstanding per port while PC 0 takes 32 PHY updates back to back. No burst passes its bound (longest 45,709 cycles against 20,094,901), but the test's own progress check, 8 completions per port to PC 1 in each half of the stall, fails with 0 to 4, because the buffers are held by bursts to PC 0. An attempt that promised buffer space before ARREADY and AWREADY was not kept, because a 64-line burst then cannot be accepted while a stalled PC holds any entry and the progress check still failed. Meeting the check needs larger port buffers or read interleaving, which the Ordering section rules out. |
-| Three reduced tests can exceed the test time limit on a slower machine | The clean-clone `.ci/run` of this state ran on a machine about half as fast per core as before (lint alone took 498 CPU seconds against 244): 5,139 s, 32,549 CPU seconds, 1,123 passed and 4 failed, estimates 4,523 s on eight cores and 16,289 s on two, both targets missed. `ecc_reset_degraded` and `ecc_reset_degraded_spans` timed out at the 1,800 s limit per test (1,428 and 1,377 CPU seconds) and `order_reclaim_at_writeback` took 1,553 s, and the coverage and bin merges then failed for the two missing runs. The five targets are listed in `dv/known_failures.txt` so that such a time-out does not fail CI, which also means a coverage or bin merge that fails once for another reason is not counted. With them listed, the same results summarize to 1,014 passed, 0 failed and 4 known. The limit was not changed. |
+| Three reduced tests can exceed the test time limit on a slower machine | In a clean-clone `.ci/run` on a machine about half as fast per core (lint alone took 498 CPU seconds against 244), `ecc_reset_degraded` and `ecc_reset_degraded_spans` timed out at the 1,800 s limit per test (1,428 and 1,377 CPU seconds), `order_reclaim_at_writeback` took 1,553 s, and the coverage and bin merges then failed for the two missing runs. In the last run they took 973, 1,003 and 727 s and every merge passed. The five targets are listed in `dv/known_failures.txt` so that such a time-out does not fail CI, which also means a coverage or bin merge that fails once for another reason is not counted. The limit was not changed. |
 | The switch bench's wait check from entry fails | `test-front-xbar-wait` keeps the switch bench's check that no line waits more than 2 x ports x PCs (128) cycles from the cycle the switch takes it to its grant under uniform saturation, and measures 559 cycles. The limit assumed at most 8 lines ahead of a line, the depth of a VOQ. With the spill store a port can hold up to 127 lines in the switch, so a line waits there behind its port's older lines for the same PC, where it used to wait at the port's output and hold every younger line of the port. `test-front-xbar` checks instead that a line waits at most the same 128 cycles from the cycle it becomes the oldest of its port for its PC (12 measured). Listed in `dv/known_failures.txt`. |
 | The completion-bound rules cost cells in synthesis | In the whole `make synth`, `lk_sched` has 214,169 cells against 199,872 for the RTL before the scheduler's forwarding, stand-in and forced-turn rules (114,376 more in the whole build), and `lk_xbar` has 236,430 against 231,089 before the switch's declined-grant and write-credit rules, with +155.4 ps of setup slack at WC against +173.7 ps. The scheduler's slack is better than before those rules (-3.0 against -56.2 ps), because its late inputs now enter last. The 2 x 2 `lk_xbar` grew from 23,805 to 23,977 cells, and against its earlier layout, which missed setup, the routed switch's removal slack fell from 433 to 250 ps at WC and its hold slack at BC from 25 to 23 ps (Layout). |
 | A word with three or more errors can be miscorrected at a bit-error rate of 10^-3 | This is a property of profile 0 (t = 1). The reference model treats such a line as unknown until rewritten. |
