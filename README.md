@@ -299,7 +299,7 @@ Unit runs (default mapping, after floorplan) that the whole run does not show se
 | Unit | Cells before / after | Setup WNS at WC, before / after | Source |
 | --- | --- | --- | --- |
 | `lk_sched_select` | 82,875 / 66,174 | +642.0 ps / +475.5 ps | `make synth-lk_sched_select` |
-| `lk_sched_pick` | 44,447 / 28,420 | -162.4 ps / -156.4 ps, `entry_i` to `forward_done_o`, port to port | `syn/synth.sh lk_sched_pick` |
+| `lk_sched_pick` | 44,447 / 32,345 | -162.4 ps / -324.2 ps, `credit_i` to `issue_o`, port to port, where the 625 ps budgets of both ports leave 833 ps for the pick (inside `lk_sched` these are internal nets) | `syn/synth.sh lk_sched_pick` |
 | `lk_pc_host_in` | 25,175 / 4,747 (registers 4,287 / 501), macros 32 / 34 | | `make synth-lk_pc_host_in` |
 | `lk_xbar` with the spill store and the declined-grant and write-credit rules (2 x 2) | 12,363 / 23,977, 0 / 4 macros | +662.4 ps / +653.3 ps, +745.1 ps at BC | `syn/synth.sh lk_xbar NUM_PORTS=2 NUM_PCS=2` |
 | `lk_ras_migrate` | 1,318 / 1,622 (the paced walk's lead counter) | +788 ps / +700.5 ps, `pace_i` to `lead_q` | `make synth-lk_ras_migrate` |
@@ -406,7 +406,7 @@ partition table have not been laid out.
 | Four blocks miss 480 MHz in the full synthesis | In the whole `make synth` of this state (Measured results), the invalidate handshake that had left the top at -754.8 ps and the `lk_pc` glue at -128.3 ps no longer appears. The top misses by 54,919.4 ps on the paths from its reset synchronizer to the blocks' reset pins, which the timing models give the whole unbuffered load of each block's clears; no reset tree across the blocks has been built or timed, and the top is not laid out. Without those paths the top misses by 330.7 ps from `lk_ras` (`maint_req_o`, 1,067.1 ps after the clock) to `lk_pc` (1,346.7 ps after `maint_req_i`), because the port budgets of 625 ps do not add up to a cycle between two blocks that each use more than that; no block was changed for it. `lk_sched` misses by 3.0 ps from `cfg_i` (the maintenance age cap, through each entry's aged flag into the direction unit's count of issuable writes) and by 0.8 ps from `u_pick.aux_q` to `u_enq.grant_q`. `SCHED_CFG` takes effect in the cycle after its write by the register chapter, so a register at the scheduler's input would need `lk_csr` to present the next value, which was not done. The `lk_pc` glue misses by 3.0 ps on `sched_cfg_i`, the same path. Of two attempts on the scheduler, the first (kept) brings the bank status, the column issue and the read-data completion into the pick, the queue's departures and the allocator's counts and grant last. The second also registered the count of issuable writes in parts, which took the `cfg_i` path off the worst list but left -25.5 ps on the grant path in its run, so it was not kept. `lk_defect` missed by 699.6 ps on the march engine's failing-column store. The second attempt writes a new column's tag a cycle after the allocation decision, which takes the store off the block's worst paths (+807.8 ps in `make synth-lk_defect_march_store`); the first attempt, writing every column's tag into the next free entry, had left -469.8 ps. The block still misses by 794.4 ps in the slot pools, where an unbuffered inverter drives the queue macros' read address from `head_q`. These are high-fanout nets that placement buffering may repair, which a layout run of the block must show. |
 | Most units are not yet laid out | With every unit's reset timed (recovery and removal at both corners), `make pnr` closed fourteen runs: `lk_csr`, `lk_power`, `lk_refresh`, `lk_phy_if`, `lk_addr_map`, `lk_ras_migrate`, `lk_ras_suspect_pc`, `lk_ras_log`, `lk_ras_scrub`, `lk_axi_rd_split`, `lk_axi_wr_resp`, `lk_axi_rob`, `lk_axi_wr_data` and the 2 x 2 `lk_xbar` (Layout). `lk_timing` routes but misses setup (row below). The other sub-units of the partition have not been laid out, the top has no layout, and no gate-level check has been run on the netlist of `lk_pc`. |
 | `lk_timing` misses setup in layout | Two attempts: the layout before this state missed by 24.3 ps at WC from `row_cmd_i` to `status_q`, and with the status selected by the command late (+445.7 ps after synthesis, `make synth-lk_timing`) the routed unit misses by 30.7 ps at WC on the same kind of path (`make pnr-lk_timing`). About 450 ps of that path are hold buffers on the input, which the 0 ps minimum input delay needs against the clock tree's 184 ps of latency. Closing it needs fewer hold buffers on those inputs (a shorter clock tree) or less logic after them, and neither was tried. |
-| The scheduler is still the largest block | Decoding each entry's bank once (second attempt) cut `lk_sched_select` from 82,875 to 66,235 cells and `lk_sched_pick` from 44,447 to 28,420, with the same command choices in every test run. The pair compares of the 64 entries (about 12,200 cells) stay, because the group pick, the SID row pick and the maintenance hold mask by age. `lk_sched` as a whole has 214,169 cells in the whole `make synth`. `lk_cbcache` was not reworked. |
+| The scheduler is still the largest block | Decoding each entry's bank once (second attempt) cut `lk_sched_select` from 82,875 to 66,235 cells and `lk_sched_pick` from 44,447 to 28,420, with the same command choices in every test run. The pick now has 32,345 cells, because it collects the winner's read and write banks before it meets the bank status. The pair compares of the 64 entries (about 12,200 cells) stay, because the group pick, the SID row pick and the maintenance hold mask by age. `lk_sched` as a whole has 214,169 cells in the whole `make synth`. `lk_cbcache` was not reworked. |
 | The closed-bank latency figure is a power-down wake | `tb-reduced-latency-s1` leaves power-down enabled (PD_IDLE 64), so each closed-bank sample finds the PC in power-down. The figure moved from 27 to 26 when the wake state ended a cycle earlier, from 26 to 28 when the scheduler staged the auxiliary request and registered `hold_i`, and back to 26 when `lk_power` presented PDX a cycle earlier and released the queue two cycles before tXP ends. An idle read to a closed bank of an active PC takes 7 + tRCD + 7 = 21 cycles by the microarchitecture chapter; that has not been measured. |
 | Files past the split size | `lk_ras.sv` (617 lines) and `lk_defect_core.sv` (610) are past 600 lines, but neither has more than 453 lines of logic, the second being mostly ports and instance wiring. `lk_pc.sv` has 715 lines, about 200 of them declarations. |
 | The defect unit carries its own check-column encoder and decoder | The maintenance path has no check-column mode, so `lk_defect_xfer` encodes and decodes the erasure lists itself. A check-column mode in the PC would save that area. |
