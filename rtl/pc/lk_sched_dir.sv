@@ -268,4 +268,8 @@ module lk_sched_dir
   `LK_ASSERT(UrgentNeverWaits,
              urgent_o |-> !(entry_i[urgent_idx_o].valid && entry_i[urgent_idx_o].waits))
   `LK_ASSERT(ReadShareReads, read_share |-> !mode_d)
+  // Check the readiness formed here against the nets of lk_sched_select, which form it the same way
+  `LK_ASSERT(HeadReadyMatchesSelect,
+             head_d.valid |-> head_d.write_ready == write_ready_i[head_d.idx]
+             && head_d.read_ready == read_ready_i[head_d.idx])
 endmodule
