@@ -232,16 +232,29 @@ synth-%:
 # Lay out each unit through detailed routing, two at a time on three cores each. A unit over about 40,000
 # cells is laid out at a reduced size or as its sub-units, which are listed here in place of the unit.
 PNR_UNITS ?= lk_csr lk_power lk_refresh lk_phy_if lk_addr_map lk_timing lk_ras_migrate lk_ras_suspect_pc \
-  lk_ras_log lk_ras_scrub lk_axi_rd_split lk_axi_wr_resp lk_axi_rob lk_axi_wr_data lk_xbar
+  lk_ras_log lk_ras_scrub lk_axi_rd_split lk_axi_wr_resp lk_axi_rob lk_axi_wr_data lk_xbar lk_ras lk_sync_reset \
+  lk_pc_row lk_pc_ccol lk_pc_slot lk_pc_col lk_pc_merge lk_pc_pool lk_pc_rd lk_pc_wds lk_pc_host_in \
+  lk_sched_age lk_sched_bank lk_sched_dir lk_sched_enq lk_sched_entry lk_sched_hazard lk_sched_pick \
+  lk_ols_enc lk_ols_route_table lk_defect_boot lk_defect_fill lk_defect_pool lk_defect_regs \
+  lk_defect_march_encode lk_defect_assign lk_defect_online lk_defect_xfer lk_defect_march_store \
+  lk_defect_check lk_defect_score
 PNR_CORES ?= 3
 PNR_PARAMS_lk_xbar := NUM_PORTS=2 NUM_PCS=2
+PNR_PARAMS_lk_ras := NUM_PCS=2
+
+# Logic that no run above lays out: the own logic of the blocks split into sub-units, and the units over
+# about 40,000 cells that have neither sub-units nor a size parameter. make pnr fails while any is listed.
+PNR_UNPARTITIONED ?= lk_hbmc lk_axi_port lk_pc lk_pc_check lk_cbcache lk_cbcache_array lk_ols_codec lk_ols_dec lk_sched \
+  lk_sched_select lk_defect lk_defect_core lk_defect_profiles lk_defect_select lk_defect_store lk_defect_march \
+  lk_defect_list
 
 # Name a run as syn/synth.sh does, from the unit and its parameters
 pnr_run = $(subst $() ,,$(1)$(foreach param,$(PNR_PARAMS_$(1)),_$(subst =,,$(subst _,,$(param)))))
 
 pnr:
 	@$(MAKE) --no-print-directory -k -j$${PNR_JOBS:-2} $(addprefix pnr-,$(PNR_UNITS)); status=$$?; \
-	  syn/pnr_report.py --table $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(call pnr_run,$(unit))) && \
+	  syn/pnr_report.py --table $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(call pnr_run,$(unit))) || status=1; \
+	  for unit in $(PNR_UNPARTITIONED); do echo "pnr: FAIL $$unit has no layout run (README, Layout)"; status=1; done; \
 	  exit $$status
 
 pnr-%:
