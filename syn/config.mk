@@ -89,13 +89,15 @@ export CTS_CLUSTER_SIZE     = 20
 export CTS_CLUSTER_DIAMETER = 20
 endif
 
-# The sub-units of the blocks that are laid out unit by unit. Their ports mostly meet registers or
-# cross the unit in a few gates, so they take the hold settings of the input-heavy units below.
+# The sub-units of the blocks that are laid out unit by unit, and lk_ras at the reduced build's size.
+# Their ports mostly meet registers or cross the unit in a few gates, so they take the hold settings of
+# the input-heavy units below. lk_ras is named by its run's nickname, so that the block of make synth
+# keeps its mapping.
 LK_SUB_UNITS = lk_sync_reset lk_pc_row lk_pc_ccol lk_pc_slot lk_pc_col lk_pc_merge lk_pc_pool lk_pc_rd \
   lk_pc_wds lk_pc_host_in lk_sched_age lk_sched_bank lk_sched_dir lk_sched_enq lk_sched_entry lk_sched_hazard \
   lk_sched_pick lk_ols_enc lk_ols_route_table lk_defect_boot lk_defect_fill lk_defect_pool \
   lk_defect_regs lk_defect_march_encode lk_defect_assign lk_defect_online lk_defect_xfer \
-  lk_defect_march_store lk_defect_check lk_defect_score lk_ras
+  lk_defect_march_store lk_defect_check lk_defect_score lk_ras_NUMPCS2
 
 # Size the die of a unit whose pins need more perimeter than its cells give, about 34 pins per um of
 # edge, and place its cells in a core at the centre sized for about 40% utilization. The short clock
@@ -123,7 +125,7 @@ endif
 # Let the hold repair at the clock tree add buffers past the resizer's limit of 20% of the instances
 # in the units where most registers or register-file write ports take an input directly, because each
 # of those needs at least one hold buffer and the stock repair stops with RSZ-0060 before it is done
-ifneq ($(filter lk_axi_rob lk_axi_wr_data lk_phy_if lk_ras_suspect_pc lk_xbar $(LK_SUB_UNITS),$(DESIGN_NAME)),)
+ifneq ($(filter lk_axi_rob lk_axi_wr_data lk_phy_if lk_ras_suspect_pc lk_xbar $(LK_SUB_UNITS),$(DESIGN_NAME) $(DESIGN_NICKNAME)),)
 export PRE_CTS_TCL = $(syn_dir)/lk_cts_hold.tcl
 endif
 
@@ -131,7 +133,7 @@ endif
 # directly, which the platform's ban of every xp cell also removes. Against the 0 ps minimum input
 # delay, each such register needs the clock tree's latency in added delay. One HB4xp67 gives about
 # three times the delay of BUFx2, so the hold repair stays within its buffer limit in lk_ras_log.
-ifneq ($(filter lk_axi_rob lk_axi_wr_data lk_phy_if lk_ras_log lk_ras_suspect_pc lk_xbar $(LK_SUB_UNITS),$(DESIGN_NAME)),)
+ifneq ($(filter lk_axi_rob lk_axi_wr_data lk_phy_if lk_ras_log lk_ras_suspect_pc lk_xbar $(LK_SUB_UNITS),$(DESIGN_NAME) $(DESIGN_NICKNAME)),)
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp2*_ASAP7* *xp33*_ASAP7* *xp5*_ASAP7* *xp75*_ASAP7* \
   INVxp67* NAND2xp67* NOR2xp67* AOI31xp67* OAI31xp67* SDF* ICG*
 endif
