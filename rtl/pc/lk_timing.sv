@@ -88,6 +88,19 @@ module lk_timing
   near_t ccd_s_next, wtr_s_next, rtw_next, prechg_next, all_next, pdx_next, srx_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Failing terms of a reduction, and the place of a single one
+  typedef struct packed {
+    logic  seen;
+    logic  more;
+    bank_t where;
+  } miss_t;
+
+  // Terms of the registered state alone, for the reductions across banks
+  logic [NUM_BANKS-1:0] kept_open, ap_kept, act_free, act_idle, pre_free, rcd_free, prea_pass;
+  logic [NUM_GROUPS-1:0] ccd_l_free, wtr_l_free, rrd_l_free;
+  logic [NUM_SIDS-1:0] rrd_s_free, faw_free, rrefd_free;
+  miss_t shut_miss, act_miss, prea_miss, ccd_l_miss, col_l_miss, rrefd_miss;
+
   // Count down towards zero
   function automatic wait_t count_down(input wait_t current);
     return (current != '0) ? current - 1'b1 : '0;
@@ -107,9 +120,38 @@ module lk_timing
     return near;
   endfunction
 
+  // Check that the next value of a counter is at most 1
+  function automatic logic free_next(input wait_t current);
+    return current <= wait_t'(2);
+  endfunction
+
   // Load one less than the spacing, so that zero means the command is allowed
   function automatic wait_t load(input wait_t spacing);
     return (spacing != '0) ? spacing - 1'b1 : '0;
+  endfunction
+
+  // Find the failing terms through a tree, so that no chain runs across the banks
+  function automatic miss_t find_miss(input logic [NUM_BANKS-1:0] pass);
+    logic [NUM_BANKS-1:0] seen, more;
+    miss_t miss;
+    seen = ~pass;
+    more = '0;
+    miss.where = '0;
+    for (int b = 0; b < NUM_BANKS; b++) if (!pass[b]) miss.where |= bank_t'(b);
+    for (int level = BANK_W - 1; level >= 0; level--) begin
+      for (int i = 0; i < 2 ** level; i++) begin
+        more[i] = more[2*i] || more[2*i+1] || (seen[2*i] && seen[2*i+1]);
+        seen[i] = seen[2*i] || seen[2*i+1];
+      end
+    end
+    miss.seen = seen[0];
+    miss.more = more[0];
+    return miss;
+  endfunction
+
+  // Check that every term passes except perhaps the one at skip
+  function automatic logic pass_but(input miss_t miss, input bank_t skip);
+    return !miss.seen || (!miss.more && miss.where == skip);
   endfunction
 
   // Spacing of every rule, in the units of its counter. tREFI carries no rule.
@@ -238,25 +280,30 @@ module lk_timing
   // its window last, so most counters are loaded rather than compared. Only a precharge against
   // tRC and a column command against tRAS need the larger of the two.
   always_comb begin
-    logic [ACT_W-1:0] act_left;
-    logic [PRE_W-1:0] pre_left, col_need;
-    col_need = col_write ? PRE_W'(t_wr) : PRE_W'(t_rtp);
+    logic [ACT_W-1:0] act_left, close_end;
+    logic [PRE_W-1:0] pre_left, read_end, write_end;
 
     // Per bank; an auto-precharge closes the bank in the first cycle in which a PRE would be legal
     for (int b = 0; b < NUM_BANKS; b++) begin
       act_left = (act_q[b] != '0) ? act_q[b] - 1'b1 : '0;
       pre_left = (pre_q[b] != '0) ? pre_q[b] - 1'b1 : '0;
 
+      // Take the larger waits before the command is known
+      close_end = (ACT_W'(t_rp) > act_left) ? ACT_W'(t_rp) : act_left;
+      read_end = (PRE_W'(t_rtp) > pre_left) ? PRE_W'(t_rtp) : pre_left;
+      write_end = (PRE_W'(t_wr) > pre_left) ? PRE_W'(t_wr) : pre_left;
+
       open_d[b] = (open_q[b] && !close[b]) || act_here[b];
       ap_d[b]   = (ap_q[b] && !ap_close[b]) || (col_hit[b] && col_cmd_i.cmd inside {COL_RDA, COL_WRA});
 
       if (act_here[b]) act_d[b] = ACT_W'(t_rc);
       else if (refpb_here[b]) act_d[b] = ACT_W'(t_rfcpb);
-      else if (close[b] && ACT_W'(t_rp) > act_left) act_d[b] = ACT_W'(t_rp);
+      else if (close[b]) act_d[b] = close_end;
       else act_d[b] = act_left;
 
       if (act_here[b]) pre_d[b] = PRE_W'(t_ras);
-      else if (col_hit[b] && col_need > pre_left) pre_d[b] = col_need;
+      else if (col_hit[b] && col_write) pre_d[b] = write_end;
+      else if (col_hit[b]) pre_d[b] = read_end;
       else pre_d[b] = pre_left;
 
       rcd_d[b] = act_here[b] ? RCD_W'(t_rcd) : ((rcd_q[b] != '0) ? rcd_q[b] - 1'b1 : '0);
@@ -371,15 +418,79 @@ module lk_timing
     endcase
   end
 
+  // Reduce the registered state across banks, groups and SIDs for every command that can follow.
+  // A command changes the term of at most one bank, group or SID, so each reduction keeps the one
+  // failing term and its place, and the command's own bank is compared with that place last.
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      kept_open[b] = open_q[b] && !ap_close[b];
+      ap_kept[b]   = ap_q[b] && !ap_close[b];
+      act_free[b]  = free_next(wait_t'(act_q[b]));
+      act_idle[b]  = act_free[b] && (!ap_close[b] || rp_near[1]);
+      pre_free[b]  = free_next(wait_t'(pre_q[b]));
+      rcd_free[b]  = free_next(wait_t'(rcd_q[b]));
+      prea_pass[b] = !kept_open[b] || pre_free[b];
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      ccd_l_free[g] = free_next(wait_t'(ccd_l_q[g]));
+      wtr_l_free[g] = free_next(wait_t'(wtr_l_q[g]));
+      rrd_l_free[g] = free_next(wait_t'(rrd_l_q[g]));
+    end
+    for (int s = 0; s < NUM_SIDS; s++) begin
+      rrd_s_free[s] = free_next(wait_t'(rrd_s_q[s]));
+      faw_free[s]   = free_next(wait_t'(faw_q[s][FAW_SLOTS-1]));
+      rrefd_free[s] = free_next(wait_t'(rrefd_q[s]));
+    end
+
+    shut_miss  = find_miss(~kept_open);
+    act_miss   = find_miss(act_idle);
+    prea_miss  = find_miss(prea_pass);
+    ccd_l_miss = find_miss({{(NUM_BANKS - NUM_GROUPS) {1'b1}}, ccd_l_free});
+    col_l_miss = find_miss({{(NUM_BANKS - NUM_GROUPS) {1'b1}}, ccd_l_free & wtr_l_free});
+    rrefd_miss = find_miss({{(NUM_BANKS - NUM_SIDS) {1'b1}}, rrefd_free});
+  end
+
   // Status for a command placed in the cycle after next, from the state of the next cycle
   always_comb begin
-    logic free, all_closed, idle;
-    logic [NUM_BANKS-1:0] bank_prea_ok, bank_idle;
-    logic [NUM_GROUPS-1:0] group_idle;
-    logic [  NUM_SIDS-1:0] sid_idle;
-    free = settled && !pd_d && !sr_d && all_next[1];
-    all_closed = !(|open_d);
-    idle       = free && all_closed && prechg_next[1] && ccd_s_next[1] && wtr_s_next[1]
+    logic free, all_closed, idle, banks_idle, col_idle, col_early, col_late, col_apart, prea_rows;
+    logic read_rest, write_rest;
+    bank_t row_bank, col_bank;
+    group_t col_group;
+    logic [SID_W-1:0] row_sid;
+    row_bank  = row_cmd_i.bank;
+    row_sid   = row_cmd_i.bank[BANK_W-1-:SID_W];
+    col_bank  = col_cmd_i.bank;
+    col_group = col_cmd_i.bank[BANK_W-1:BA_W];
+    free      = settled && !pd_d && !sr_d && all_next[1];
+
+    // Close or open the banks of the row command
+    unique case (row_cmd_i.cmd)
+      ROW_ACT:  all_closed = 1'b0;
+      ROW_PRE:  all_closed = pass_but(shut_miss, row_bank);
+      ROW_PREA: all_closed = 1'b1;
+      default:  all_closed = !shut_miss.seen;
+    endcase
+
+    // Bank and SID terms of idle after the row command. An ACT leaves a bank open, so it never
+    // reaches idle.
+    unique case (row_cmd_i.cmd)
+      ROW_ACT: banks_idle = 1'b0;
+      ROW_PRE, ROW_PREA: banks_idle = rp_near[1] && (&act_free) && (&rrefd_free);
+      ROW_REFPB:
+      banks_idle = rfcpb_near[1] && pass_but(act_miss, row_bank) && rrefd_near[1] &&
+          pass_but(rrefd_miss, bank_t'(row_sid));
+      default: banks_idle = !act_miss.seen && (&rrefd_free);
+    endcase
+
+    // Group terms of idle after the column command, which also ends the wait of its bank
+    col_early  = col_write ? wr_near[1] : rtp_near[1];
+    write_rest = pass_but(col_l_miss, bank_t'(col_group));
+    read_rest  = pass_but(ccd_l_miss, bank_t'(col_group));
+    if (col_write) col_idle = ccd_l_near[1] && wtr_l_near[1] && (&rrd_l_free) && write_rest;
+    else if (col_read) col_idle = ccd_l_near[1] && (&(wtr_l_free & rrd_l_free)) && read_rest;
+    else col_idle = &(ccd_l_free & wtr_l_free & rrd_l_free);
+
+    idle = free && all_closed && prechg_next[1] && ccd_s_next[1] && wtr_s_next[1]
         && rtw_next[1] && pdx_next[1] && srx_next[1];
 
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -399,26 +510,27 @@ module lk_timing
       status_d.rd_ok[b]    = free && open_d[b] && !ap_d[b] && !col_wait && wtr_l_next[group][1]
           && wtr_s_next[1];
       status_d.wr_ok[b] = free && open_d[b] && !ap_d[b] && !col_wait && rtw_next[1];
-
-      bank_prea_ok[b] = !ap_d[b] && (!open_d[b] || pre_next[b][1]);
-      bank_idle[b] = act_next[b][1] && pre_next[b][1] && rcd_next[b][1];
     end
 
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      group_idle[g] = ccd_l_next[g][1] && wtr_l_next[g][1] && rrd_l_next[g][1];
-    end
-    for (int s = 0; s < NUM_SIDS; s++) begin
-      sid_idle[s] = rrd_s_next[s][1] && rrefd_next[s][1] && faw_next[s][1];
-    end
+    status_d.idle = idle && banks_idle && col_idle && (&rcd_free) && (&pre_free)
+        && (!col_any || col_early) && (&rrd_s_free) && (&faw_free);
 
-    // Reduce the banks as vectors, which gives a tree rather than a chain
-    status_d.idle     = idle && (&bank_idle) && (&group_idle) && (&sid_idle);
-    status_d.prea_ok  = free && (&bank_prea_ok);
+    // Check the bank that stays open against a column command with a late end
+    col_late = col_any && !col_early && kept_open[col_bank];
+    col_apart = col_bank != row_bank;
+    unique case (row_cmd_i.cmd)
+      ROW_ACT: prea_rows = ras_near[1] && pass_but(prea_miss, row_bank) && !(col_late && col_apart);
+      ROW_PRE: prea_rows = pass_but(prea_miss, row_bank) && !(col_late && col_apart);
+      ROW_PREA: prea_rows = 1'b1;
+      default: prea_rows = !prea_miss.seen && !col_late;
+    endcase
+    status_d.prea_ok = free && prea_rows && !(|ap_kept)
+        && !(col_cmd_i.cmd inside {COL_RDA, COL_WRA});
     status_d.refab_ok = free && all_closed && prechg_next[1];
-    status_d.pde_ok   = free && all_closed && prechg_next[1];
-    status_d.pdx_ok   = settled && pd_d && pdx_next[1];
-    status_d.sre_ok   = free && all_closed && prechg_next[1];
-    status_d.srx_ok   = settled && sr_d && srx_next[1];
+    status_d.pde_ok = free && all_closed && prechg_next[1];
+    status_d.pdx_ok = settled && pd_d && pdx_next[1];
+    status_d.sre_ok = free && all_closed && prechg_next[1];
+    status_d.srx_ok = settled && sr_d && srx_next[1];
   end
 
   // Readiness one cycle further ahead, for the registered first pick level. It must cover the status
