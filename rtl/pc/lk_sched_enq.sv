@@ -36,6 +36,10 @@ module lk_sched_enq
 
   localparam int unsigned CNT_W = ENTRY_W + 1;
   localparam int unsigned CREDIT_W = AGE_W + $clog2(MAINT_SLOTS) + 1;
+  localparam int unsigned FREE_GROUP_W = 8;
+  localparam int unsigned FREE_GROUPS = SCHED_DEPTH / FREE_GROUP_W;
+  localparam int unsigned FREE_SUB_W = $clog2(FREE_GROUP_W);
+  localparam int unsigned FREE_GROUP_SEL_W = ENTRY_W - FREE_SUB_W;
 
   grant_e grant_d, grant_q;
   grant_e grant_s[4];
@@ -56,19 +60,36 @@ module lk_sched_enq
   logic [3:0][1:0] host_free_s;
   logic free_any;
   logic [ENTRY_W-1:0] free_idx;
+  logic [FREE_GROUPS-1:0] group_free, first_group;
+  logic [FREE_SUB_W-1:0] group_idx[FREE_GROUPS];
   logic host_fire, cb_fire, maint_fire;
   logic loan_room;
   logic [1:0] done;
 
-  // Pick the lowest free slot
+  // Pick the lowest free slot in each group of eight
   always_comb begin
-    free_any = 1'b0;
-    free_idx = '0;
-    for (int i = SCHED_DEPTH - 1; i >= 0; i--) begin
-      if (!valid_i[i]) begin
-        free_any = 1'b1;
-        free_idx = ENTRY_W'(i);
+    for (int g = 0; g < FREE_GROUPS; g++) begin
+      group_free[g] = 1'b0;
+      group_idx[g] = '0;
+      for (int i = FREE_GROUP_W - 1; i >= 0; i--) begin
+        if (!valid_i[g*FREE_GROUP_W+i]) begin
+          group_free[g] = 1'b1;
+          group_idx[g] = FREE_SUB_W'(i);
+        end
       end
+    end
+  end
+
+  // Pick the lowest group with a free slot, then select its slot
+  assign free_any = |group_free;
+  for (genvar g = 0; g < FREE_GROUPS; g++) begin : g_first
+    assign first_group[g] = group_free[g] && (group_free & FREE_GROUPS'((1 << g) - 1)) == '0;
+  end
+
+  always_comb begin
+    free_idx = '0;
+    for (int g = 0; g < FREE_GROUPS; g++) begin
+      free_idx |= {ENTRY_W{first_group[g]}} & {FREE_GROUP_SEL_W'(g), group_idx[g]};
     end
   end
 
