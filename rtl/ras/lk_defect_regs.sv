@@ -177,7 +177,6 @@ module lk_defect_regs
   profile_id_t                            mask_profile;
   logic           [                  1:0] mask_word;
   logic           [                  1:0] pool_index;
-  pool_cfg_t      [        NUM_POOLS-1:0] pool_candidate;
   logic           [        NUM_POOLS-1:0] pool_clear;
   erasure_rec_t                           push_rec;
   march_cfg_t                             march_cfg;
@@ -186,9 +185,22 @@ module lk_defect_regs
   logic                                   wr_intake_count;
   logic                                   online_busy;
   logic                                   list_free;
-  profile_id_t                            migrate_profile;
   logic           [   INTAKE_COUNT_W-1:0] intake_records_q;
   logic           [   INTAKE_COUNT_W-1:0] intake_failed_q;
+  logic                                   mask_write;
+  logic                                   assign_write;
+  logic                                   select_write;
+  logic                                   migrate_write;
+
+  // Commands issued in the cycle after their write
+  logic                                   issue_clear_q;
+  logic                                   issue_push_q;
+  logic                                   issue_march_q;
+  logic                                   issue_boot_q;
+  logic                                   issue_xfer_q;
+  logic           [        NUM_POOLS-1:0] issue_pool_clear_q;
+  word_t                                  issue_data_q;
+  logic                                   issue_pending;
 
   assign reg_write = reg_req_i.valid && reg_req_i.write;
   assign busy = assign_busy_i || select_busy_i;
@@ -201,6 +213,16 @@ module lk_defect_regs
     push_rec.count = reg_req_i.wdata[PUSH_COUNT_LSB+:ERASURE_COUNT_W];
     for (int unsigned k = 0; k < REC_POS; k++) begin
       push_rec.pos[k] = (32'(push_rec.count) > k) ? list_pos_q[k] : '0;
+    end
+  end
+
+  // Form the issued record again from the held word. The positions cannot change in between, because
+  // the next transfer is at least two cycles away.
+  always_comb begin
+    push_rec_o.word  = issue_data_q[WORD_OFS_W-1:0];
+    push_rec_o.count = issue_data_q[PUSH_COUNT_LSB+:ERASURE_COUNT_W];
+    for (int unsigned k = 0; k < REC_POS; k++) begin
+      push_rec_o.pos[k] = (32'(push_rec_o.count) > k) ? list_pos_q[k] : '0;
     end
   end
 
@@ -333,8 +355,10 @@ module lk_defect_regs
       .mask_profile_o(mask_profile),
       .mask_word_o(mask_word),
       .pool_index_o(pool_index),
-      .migrate_profile_o(migrate_profile),
-      .pool_candidate_o(pool_candidate)
+      .mask_write_o(mask_write),
+      .assign_write_o(assign_write),
+      .select_write_o(select_write),
+      .migrate_write_o(migrate_write)
   );
 
   assign accept = reg_write && hit && writable && write_ok;
@@ -343,45 +367,71 @@ module lk_defect_regs
     assign pool_clear[c] = accept && wr_pool_cfg && (pool_index == 2'(c + 1));
   end
 
+  // Issue the accepted commands one cycle later, from registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_clear_q <= 1'b0;
+      issue_push_q <= 1'b0;
+      issue_march_q <= 1'b0;
+      issue_boot_q <= 1'b0;
+      issue_xfer_q <= 1'b0;
+      issue_pool_clear_q <= '0;
+      issue_data_q <= '0;
+    end else begin
+      issue_clear_q <= accept && wr_clear;
+      issue_push_q <= accept && wr_push;
+      issue_march_q <= accept && wr_march_start;
+      issue_boot_q <= accept && wr_boot_start;
+      issue_xfer_q <= accept && wr_xfer;
+      issue_pool_clear_q <= pool_clear;
+      if (reg_write) issue_data_q <= reg_req_i.wdata;
+    end
+  end
+
+  assign issue_pending = issue_clear_q || issue_push_q || issue_march_q || issue_boot_q || issue_xfer_q ||
+      (issue_pool_clear_q != '0);
+
   // Drive the datapath's commands and settings
-  assign mask_we_o = accept && wr_mask;
+  assign mask_we_o = mask_write;
   assign mask_profile_o = mask_profile;
   assign mask_word_o = mask_word;
   assign mask_wdata_o = reg_req_i.wdata;
-  assign assign_o = accept && wr_assign;
+  assign assign_o = assign_write;
   assign assign_pc_o = reg_req_i.wdata[ASSIGN_PC_LSB+:PC_W];
   assign assign_region_o = reg_req_i.wdata[REGION_W-1:0];
   assign assign_profile_o = reg_req_i.wdata[ASSIGN_PROFILE_LSB+:$bits(profile_id_t)];
   assign assign_slot_o = assign_slot_q;
-  assign list_clear_o = accept && wr_clear;
-  assign list_push_o = accept && wr_push;
-  assign push_rec_o = push_rec;
+  assign list_clear_o = issue_clear_q;
+  assign list_push_o = issue_push_q;
   assign list_limit_o = list_limit_q;
-  assign select_o = accept && wr_select;
+  assign select_o = select_write;
   assign select_pc_o = reg_req_i.wdata[SELECT_PC_LSB+:PC_W];
   assign select_region_o = reg_req_i.wdata[REGION_W-1:0];
   assign select_current_o = reg_req_i.wdata[SELECT_CURRENT_BIT];
-  assign march_start_o = accept && wr_march_start;
+  assign march_start_o = issue_march_q;
   assign march_cfg_o = march_cfg;
   assign march_pc_o = march_pc_q;
   assign march_region_o = march_region_q;
-  assign boot_start_o = accept && wr_boot_start;
+  assign boot_start_o = issue_boot_q;
   assign boot_steps_o = boot_steps_q;
   assign boot_pc_mask_o = boot_pc_mask_q;
   assign boot_first_o = boot_first_q;
   assign boot_last_o = boot_last_q;
   assign pools_enable_o = pool_enable_q;
   assign pool_cfg_o = pool_cfg_q;
-  assign pool_clear_o = pool_clear;
-  assign reg_write_o = reg_write;
-  assign xfer_o = accept && wr_xfer;
-  assign xfer_load_o = reg_req_i.wdata[XFER_LOAD_BIT];
-  assign xfer_pc_o = reg_req_i.wdata[XFER_PC_LSB+:PC_W];
-  assign xfer_region_o = reg_req_i.wdata[REGION_W-1:0];
-  assign order_o = accept && wr_migrate;
+  assign pool_clear_o = issue_pool_clear_q;
+  assign xfer_o = issue_xfer_q;
+  assign xfer_load_o = issue_data_q[XFER_LOAD_BIT];
+  assign xfer_pc_o = issue_data_q[XFER_PC_LSB+:PC_W];
+  assign xfer_region_o = issue_data_q[REGION_W-1:0];
+  assign order_o = migrate_write;
   assign order_pc_o = reg_req_i.wdata[MIGRATE_PC_LSB+:PC_W];
   assign order_region_o = reg_req_i.wdata[REGION_W-1:0];
-  assign order_profile_o = migrate_profile;
+  assign order_profile_o = profile_id_t'(reg_req_i.wdata[MIGRATE_PROFILE_LSB+:$bits(profile_id_t)]);
+
+  // Hold the record intake off while a command is issued as well as in the write cycle, so that no
+  // intake starts between the write rules and the command that they let through
+  assign reg_write_o = reg_write || issue_pending;
 
   // Update the settings and the event registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -411,7 +461,7 @@ module lk_defect_regs
       boot_last_q <= '0;
     end else begin
       if (accept && wr_slot) assign_slot_q <= reg_req_i.wdata[SLOT_ID_W-1:0];
-      if (accept && wr_assign) assign_q <= reg_req_i.wdata & ASSIGN_FIELDS;
+      if (assign_write) assign_q <= reg_req_i.wdata & ASSIGN_FIELDS;
       if (accept && wr_xfer) xfer_q <= reg_req_i.wdata & XFER_FIELDS;
 
       // Count records and failed words, saturating
@@ -461,13 +511,23 @@ module lk_defect_regs
 
       // Hold the pool settings and flag pool events
       if (accept && wr_pool_ctrl) pool_enable_q <= reg_req_i.wdata[0];
-      if (accept && wr_pool_cfg) pool_cfg_q <= pool_candidate;
       if (accept && wr_pool_event) begin
         pool_exhausted_q <= pool_exhausted_q & ~reg_req_i.wdata[NUM_POOLS-1:0];
         pool_lost_q <= pool_lost_q & ~reg_req_i.wdata[POOL_LOST_LSB+:NUM_POOLS];
       end
       if (pool_miss_i != '0) pool_exhausted_q <= pool_exhausted_q | pool_miss_i;
       if (pool_lost_i != '0) pool_lost_q <= pool_lost_q | pool_lost_i;
+
+      // Take a pool's settings with its clear, so that the pool never sees its new size beside the old
+      // bump pointer
+      for (int unsigned c = 0; c < NUM_POOLS; c++) begin
+        if (issue_pool_clear_q[c]) begin
+          pool_cfg_q[c] <= '{
+              base: issue_data_q[QUARTER_W-1:0],
+              size: issue_data_q[POOL_SIZE_LSB+:POOL_SIZE_W]
+          };
+        end
+      end
 
       // Hold the boot settings
       if (accept && wr_boot_ctrl) begin
@@ -503,6 +563,11 @@ module lk_defect_regs
   `LK_ASSERT(NoPushDuringMarch, accept && wr_push |-> !march_busy_i)
   `LK_ASSERT(PoolsFixedWhileEnabled, $past(pool_enable_q) |-> $stable(pool_cfg_q))
   `LK_ASSERT(BootStartsIdle, accept && wr_boot_start |-> !boot_busy_i && !busy && !march_busy_i)
-  `LK_ASSERT(OrderStartsIdle, accept && wr_migrate |-> !online_busy && !xfer_busy_i && !busy)
+  `LK_ASSERT(OrderStartsIdle, migrate_write |-> !online_busy && !xfer_busy_i && !busy)
   `LK_ASSERT(ResponseKnown, $past(reg_req_i.valid) |-> !$isunknown(reg_rsp_o))
+  `LK_ASSERT(RequestsApart, reg_req_i.valid |=> !reg_req_i.valid)
+  `LK_ASSERT(MaskWriteAsDecoded, mask_write == (accept && wr_mask))
+  `LK_ASSERT(AssignAsDecoded, assign_write == (accept && wr_assign))
+  `LK_ASSERT(SelectAsDecoded, select_write == (accept && wr_select))
+  `LK_ASSERT(OrderAsDecoded, migrate_write == (accept && wr_migrate))
 endmodule

@@ -129,8 +129,10 @@ module lk_defect_regs_decode
     output profile_id_t                                             mask_profile_o,
     output logic            [                  1:0]                 mask_word_o,
     output logic            [                  1:0]                 pool_index_o,
-    output profile_id_t                                             migrate_profile_o,
-    output pool_cfg_t       [        NUM_POOLS-1:0]                 pool_candidate_o
+    output logic                                                    mask_write_o,
+    output logic                                                    assign_write_o,
+    output logic                                                    select_write_o,
+    output logic                                                    migrate_write_o
 );
   `include "lk_assert.svh"
 
@@ -226,6 +228,12 @@ module lk_defect_regs_decode
   pool_cfg_t      [    NUM_POOLS-1:0] pool_candidate;
   logic                               march_cfg_ok;
   logic                               boot_start_ok;
+  logic                               mask_free;
+  logic                               mask_ok;
+  logic                               assign_ok;
+  logic                               select_ok;
+  logic                               request_write;
+  logic                               migrate_ok;
   profile_id_t                        migrate_profile;
   area_quarters_t                     area_quarters;
 
@@ -267,6 +275,15 @@ module lk_defect_regs_decode
       (!boot_steps_i.march || march_cfg_ok) && !busy_i && !march_busy_i && !fill_busy_i && !xfer_busy_i &&
       !online_busy_i;
 
+  // Rules of the writes that act in their own cycle
+  assign mask_free = (32'(mask_profile) >= FIRST_FREE) && (32'(mask_profile) <= LAST_FREE);
+  assign mask_ok = !profile_busy_i[mask_profile] && !busy_i;
+  assign assign_ok = !busy_i && !online_busy_i && (32'(reg_req_i.wdata[ASSIGN_PC_LSB+:PC_W]) < NUM_PCS);
+  assign select_ok = !busy_i && list_free_i && (32'(reg_req_i.wdata[SELECT_PC_LSB+:PC_W]) < NUM_PCS);
+  assign migrate_ok = list_free_i && !busy_i && !inval_busy_i &&
+      (32'(reg_req_i.wdata[MIGRATE_PC_LSB+:PC_W]) < NUM_PCS) &&
+      profile_busy_i[migrate_profile] && (pools_enable_i || profile_class_i[migrate_profile] == '0);
+
   // Decode the window and check the write rules
   always_comb begin
     hit = (offset[1:0] == 2'b00);
@@ -301,8 +318,8 @@ module lk_defect_regs_decode
 
     if (offset <= OFS_PROFILE_LAST) begin
       rdata = profile_mask_i[mask_profile][REG_W*mask_word+:REG_W];
-      writable = (32'(mask_profile) >= FIRST_FREE) && (32'(mask_profile) <= LAST_FREE);
-      write_ok = !profile_busy_i[mask_profile] && !busy_i;
+      writable = mask_free;
+      write_ok = mask_ok;
       wr_mask = 1'b1;
     end else if (offset >= OFS_REFCOUNT && offset <= OFS_REFCOUNT_LAST) begin
       rdata = REG_W'(refcount_i[offset[4:2]]);
@@ -350,7 +367,7 @@ module lk_defect_regs_decode
         OFS_ASSIGN: begin
           rdata = assign_word_i;
           writable = 1'b1;
-          write_ok = !busy_i && !online_busy_i && (32'(reg_req_i.wdata[ASSIGN_PC_LSB+:PC_W]) < NUM_PCS);
+          write_ok = assign_ok;
           wr_assign = 1'b1;
         end
         OFS_ASSIGN_STATUS: begin
@@ -413,9 +430,7 @@ module lk_defect_regs_decode
           rdata[MIGRATE_PC_LSB+:PC_W] = order_pc_i;
           rdata[MIGRATE_PROFILE_LSB+:$bits(profile_id_t)] = order_new_i;
           writable = 1'b1;
-          write_ok = list_free_i && !busy_i && !inval_busy_i &&
-              (32'(reg_req_i.wdata[MIGRATE_PC_LSB+:PC_W]) < NUM_PCS) &&
-              profile_busy_i[migrate_profile] && (pools_enable_i || profile_class_i[migrate_profile] == '0);
+          write_ok = migrate_ok;
           wr_migrate = 1'b1;
         end
         OFS_MIGRATE_STATUS: begin
@@ -444,7 +459,7 @@ module lk_defect_regs_decode
           rdata[SELECT_PC_LSB+:PC_W] = select_pc_i;
           rdata[SELECT_CURRENT_BIT] = select_current_i;
           writable = 1'b1;
-          write_ok = !busy_i && list_free_i && (32'(reg_req_i.wdata[SELECT_PC_LSB+:PC_W]) < NUM_PCS);
+          write_ok = select_ok;
           wr_select = 1'b1;
         end
         OFS_SELECT_STATUS: begin
@@ -566,8 +581,17 @@ module lk_defect_regs_decode
   assign mask_profile_o = mask_profile;
   assign mask_word_o = mask_word;
   assign pool_index_o = pool_index;
-  assign migrate_profile_o = migrate_profile;
-  assign pool_candidate_o = pool_candidate;
+
+  // Decode the writes whose commands leave in the request cycle flat, apart from the chain above. An
+  // assignment, a refused selection and an order for a region already on its profile end within a few
+  // cycles, so a command one cycle later would still be busy at the next transfer. A later mask write
+  // could land on a profile that a region took meanwhile.
+  assign request_write = reg_req_i.valid && reg_req_i.write && !boot_busy_i;
+  assign mask_write_o = request_write && (offset[1:0] == 2'b00) && (offset <= OFS_PROFILE_LAST) && mask_free &&
+      mask_ok;
+  assign assign_write_o = request_write && (offset == OFS_ASSIGN) && assign_ok;
+  assign select_write_o = request_write && (offset == OFS_SELECT) && select_ok;
+  assign migrate_write_o = request_write && (offset == OFS_MIGRATE) && migrate_ok;
 
   `LK_ASSERT(OneWriteTarget,
              $onehot0({wr_mask, wr_slot, wr_assign, wr_limit, wr_clear, wr_pos01, wr_pos23,
