@@ -112,6 +112,7 @@ LK_DIE_lk_sched_hazard     = 138 42
 LK_DIE_lk_defect_xfer      = 248 108
 LK_DIE_lk_defect_regs      = 68 56
 LK_DIE_lk_defect_fill      = 26 20
+LK_DIE_lk_sync_reset       = 12 8
 lk_die = $(LK_DIE_$(DESIGN_NICKNAME))
 ifneq ($(lk_die),)
 lk_die_edge  := $(word 1,$(lk_die))
