@@ -38,7 +38,7 @@ def fail(message):
 # Reference matrix from galois
 def galois_h():
     GF = galois.GF(2**4, irreducible_poly="x^4 + x + 1")
-    if GF.irreducible_poly != galois.Poly.Str("x^4 + x + 1"):
+    if GF.irreducible_poly != galois.Poly.Degrees([4, 1, 0]):
         raise RuntimeError(f"galois field uses {GF.irreducible_poly}")
     x = GF(2)
     i = GF(np.repeat(np.arange(M), M))
