@@ -122,8 +122,8 @@ the Python package `galois` and runs `make ci`.
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
 | March C- and erasure scan of one 1 MiB region, port always ready | none stated | 229,435 cycles (478 us) | `make test` (`test-march`) |
-| CI wall time, clean clone, eight cores | at most 30 minutes | not met: 2,872 s with eight jobs beside a unit synthesis, 17,285 CPU seconds (tests 11,773, mutants 4,716, formal 337, lint 320, elaboration 135), 1,127 passed, 0 failed and 4 known failures; the summary's replay estimates 2,444 s on eight cores | `.ci/run` |
-| CI, the summary's estimate on two cores | under 5,000 s | not met: 8,644 s | `.ci/run` |
+| CI wall time, clean clone, eight cores | at most 30 minutes | not met: 3,666 s with eight jobs beside two small unit layouts, 23,271 CPU seconds (tests 16,090, mutants 6,043, formal 502, lint 431, elaboration 200), 1,124 passed, 1 failed and 4 known failures; the summary's replay estimates 3,185 s on eight cores. The failure was `test-hgalois`, because galois 0.5.2, which the run installed, no longer has `Poly.Str`; the check builds the polynomial from its degrees since, and `make test-hgalois` then passed alone in the same clone | `.ci/run` |
+| CI, the summary's estimate on two cores | under 5,000 s | not met: 11,656 s | `.ci/run` |
 
 The latency figures leave out samples whose SID was refreshing, which the test prints separately.
 
@@ -157,13 +157,13 @@ built.
 | codec | 98 / 98, 100.0% | 28 / 28, 100.0% |
 | common | 3 / 3, 100.0% | 6 / 6, 100.0% |
 | csr | 262 / 262, 100.0% | 97 / 97, 100.0% |
-| defect | 722 / 732, 98.6% | 614 / 627, 97.9% |
+| defect | 728 / 738, 98.6% | 620 / 633, 97.9% |
 | front | 390 / 390, 100.0% | 361 / 363, 99.4% |
 | march | 126 / 126, 100.0% | 111 / 112, 99.1% |
 | pc | 383 / 383, 100.0% | 490 / 492, 99.6% |
 | ras | 374 / 376, 99.5% | 302 / 310, 97.4% |
-| sched | 607 / 607, 100.0% | 301 / 305, 98.7% |
-| all RTL | 3,121 / 3,133, 99.6% | 2,422 / 2,452, 98.8% |
+| sched | 680 / 680, 100.0% | 325 / 329, 98.8% |
+| all RTL | 3,200 / 3,212, 99.6% | 2,452 / 2,482, 98.8% |
 
 These figures are from the last clean-clone CI run, which merged 164 files. The register port reached every line once its
 reset-value and write-mask functions assigned one result instead of returning from each case arm, which
@@ -264,14 +264,17 @@ random for classes 2 and 3. The activates that the fills add (a fill opens a car
 neighbouring bank group, and 4 activates fit in tFAW) set the bound that classes 2 and 3 now meet.
 
 Synthesis on ASAP7 at 480 MHz (`make synth`, full build, nested blocks with the ABC area script, after
-floorplan), run on the RTL of this state. Cells are counted per instance, and a block used eight times
+floorplan). The run is of the RTL before three mends made for layout, which were not synthesized in
+the whole run again: `lk_timing` (status reductions selected by the command last), `lk_sched_enq` (free
+entry found as eight groups of eight) and `lk_defect_regs` (engine commands issued from registers), so the
+rows of `lk_timing`, `lk_sched`, the `lk_pc` glue and `lk_defect` are of the earlier RTL. Cells are counted per instance, and a block used eight times
 counts eight times in the whole. Hold slack is taken before clock-tree synthesis with ideal clocks and
 unbuffered inputs, and is repaired at placement. Recovery and removal are timed on every asynchronous
 clear.
 
 | Block | Cells | Register-file macros | Setup WNS, WC / BC | Hold WNS, WC / BC | Recovery / removal WNS at WC | Worst data path at WC |
 | --- | --- | --- | --- | --- | --- | --- |
-| Top glue (`lk_hbmc`) | 4,012 | 0 | -54,919.4 ps / -26,649.9 ps | -50.0 ps / -50.0 ps | -54,919.4 ps / +33,384.5 ps | reset net, see below; without it -330.7 ps / +368.3 ps, `u_ras/maint_req_o` to `g_pc[5].u_pc/maint_req_i` |
+| Top glue (`lk_hbmc`) | 4,012 | 0 | -54,919.4 ps / -26,649.9 ps | -50.0 ps / -50.0 ps | -54,919.4 ps / +33,384.5 ps | none |
 | `lk_pc` glue (x 8) | 173,879 | 67 | -3.0 ps / +494.8 ps | -50.0 ps / -50.0 ps | +1,470.5 ps / -42.8 ps | `sched_cfg_i` to `u_sched/cfg_i` |
 | `lk_sched` (x 8) | 214,169 | 0 | -3.0 ps / +754.2 ps | -42.8 ps / -25.8 ps | +1,470.5 ps / -42.8 ps | `cfg_i` to `u_dir.host_writes_q`, and `u_pick.aux_q` to `u_enq.grant_q` (-0.8 ps) |
 | `lk_ols_codec` (x 8) | 94,727 | 0 | +65.4 ps / +790.2 ps | -28.2 ps / -16.9 ps | +1,473.8 ps / -28.2 ps | `dec_profile_i` to `u_dec.corrected_q` |
@@ -328,34 +331,43 @@ from a timing run on the routed database with parasitics extracted by OpenRCX. T
 exits with 1 when a report or one of its entries is missing and with 2 when a run does not close.
 
 A unit of up to about 40,000 cells is laid out whole, because such a run ends within about an hour.
-A larger unit is laid out as its own sub-units, each whole, or at the reduced build's size. Cell
-counts are from synthesis, per instance. The last column tells whether the unit or its listed
-sub-units have been laid out in this state (see the results below).
+A larger block is laid out as its sub-units, each whole, or at the reduced build's size. A sub-unit whose
+ports need more edge than its cells give (about 34 pins per um) is placed in a core sized for about 40%
+utilization at the centre of a die sized for its pins (`LK_DIE_<unit>` in `syn/config.mk`), which keeps
+its clock tree short. The sub-units take the hold settings of the input-heavy units. Every port of a
+sub-unit has the budgets above, including ports that are internal nets of its block, so a path that
+crosses a sub-unit from port to port has 833 ps.
 
-| Unit | Cells | Laid out as | Reason | Laid out |
-| --- | --- | --- | --- | --- |
-| `lk_csr` | 4,184 | whole, 8 ports x 8 PCs | small enough | yes |
-| `lk_power` | 627 after layout | whole | small enough | yes |
-| `lk_refresh` | 10,697 after layout | whole | small enough | yes |
-| `lk_phy_if` | 4,226 after layout | whole, on a 69 um die for its pins | small enough | yes |
-| `lk_addr_map` | 196 after layout | whole, against a virtual clock | small enough | yes |
-| `lk_timing` | 26,242 | whole | small enough | routed, misses setup by 30.7 ps at WC |
-| `lk_ras` | 111,353 | `lk_ras_migrate` (1,318), `lk_ras_suspect_pc` (9,452), `lk_ras_log`, `lk_ras_scrub` | too large | yes, all four |
-| `lk_axi_port` | 76,991 | `lk_axi_rd_split` (3,423), `lk_axi_wr_resp` (5,934), `lk_axi_rob` (27,742), `lk_axi_wr_data` (37,588) | too large | all four |
-| `lk_xbar` | 236,430 at 8 x 8 | 2 ports x 2 PCs (`NUM_PORTS=2 NUM_PCS=2`), as in the reduced build | too large at 8 x 8, the reduced size keeps the VOQ, spill and iSLIP logic | yes |
-| `lk_ols_codec` | 94,727 | `lk_ols_enc`, `lk_ols_dec`, `lk_ols_route_table` | too large | no |
-| `lk_cbcache` | 120,086 | `lk_cbcache_array`, and the rest, which has no module of its own | too large | no |
-| `lk_pc` glue | 173,879 | its `lk_pc_*` units | too large | no |
-| `lk_sched` | 214,169 | its `lk_sched_*` units | too large | no |
-| `lk_defect` | 284,891 | `lk_defect_regs` and the units of `lk_defect_core` | too large | no |
+Logic that no run lays out is listed in `PNR_UNPARTITIONED` in the Makefile, and `make pnr` fails for
+each entry after the table. These are the own logic of the blocks that are split into sub-units (the
+top, `lk_axi_port`, `lk_pc`, `lk_pc_check`, `lk_cbcache`, `lk_ols_codec`, `lk_sched`, `lk_defect`,
+`lk_defect_core`, `lk_defect_profiles`, `lk_defect_select`, `lk_defect_store` and `lk_defect_march`), and
+four units over 40,000 cells with neither sub-units of that size nor a size parameter:
+`lk_cbcache_array` (127,602 cells, the check-bit lines in registers), `lk_ols_dec` (58,695),
+`lk_sched_select` (66,174) and `lk_defect_list` (74,196).
 
-The sub-unit counts of `lk_axi_port` are from synthesis with the flow's default mapping (`make
-synth-<unit>`), the others from the synthesis results above.
+Block cells are from the synthesis results above, per instance. Sub-unit cells are after synthesis with
+the flow's default mapping (`SYN_STOP=synth make synth-<unit>`). The last column tells which runs have
+been made for the unit's RTL of this state, and whether they close (see the results below).
+
+| Block | Cells | Laid out as | Routed runs of this state's RTL |
+| --- | --- | --- | --- |
+| Top glue (`lk_hbmc`) | 4,012 | `lk_sync_reset`; the top's own logic is not laid out | `lk_sync_reset` failed in placement on a core sized by utilization, not run again on its own die |
+| `lk_csr` | 4,184 | whole, 8 ports x 8 PCs | closes |
+| `lk_addr_map` | 196 | whole, against a virtual clock | closes |
+| `lk_xbar` | 236,430 at 8 x 8 | 2 ports x 2 PCs (`NUM_PORTS=2 NUM_PCS=2`), as in the reduced build, which keeps the VOQ, spill and iSLIP logic | closes |
+| `lk_axi_port` | 76,991 | `lk_axi_rd_split` (3,423), `lk_axi_wr_resp` (5,934), `lk_axi_rob` (27,742), `lk_axi_wr_data` (37,588); its own logic is not laid out | all four close |
+| `lk_ras` | 111,353 | whole at two PCs (`NUM_PCS=2`, the reduced build), and `lk_ras_migrate` (1,318), `lk_ras_suspect_pc` (9,452), `lk_ras_log` and `lk_ras_scrub` at full size | the four sub-units close; `lk_ras` at two PCs not run |
+| `lk_timing` | 26,242 | whole | closes |
+| `lk_pc` glue | 173,879 | `lk_pc_row` (10,849, with `lk_pc_apply` and again `lk_power` and `lk_refresh`, which are also laid out alone), `lk_phy_if`, `lk_pc_ccol` (4,759), `lk_pc_slot` (2,815), `lk_pc_col` (1,993), `lk_pc_merge` (5,902), `lk_pc_pool` (6,044), `lk_pc_rd` (6,239), `lk_pc_wds` (4,870) and `lk_pc_host_in` (4,747); not laid out: the own logic of `lk_pc` and `lk_pc_check`, and `lk_cbcache` with `lk_cbcache_array` (128,194 together) | `lk_phy_if`, `lk_power`, `lk_refresh` and `lk_pc_slot` close; the others not run |
+| `lk_ols_codec` | 94,727 | `lk_ols_enc` (18,504) and `lk_ols_route_table` (24,231); not laid out: `lk_ols_dec` (58,695) and the codec's own logic | not run |
+| `lk_sched` | 214,169 | `lk_sched_age` (11,252), `lk_sched_bank` (9,969), `lk_sched_dir` (13,443), `lk_sched_enq` (2,199), `lk_sched_entry` (861), `lk_sched_hazard` (3,484) and `lk_sched_pick` (32,345); not laid out: `lk_sched_select` (66,174) and the own logic of `lk_sched` | `lk_sched_entry`, `lk_sched_hazard` and `lk_sched_enq` close; `lk_sched_dir` misses by 46.4 ps; `lk_sched_age` stopped for memory; `lk_sched_bank` and `lk_sched_pick` not run |
+| `lk_defect` | 284,891 | `lk_defect_regs` (8,896, with `lk_defect_regs_decode`), `lk_defect_boot` (756), `lk_defect_fill` (1,324), `lk_defect_pool` (3,023), `lk_defect_march_encode` (7,489), `lk_defect_assign` (9,252), `lk_defect_online` (4,058), `lk_defect_xfer` (25,955), `lk_defect_march_store` (26,196), `lk_defect_check` (43,005) and `lk_defect_score` (41,293); not laid out: `lk_defect_list` (74,196) and the own logic of `lk_defect`, `lk_defect_core`, `lk_defect_profiles`, `lk_defect_select`, `lk_defect_store` and `lk_defect_march` | `lk_defect_regs`, `lk_defect_boot` and `lk_defect_fill` close; the others not run |
 
 Each routed run is listed below as `syn/pnr_report.py --table` prints it, and is made by `make
 pnr-<run>`. Cells leave out fill, decap and tap cells and include the clock tree and the hold buffers.
 Slack is taken after detailed routing, skew is the setup skew of `clk_i` at WC, and the flow time is
-the wall time of the flow's steps on three cores (four for `lk_xbar`) of a machine shared with other builds. Every run below
+the wall time of the flow's steps on three cores (four for `lk_xbar`, `lk_timing`, `lk_defect_regs` and the `lk_sched_*` runs, two for `lk_defect_boot`, `lk_defect_fill` and `lk_pc_slot`) of a machine shared with other builds. Every run below
 was made with the reset timed as above, on RTL equal to this state's for its unit (the runs before the
 column-low default differ from it only in `MAP_CFG_DEFAULT` of `lk_pkg`, which only `lk_csr` reads).
 
@@ -365,7 +377,7 @@ column-low default differ from it only in `MAP_CFG_DEFAULT` of `lk_pkg`, which o
 | lk_power | 21 x 21 | 25% | 633 | 0 | 417 / 649 | 48 / 19 | 1358 / 1416 | 48 / 22 | 0 | 0 | 6.7 | 3 | yes |
 | lk_refresh | 78 x 78 | 22% | 10,784 | 0 | 7 / 509 | 84 / 21 | 999 / 1244 | 125 / 46 | 0 | 0 | 17.9 | 94 | yes |
 | lk_addr_map | 13 x 13 | 25% | 196 | 0 | 514 / 688 | 42 / 21 | none / none | none / none | 0 | 0 | - | 2 | yes |
-| lk_timing | 94 x 94 | 44% | 27,446 | 0 | -31 / 724 | 84 / 37 | 651 / 1073 | 188 / 66 | 0 | 0 | 23.3 | 88 | no |
+| lk_timing | 98 x 98 | 43% | 30,107 | 0 | 154 / 886 | 81 / 36 | 714 / 1126 | 197 / 65 | 0 | 0 | 27.4 | 92 | yes |
 | lk_ras_migrate | 25 x 25 | 53% | 2,297 | 0 | 612 / 1084 | 56 / 24 | 1242 / 1341 | 81 / 39 | 0 | 0 | 9.8 | 12 | yes |
 | lk_ras_suspect_pc | 61 x 61 | 49% | 11,808 | 0 | 293 / 613 | 68 / 34 | 799 / 1130 | 142 / 47 | 0 | 0 | 18.8 | 75 | yes |
 | lk_axi_rd_split | 51 x 51 | 44% | 4,262 | 2 | 22 / 455 | 40 / 11 | 1070 / 1283 | 83 / 33 | 0 | 0 | 17.2 | 14 | yes |
@@ -376,12 +388,22 @@ column-low default differ from it only in `MAP_CFG_DEFAULT` of `lk_pkg`, which o
 | lk_axi_rob | 123 x 123 | 45% | 32,253 | 8 | 1 / 483 | 81 / 35 | 576 / 1079 | 304 / 104 | 0 | 0 | 33.8 | 113 | yes |
 | lk_axi_wr_data | 138 x 138 | 44% | 41,376 | 9 | 18 / 462 | 66 / 28 | 842 / 1190 | 327 / 114 | 0 | 0 | 62.1 | 97 | yes |
 | lk_xbar_NUMPORTS2_NUMPCS2 | 124 x 124 | 37% | 33,414 | 4 | 5 / 523 | 64 / 23 | 714 / 1126 | 250 / 87 | 0 | 0 | 49.9 | 125 | yes |
+| lk_sched_entry | 20 x 20 | 56% | 1,264 | 0 | 325 / 604 | 70 / 26 | 1282 / 1381 | 104 / 48 | 0 | 0 | 7.0 | 4 | yes |
+| lk_sched_hazard | 138 x 138 | 42% | 6,318 | 0 | 79 / 482 | 55 / 19 | 1128 / 1301 | 113 / 48 | 0 | 0 | - | 24 | yes |
+| lk_sched_enq | 29 x 29 | 45% | 2,443 | 0 | 36 / 444 | 72 / 27 | 1275 / 1372 | 109 / 49 | 0 | 0 | 7.1 | 7 | yes |
+| lk_sched_dir | 260 x 260 | 40% | 19,602 | 0 | -46 / 413 | 71 / 28 | 1141 / 1302 | 150 / 78 | 0 | 0 | 5.1 | 169 | no |
+| lk_defect_regs | 68 x 68 | 38% | 10,739 | 0 | 12 / 474 | 76 / 23 | 954 / 1225 | 137 / 45 | 0 | 0 | 16.9 | 30 | yes |
+| lk_defect_boot | 20 x 20 | 51% | 992 | 0 | 883 / 1202 | 48 / 24 | 1284 / 1374 | 76 / 35 | 0 | 0 | 8.7 | 7 | yes |
+| lk_defect_fill | 26 x 26 | 30% | 865 | 0 | 694 / 1116 | 50 / 25 | 1177 / 1328 | 72 / 37 | 0 | 0 | 8.5 | 9 | yes |
+| lk_pc_slot | 62 x 62 | 45% | 4,147 | 4 | 181 / 530 | 62 / 19 | 765 / 1132 | 201 / 75 | 0 | 0 | 25.8 | 36 | yes |
 
-`lk_addr_map` has no registers, so it has no clock skew and no asynchronous clear. `lk_timing` misses
-setup by 30.7 ps at WC on a path from `row_cmd_i` through the status compares to `status_q[0]`, of which
-the hold buffers that the repair at the clock tree put on the input take about 450 ps: the input's minimum
-delay of 0 ps has to cover the clock tree's latency of 184 ps at the registers, and the same input then
-starts the longest setup path. The 2 x 2 `lk_xbar` places its 4,642 pins on a 124 um die, with the
+`lk_addr_map` has no registers, so it has no clock skew and no asynchronous clear, and
+`lk_sched_hazard` has no path from one register to another, so the report gives it no skew. `lk_timing`
+closes with 154.1 ps at WC. Its commands reach most registers through hold buffers of about 450 ps,
+because the inputs' minimum delay of 0 ps has to cover the clock tree's latency, so the status is formed
+from the registered state for every command and bank, and the command selects among the results at the
+last gates (`rtl/pc/lk_timing.sv`). The routed path from `row_cmd_i` to the status had carried a chain of
+ten gates after the bank decode. The 2 x 2 `lk_xbar` places its 4,642 pins on a 124 um die, with the
 cells at 37% of the core, and builds its clock tree from BUFx12f and BUFx16f in clusters of 20
 (`syn/config.mk`). Its worst path, from `req_i` through the match to the descriptor register of
 `pc_req_o`, still carries about 980 ps of hold buffers against the 221 ps of clock latency at that
@@ -390,22 +412,25 @@ hold buffers it needed had left the unit 100.0 ps short. Its detailed routing pe
 four cores. Utilization of `lk_phy_if` is that of its 35 um core, on a die of 69 um that
 its 2,540 pins need. `lk_axi_rob` and `lk_axi_wr_data` use the hold settings of the other input-heavy
 units (`syn/config.mk`), because the stock hold repair reached its buffer limit at their clock tree; with
-them both close, with peak memory of 10.2 and 12.8 GB in detailed routing. The other units of the
-partition table have not been laid out.
+them both close, with peak memory of 10.2 and 12.8 GB in detailed routing. `lk_sched_dir` misses by
+46.4 ps at WC from `entry_i` (through an HB3xp67 input buffer of 184 ps) to `blocking_q`, on a 260 um die
+for its 8,803 pins, and its detailed routing took 168 minutes and 11.8 GB. The run of `lk_sched_age` (244
+um die, 8,265 pins) was stopped by the system for memory in detailed routing, at 12.2 GB beside another
+run, and has no result. The other runs of the partition table have not been made.
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| CI needs more than 30 minutes on eight cores and 5,000 s on two | The last clean-clone run of `.ci/run` ran with eight jobs beside a unit synthesis and took 2,872 s and 17,285 CPU seconds; the summary's replay estimates 2,444 s on eight cores and 8,644 s on two. The growth is mostly in three reduced tests whose faults were mended: `ecc_reset_degraded` and `ecc_reset_degraded_spans` now zero-fill the degraded regions after each reset (729 and 733 CPU seconds) and `order_reclaim_at_writeback` sweeps its delay cycle by cycle (577), and in the new completion-bound tests (about 300). Earlier attempts took M37's proof from 763 to 8 CPU seconds, ended every bench at its first failure in mutant runs, and cut the top-level testbench's own work a few percent; compiling the PC bench's generated code at -O0 halved its compile but made its run twelve times longer, so it was not kept. The longest remaining costs are the mutant rows (about 5,000 CPU seconds, mostly the conversion and compile of each copy), the top-level testbenches' builds (about 1,230), the re-profiling runs (about 1,420) and `test-pc-smoke` (about 560). |
+| CI needs more than 30 minutes on eight cores and 5,000 s on two | The last clean-clone run of `.ci/run` ran with eight jobs beside two small unit layouts and took 3,666 s and 23,271 CPU seconds; the summary's replay estimates 3,185 s on eight cores and 11,656 s on two. The growth is mostly in three reduced tests whose faults were mended: `ecc_reset_degraded` and `ecc_reset_degraded_spans` now zero-fill the degraded regions after each reset (729 and 733 CPU seconds) and `order_reclaim_at_writeback` sweeps its delay cycle by cycle (577), and in the new completion-bound tests (about 300). Earlier attempts took M37's proof from 763 to 8 CPU seconds, ended every bench at its first failure in mutant runs, and cut the top-level testbench's own work a few percent; compiling the PC bench's generated code at -O0 halved its compile but made its run twelve times longer, so it was not kept. The longest remaining costs are the mutant rows (about 5,000 CPU seconds, mostly the conversion and compile of each copy), the top-level testbenches' builds (about 1,230), the re-profiling runs (about 1,420) and `test-pc-smoke` (about 560). |
 | Degraded-region slot use is below its earlier figures | With the column-low default map, `make tb-ecc-bandwidth` measures 85.8% random and 93.7% streaming on a class-1 region and 87.3% and 94.7% on profile 0 (worst PC), against 89.1% and 99.8%, and 90.3% and 100.0%, with the group-low map. Before the map change, two attempts at class-1 random (the pipelined lookup, then the two-entry lookup window) had left it at 89.6% against 90.7% before the lookup acceptance was registered. The test's read IDs and refresh account for most of the new drop (Measured results); the test was not changed. |
 | Class-2 and class-3 streams stay below the data share of an uncached stream | Lending up to 8 host entries to fills (second attempt) lifted classes 2 and 3 to 73.6% and 55.6% of the slots streaming, all commands counted, near the bounds of 75% and 59% that the fills' activates set. Their data reads take about 49% and 28% of the slots, against 67% and 50% if every fill were free. What is left is the carve-out row that each fill opens in the neighbouring bank group. |
 | Two mutant rows are not killed | M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) is not equivalent to the original, but no bench sees it. Verilator reads zero there, which leaves every profile's row count unchanged. Under the language rules the whole sum is X, and with every undefined bit free in each cycle the cut check (`EQUIV_METHOD=cut EQUIV_UNDEF=anyseq dv/mutants/prove_equiv.sh M68`) fails on the next value of `mask_rows_q` and on nothing else: a value that changes between the cycles that capture two profiles' counts can change the choice. A bench would need a simulator that models that read, and the defect bench runs only in Verilator (Icarus refuses the package's struct assignment patterns). Listed in `dv/known_failures.txt`. M36 is proved equivalent (`make equiv-M36`, a guard check), and the PHY-interface bench kills M65 by timing the end of the init sequence. |
 | M37 has no proof | M37 (a generate loop in `lk_defect_score` that runs one pass past the end, whose pass writes one element past the end of `step` from reads past the end of `bad_one_i` and `bad_two_i`) is equivalent under the language rules, which drop a write past the end of an array, but no run here proves it. slang refuses the mutated file; with its index check relaxed (`-Wno-index-oob`) the cut proof passed in one work folder and failed in another, and two elaborations of the same mutated file in two folders were shown not equivalent to each other with the same SAT check, so the elaboration of that write is not defined and the earlier proof is withdrawn. `make equiv-M37` now fails at the mutant side's elaboration; listed in `dv/known_failures.txt`. |
 | Four formal checks are bounded | `pc-pool` (depth 7), `pc-wds` (depth 10), `cbcache` (depth 14) and `xbar-spill` (depth 13) are bounded model checks, because their inductions stayed undecided for 600 s with yices, bitwuzla and ABC PDR, also with added invariants (sums of queued beats against held slots, list rules per slot), and ABC PDR ran out at 700 s on the spill store's order, ID and progress properties. Thirteen cycles cannot fill a 128-line spill store, so a full store is covered only by the unit bench and the random-stimulus run. Seven cycles cannot fill the 32-slot return pool, so a full pool is covered only by the harness's random-stimulus run (`dv/formal/README.rst`). On a machine at a load of about 40, one `formal-cbcache` run timed out at 600 s, where it takes about 210 s otherwise. |
-| Four blocks miss 480 MHz in the full synthesis | In the whole `make synth` of this state (Measured results), the invalidate handshake that had left the top at -754.8 ps and the `lk_pc` glue at -128.3 ps no longer appears. The top misses by 54,919.4 ps on the paths from its reset synchronizer to the blocks' reset pins, which the timing models give the whole unbuffered load of each block's clears; no reset tree across the blocks has been built or timed, and the top is not laid out. Without those paths the top misses by 330.7 ps from `lk_ras` (`maint_req_o`, 1,067.1 ps after the clock) to `lk_pc` (1,346.7 ps after `maint_req_i`), because the port budgets of 625 ps do not add up to a cycle between two blocks that each use more than that; no block was changed for it. `lk_sched` misses by 3.0 ps from `cfg_i` (the maintenance age cap, through each entry's aged flag into the direction unit's count of issuable writes) and by 0.8 ps from `u_pick.aux_q` to `u_enq.grant_q`. `SCHED_CFG` takes effect in the cycle after its write by the register chapter, so a register at the scheduler's input would need `lk_csr` to present the next value, which was not done. The `lk_pc` glue misses by 3.0 ps on `sched_cfg_i`, the same path. Of two attempts on the scheduler, the first (kept) brings the bank status, the column issue and the read-data completion into the pick, the queue's departures and the allocator's counts and grant last. The second also registered the count of issuable writes in parts, which took the `cfg_i` path off the worst list but left -25.5 ps on the grant path in its run, so it was not kept. `lk_defect` missed by 699.6 ps on the march engine's failing-column store. The second attempt writes a new column's tag a cycle after the allocation decision, which takes the store off the block's worst paths (+807.8 ps in `make synth-lk_defect_march_store`); the first attempt, writing every column's tag into the next free entry, had left -469.8 ps. The block still misses by 794.4 ps in the slot pools, where an unbuffered inverter drives the queue macros' read address from `head_q`. These are high-fanout nets that placement buffering may repair, which a layout run of the block must show. |
-| Most units are not yet laid out | With every unit's reset timed (recovery and removal at both corners), `make pnr` closed fourteen runs: `lk_csr`, `lk_power`, `lk_refresh`, `lk_phy_if`, `lk_addr_map`, `lk_ras_migrate`, `lk_ras_suspect_pc`, `lk_ras_log`, `lk_ras_scrub`, `lk_axi_rd_split`, `lk_axi_wr_resp`, `lk_axi_rob`, `lk_axi_wr_data` and the 2 x 2 `lk_xbar` (Layout). `lk_timing` routes but misses setup (row below). The other sub-units of the partition have not been laid out, the top has no layout, and no gate-level check has been run on the netlist of `lk_pc`. |
-| `lk_timing` misses setup in layout | Two attempts: the layout before this state missed by 24.3 ps at WC from `row_cmd_i` to `status_q`, and with the status selected by the command late (+445.7 ps after synthesis, `make synth-lk_timing`) the routed unit misses by 30.7 ps at WC on the same kind of path (`make pnr-lk_timing`). About 450 ps of that path are hold buffers on the input, which the 0 ps minimum input delay needs against the clock tree's 184 ps of latency. Closing it needs fewer hold buffers on those inputs (a shorter clock tree) or less logic after them, and neither was tried. |
+| Four blocks miss 480 MHz in the full synthesis | In the whole `make synth` (Measured results, made before the three mends for layout), the invalidate handshake that had left the top at -754.8 ps and the `lk_pc` glue at -128.3 ps no longer appears. The top misses by 54,919.4 ps on the paths from its reset synchronizer to the blocks' reset pins, which the timing models give the whole unbuffered load of each block's clears; no reset tree across the blocks has been built or timed, and the top is not laid out. Without those paths the top misses by 330.7 ps from `lk_ras` (`maint_req_o`, 1,067.1 ps after the clock) to `lk_pc` (1,346.7 ps after `maint_req_i`), because the port budgets of 625 ps do not add up to a cycle between two blocks that each use more than that; no block was changed for it. `lk_sched` misses by 3.0 ps from `cfg_i` (the maintenance age cap, through each entry's aged flag into the direction unit's count of issuable writes) and by 0.8 ps from `u_pick.aux_q` to `u_enq.grant_q`. `SCHED_CFG` takes effect in the cycle after its write by the register chapter, so a register at the scheduler's input would need `lk_csr` to present the next value, which was not done. The `lk_pc` glue misses by 3.0 ps on `sched_cfg_i`, the same path. Of two attempts on the scheduler, the first (kept) brings the bank status, the column issue and the read-data completion into the pick, the queue's departures and the allocator's counts and grant last. The second also registered the count of issuable writes in parts, which took the `cfg_i` path off the worst list but left -25.5 ps on the grant path in its run, so it was not kept. `lk_defect` missed by 699.6 ps on the march engine's failing-column store. The second attempt writes a new column's tag a cycle after the allocation decision, which takes the store off the block's worst paths (+807.8 ps in `make synth-lk_defect_march_store`); the first attempt, writing every column's tag into the next free entry, had left -469.8 ps. The block still misses by 794.4 ps in the slot pools, where an unbuffered inverter drives the queue macros' read address from `head_q`. These are high-fanout nets that placement buffering may repair, which a layout run of the block must show. |
+| Most units are not yet laid out, and some logic has no layout run | `make pnr` lists a run for every unit that is laid out whole, at the reduced size or as a sub-unit (Layout), and fails for each entry of `PNR_UNPARTITIONED`: the own logic of the top, `lk_axi_port`, `lk_pc`, `lk_pc_check`, `lk_cbcache`, `lk_ols_codec`, `lk_sched`, `lk_defect`, `lk_defect_core`, `lk_defect_profiles`, `lk_defect_select`, `lk_defect_store` and `lk_defect_march`, which no run lays out, and `lk_cbcache_array` (127,602 cells), `lk_ols_dec` (58,695), `lk_sched_select` (66,174) and `lk_defect_list` (74,196), which are over 40,000 cells with neither sub-units of that size nor a size parameter. Laying out a block's own logic with its sub-units as macros was tried outside the repository and reached the power grid for `lk_axi_port` at two PCs, without a routed run; the sub-units' abstracts carry no power pins. Of the runs that `make pnr` lists, these closed on this state's RTL: `lk_csr`, `lk_power`, `lk_refresh`, `lk_phy_if`, `lk_addr_map`, `lk_timing`, `lk_ras_migrate`, `lk_ras_suspect_pc`, `lk_ras_log`, `lk_ras_scrub`, `lk_axi_rd_split`, `lk_axi_wr_resp`, `lk_axi_rob`, `lk_axi_wr_data`, the 2 x 2 `lk_xbar`, `lk_sched_entry`, `lk_sched_hazard`, `lk_sched_enq`, `lk_defect_regs`, `lk_defect_boot`, `lk_defect_fill` and `lk_pc_slot`. `lk_sched_dir` misses (row below), the run of `lk_sched_age` was stopped for memory, and the other runs (`lk_ras` at two PCs, `lk_sync_reset`, the other `lk_pc_*` units, `lk_ols_enc`, `lk_ols_route_table`, `lk_sched_bank`, `lk_sched_pick` and the other `lk_defect_*` units) have not been made. The run of `lk_sync_reset` failed in detailed placement on the core sized by utilization, and was not made again with the die that `syn/config.mk` now gives it. `lk_sched_pick` misses by 324.2 ps port to port in unit synthesis (`credit_i` to `issue_o`, internal nets inside `lk_sched` that have the 833 ps of two port budgets as a unit), so its run will miss. No gate-level check has been run on the netlist of `lk_pc`. |
+| `lk_sched_dir` misses setup in layout | The routed unit (`make pnr-lk_sched_dir`) misses by 46.4 ps at WC from `entry_i[4424]` to `blocking_q`: a hold cell of 184 ps that the hold repair made of the input buffer, then about 1,400 ps of logic. The unit sits on a 260 um die for its 8,803 pins. One mend was made and not kept: the write watermark compares as kept prefix trees (+100 ps on that path in unit synthesis), because the routed unit misses on another path. |
 | The scheduler is still the largest block | Decoding each entry's bank once (second attempt) cut `lk_sched_select` from 82,875 to 66,235 cells and `lk_sched_pick` from 44,447 to 28,420, with the same command choices in every test run. The pick now has 32,345 cells, because it collects the winner's read and write banks before it meets the bank status. The pair compares of the 64 entries (about 12,200 cells) stay, because the group pick, the SID row pick and the maintenance hold mask by age. `lk_sched` as a whole has 214,169 cells in the whole `make synth`. `lk_cbcache` was not reworked. |
 | The closed-bank latency figure is a power-down wake | `tb-reduced-latency-s1` leaves power-down enabled (PD_IDLE 64), so each closed-bank sample finds the PC in power-down. The figure moved from 27 to 26 when the wake state ended a cycle earlier, from 26 to 28 when the scheduler staged the auxiliary request and registered `hold_i`, and back to 26 when `lk_power` presented PDX a cycle earlier and released the queue two cycles before tXP ends. An idle read to a closed bank of an active PC takes 7 + tRCD + 7 = 21 cycles by the microarchitecture chapter; that has not been measured. |
 | Files past the split size | `lk_ras.sv` (617 lines) and `lk_defect_core.sv` (610) are past 600 lines, but neither has more than 453 lines of logic, the second being mostly ports and instance wiring. `lk_pc.sv` has 715 lines, about 200 of them declarations. |
