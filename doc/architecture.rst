@@ -445,10 +445,13 @@ for an urgent maintenance read of its bank.
 
 Counted in the cycles in which it can issue, its bank is not refreshed, blocked or held, and no older urgent
 entry holds its bank back, a maintenance read issues within ``MAINT_CFG.AGE_CAP`` + 64 cycles of entering
-the queue. The 64 cycles cover the older hits of its bank, a PRE after tRAS, tRP, tRCD, the four-activate
-window, and the three cycles in which the urgency reaches the registered candidates. Once every migration
-of a batch waits on its write, at most four plain reads issue before the last of those writes. The
-scheduler testbench checks both under saturating host reads.
+the queue, and 64 more each time an older entry of its bank closes the row that it has opened. The 64
+cycles cover the older hits of its bank, a PRE after tRAS, tRP, tRCD, the four-activate window, and the
+three cycles in which the urgency reaches the registered candidates. Once every migration of a batch waits
+on its write, at most four plain reads issue before the last of those writes. The scheduler testbench
+checks both under saturating host reads to uniform addresses, the first without the 64 cycles per closed
+row: it fails a maintenance read that waits more than ``MAINT_CFG.AGE_CAP`` + 64 cycles, counted as above
+with eight cycles of slack on when an older entry turns urgent.
 
 Check-column traffic
 ~~~~~~~~~~~~~~~~~~~~

@@ -274,7 +274,7 @@ clear.
 
 | Block | Cells | Register-file macros | Setup WNS, WC / BC | Hold WNS, WC / BC | Recovery / removal WNS at WC | Worst data path at WC |
 | --- | --- | --- | --- | --- | --- | --- |
-| Top glue (`lk_hbmc`) | 4,012 | 0 | -54,919.4 ps / -26,649.9 ps | -50.0 ps / -50.0 ps | -54,919.4 ps / +33,384.5 ps | none |
+| Top glue (`lk_hbmc`) | 4,012 | 0 | -54,919.4 ps / -26,649.9 ps | -50.0 ps / -50.0 ps | -54,919.4 ps / +33,384.5 ps | reset net, see below; without it -330.7 ps / +368.3 ps, `u_ras/maint_req_o` to `g_pc[5].u_pc/maint_req_i` |
 | `lk_pc` glue (x 8) | 173,879 | 67 | -3.0 ps / +494.8 ps | -50.0 ps / -50.0 ps | +1,470.5 ps / -42.8 ps | `sched_cfg_i` to `u_sched/cfg_i` |
 | `lk_sched` (x 8) | 214,169 | 0 | -3.0 ps / +754.2 ps | -42.8 ps / -25.8 ps | +1,470.5 ps / -42.8 ps | `cfg_i` to `u_dir.host_writes_q`, and `u_pick.aux_q` to `u_enq.grant_q` (-0.8 ps) |
 | `lk_ols_codec` (x 8) | 94,727 | 0 | +65.4 ps / +790.2 ps | -28.2 ps / -16.9 ps | +1,473.8 ps / -28.2 ps | `dec_profile_i` to `u_dec.corrected_q` |
