@@ -60,11 +60,8 @@ constexpr int64_t kOldestBound = 512;
 // Each older entry may take the oldest bound plus a per-bank refresh (block, REFPB and tRFCpb).
 constexpr int64_t kEntryBound = kOldestBound + 256;
 constexpr int64_t kTurnReads = 4;
-// A maintenance read past its cap goes first in both picks and holds back younger entries of its bank. It
-// then waits for the older hits of its bank, a PRE after tRAS, tRP, tRCD and the four-activate window, and
-// the three cycles in which its urgency reaches the registered candidates, and for these again each time an
-// older entry of its bank closes the row that the read has opened. The bench checks the bound without the
-// 64 cycles per closed row.
+// Cycles past MAINT_CFG.AGE_CAP in which a maintenance read issues (microarchitecture chapter, Maintenance
+// cap). The bench checks the bound without the 64 more that each row closed by an older entry adds.
 constexpr int64_t kMaintReadBound = 64;
 // Cycles that an urgent read gives the forced turns to writes before it goes ahead of them. The bench sees
 // both sides up to two cycles before the scheduler's registered copies do, so the read's share is taken to
