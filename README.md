@@ -122,8 +122,8 @@ the Python package `galois` and runs `make ci`.
 | Hardware row selection against the C++ selector, outcome, mask and folded count | bit for bit | 73 of 73 regions | `make test` (`test-defect`) |
 | Worst-case selection time of one region (256 records, 16 folded words) | none stated | 10,011 cycles (20.9 us) | `make test` (`test-defect`, cycle count per region) |
 | March C- and erasure scan of one 1 MiB region, port always ready | none stated | 229,435 cycles (478 us) | `make test` (`test-march`) |
-| CI wall time, clean clone, eight cores | at most 30 minutes | not met: 3,666 s with eight jobs beside two small unit layouts, 23,271 CPU seconds (tests 16,090, mutants 6,043, formal 502, lint 431, elaboration 200), 1,124 passed, 1 failed and 4 known failures; the summary's replay estimates 3,185 s on eight cores. The failure was `test-hgalois`, because galois 0.5.2, which the run installed, no longer has `Poly.Str`; the check builds the polynomial from its degrees since, and `make test-hgalois` then passed alone in the same clone | `.ci/run` |
-| CI, the summary's estimate on two cores | under 5,000 s | not met: 11,656 s | `.ci/run` |
+| CI wall time, clean clone, eight cores | at most 30 minutes | not met: 2,501 s with eight jobs on an otherwise idle machine, 18,131 CPU seconds (tests 11,866, mutants 5,457, formal 350, lint 307, elaboration 146), 1,127 passed, 0 failed and 4 known failures; the summary's replay estimates 2,482 s on eight cores | `.ci/run` |
+| CI, the summary's estimate on two cores | under 5,000 s | not met: 9,084 s | `.ci/run` |
 
 The latency figures leave out samples whose SID was refreshing, which the test prints separately.
 
@@ -422,7 +422,7 @@ run, and has no result. The other runs of the partition table have not been made
 
 | Item | Reason |
 | --- | --- |
-| CI needs more than 30 minutes on eight cores and 5,000 s on two | The last clean-clone run of `.ci/run` ran with eight jobs beside two small unit layouts and took 3,666 s and 23,271 CPU seconds; the summary's replay estimates 3,185 s on eight cores and 11,656 s on two. The growth is mostly in three reduced tests whose faults were mended: `ecc_reset_degraded` and `ecc_reset_degraded_spans` now zero-fill the degraded regions after each reset (729 and 733 CPU seconds) and `order_reclaim_at_writeback` sweeps its delay cycle by cycle (577), and in the new completion-bound tests (about 300). Earlier attempts took M37's proof from 763 to 8 CPU seconds, ended every bench at its first failure in mutant runs, and cut the top-level testbench's own work a few percent; compiling the PC bench's generated code at -O0 halved its compile but made its run twelve times longer, so it was not kept. The longest remaining costs are the mutant rows (about 5,000 CPU seconds, mostly the conversion and compile of each copy), the top-level testbenches' builds (about 1,230), the re-profiling runs (about 1,420) and `test-pc-smoke` (about 560). |
+| CI needs more than 30 minutes on eight cores and 5,000 s on two | The last clean-clone run of `.ci/run` ran with eight jobs on an otherwise idle machine and took 2,501 s and 18,131 CPU seconds; the summary's replay estimates 2,482 s on eight cores and 9,084 s on two. The growth is mostly in three reduced tests whose faults were mended: `ecc_reset_degraded` and `ecc_reset_degraded_spans` now zero-fill the degraded regions after each reset (801 and 828 CPU seconds in that run) and `order_reclaim_at_writeback` sweeps its delay cycle by cycle (623), and in the new completion-bound tests (about 300). Earlier attempts took M37's proof from 763 to 8 CPU seconds, ended every bench at its first failure in mutant runs, and cut the top-level testbench's own work a few percent; compiling the PC bench's generated code at -O0 halved its compile but made its run twelve times longer, so it was not kept. The longest remaining costs in that run are the mutant rows (5,457 CPU seconds, mostly the conversion and compile of each copy), the top-level testbenches' builds (1,524), the five re-profiling runs (1,659) and `test-pc-smoke` (749). |
 | Degraded-region slot use is below its earlier figures | With the column-low default map, `make tb-ecc-bandwidth` measures 85.8% random and 93.7% streaming on a class-1 region and 87.3% and 94.7% on profile 0 (worst PC), against 89.1% and 99.8%, and 90.3% and 100.0%, with the group-low map. Before the map change, two attempts at class-1 random (the pipelined lookup, then the two-entry lookup window) had left it at 89.6% against 90.7% before the lookup acceptance was registered. The test's read IDs and refresh account for most of the new drop (Measured results); the test was not changed. |
 | Class-2 and class-3 streams stay below the data share of an uncached stream | Lending up to 8 host entries to fills (second attempt) lifted classes 2 and 3 to 73.6% and 55.6% of the slots streaming, all commands counted, near the bounds of 75% and 59% that the fills' activates set. Their data reads take about 49% and 28% of the slots, against 67% and 50% if every fill were free. What is left is the carve-out row that each fill opens in the neighbouring bank group. |
 | Two mutant rows are not killed | M68 (a loop in `lk_defect_select` that reads one part past the end of a packed array) is not equivalent to the original, but no bench sees it. Verilator reads zero there, which leaves every profile's row count unchanged. Under the language rules the whole sum is X, and with every undefined bit free in each cycle the cut check (`EQUIV_METHOD=cut EQUIV_UNDEF=anyseq dv/mutants/prove_equiv.sh M68`) fails on the next value of `mask_rows_q` and on nothing else: a value that changes between the cycles that capture two profiles' counts can change the choice. A bench would need a simulator that models that read, and the defect bench runs only in Verilator (Icarus refuses the package's struct assignment patterns). Listed in `dv/known_failures.txt`. M36 is proved equivalent (`make equiv-M36`, a guard check), and the PHY-interface bench kills M65 by timing the end of the init sequence. |
